@@ -180,9 +180,34 @@ sector buffer supplies values that the neighbour lanes have not yet replaced
 (the head) or that it fetched at pass start (the tail). The decoder plane reads
 as zero while its valid bit is clear.
 
-The row lane's output for the segment entry at stream index ``j`` appears
-``ROW_LAT`` = 132 clocks after that entry entered the lane. The column stage
-writes ``Le_col`` and ``L_out`` back in segment order.
+The lane pipeline has fixed delays, given in ``rtl/sol_pkg.sv``.
+
+==============  =======  ======================================================
+Constant        Clocks   Meaning
+==============  =======  ======================================================
+``ITI_LAT``     4        row port entry to the canceller's output for it
+``ROW_LAT``     132      row lane input entry to its ``Le_row`` output
+``COL_LOOK``    2        positions the column stage waits for look-ahead
+``LATE_DELAY``  138      row port entry to its late copy
+==============  =======  ======================================================
+
+The row port supplies every lane stream twice. The early copy (``rd``) feeds
+the canceller. The late copy (``rd_late``) carries the same entries exactly
+``LATE_DELAY`` clocks later and feeds the column stage, which then has the row
+output of the entry and of the two entries after it. The column stage writes
+``Le_col`` and ``L_out`` back in segment order (``sol_wb_t``), and the sector
+buffer writes each valid write-back to the next segment position.
+
+Aligned stream
+--------------
+
+``sol_sync`` pops four bits of every reader per clock. For each sector it pops
+the 8 bits before the first data bit, the ``N`` data bits and the 8 bits after
+them, so ``(N + 16) / 4`` clocks in all, always four bits at a time. ``first``
+marks the sector's first clock, ``data`` marks every clock whose four bits are
+data bits, and ``last`` marks the clock that holds data bit ``N - 1``. The bits
+before and after the data let the equalizer see its look-back and look-ahead
+at the sector's edges.
 
 Pass, round and message order
 -----------------------------

@@ -89,6 +89,10 @@ package sol_pkg;
   localparam int unsigned HEAD = SUB_BLOCK;
   localparam int unsigned TAIL = SUB_BLOCK;
   localparam int unsigned ROW_LAT = 4 * SUB_BLOCK + 4;
+  localparam int unsigned ITI_LAT = 4;
+  localparam int unsigned COL_LOOK = 2;
+  localparam int unsigned LATE_DELAY = ITI_LAT + ROW_LAT + COL_LOOK;
+  localparam int unsigned OUT_LAT = 2;
 
   // Stream sideband layouts
   typedef struct packed {
@@ -96,7 +100,7 @@ package sol_pkg;
     logic               missing;
     logic               overrun;
     logic               sync_fail;
-    logic               abort;
+    logic               aborted;
     logic               cut;
     logic [ROUND_W-1:0] round;
     logic [TAG_W-1:0]   tag;
@@ -215,6 +219,7 @@ package sol_pkg;
     logic                                   first;
     logic                                   data;
     logic                                   last;
+    logic                                   aborted;
     logic                                   bank;
   } sol_aligned_t;
 
@@ -222,7 +227,7 @@ package sol_pkg;
   typedef struct packed {
     logic                              valid;
     logic                              sync_fail;
-    logic                              abort;
+    logic                              aborted;
     logic [NREADERS-1:0]                missing;
     logic [NREADERS-1:0][SKEW_W-1:0]    skew;
   } sol_sync_evt_t;
@@ -234,7 +239,7 @@ package sol_pkg;
     logic [LANES-1:0]            erase;
     logic                        first;
     logic                        last;
-    logic                        abort;
+    logic                        aborted;
   } sol_wr_req_t;
 
   // Equalizer results captured into the slot descriptor
@@ -292,6 +297,36 @@ package sol_pkg;
     logic                  last;
     logic [SLOT_W-1:0]     slot;
   } sol_ext_wr_t;
+
+  // Send command from the scheduler to one track's stream
+  typedef struct packed {
+    logic                  valid;
+    logic [SLOT_W-1:0]     slot;
+    logic                  one_beat;
+    logic [POS_W-4:0]      beats;
+    sol_llr_user_t         user;
+  } sol_send_t;
+
+  // Output port of the sector buffer, one beat of eight positions
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic [POS_W-4:0]  beat;
+  } sol_out_req_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [BEAT_W-1:0] data;
+  } sol_out_rsp_t;
+
+  // Verdict summary from one track's stream to the scheduler
+  typedef struct packed {
+    logic               valid;
+    logic [TAG_W-1:0]   tag;
+    logic [ROUND_W-1:0] round;
+    logic               pass;
+    logic               full;
+  } sol_verdict_t;
 
   // Per-sector statistics record
   typedef struct packed {
