@@ -7,3 +7,6 @@ SYNTH := gatesyn
 SYNTH_LINT := gatesyn lint
 EQUIV := eqcheck
 PNR_EXE := laypnr
+
+# Design elaboration that refuses latches, loops, undriven and multiply driven nets
+ELAB_CMD = $(SYNTH_LINT) --top sol_top --rules chip --no-latches -f rtl/sol.f $(ELAB_BLACKBOXES)
