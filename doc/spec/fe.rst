@@ -1,0 +1,152 @@
+Front end (sol_fe)
+==================
+
+Each reader has one ``sol_fe``. It takes the reader's four ADC samples per
+clock, corrects the quadratic MR asymmetry, applies a digital gain and
+subtracts a baseline estimate. The gain and the baseline are adapted by two
+decision-directed loops that integrate the loop error returned by the reader's
+``sol_itr``. A thermal-asperity detector flags erasures, and the sector pulse
+and a falling read gate enter the sample stream as markers. Flags and markers
+leave with the samples they belong to.
+
+Ports
+-----
+
+=================  ===  ===================================  ===========================================
+Port               Dir  Type                                 Meaning
+=================  ===  ===================================  ===========================================
+``clk``            in   logic
+``rst_n``          in   logic                                asynchronous reset, active low
+``adc``            in   ``logic [LANES-1:0][ADC_W-1:0]``     signed samples, lane 0 earliest
+``read_gate``      in   logic                                formatter read gate
+``sector_pulse``   in   logic                                formatter sector pulse, one clock
+``start_bank``     in   logic                                bank of the sector, valid with the pulse
+``set_bank[2]``    in   ``set_t`` (``sol_fe_set_t``)         front-end settings of banks 0 and 1
+``loop_err``       in   ``sol_loop_err_t``                   slicer errors and levels from ``sol_itr``
+``out``            out  ``sol_fe_out_t``                     corrected samples, flags and markers
+=================  ===  ===================================  ===========================================
+
+Timing and markers
+------------------
+
+The samples that arrive on ``adc`` in clock ``n`` are called block ``n``.
+Block ``n`` leaves on ``out`` in clock ``n + 6`` (``FE_LAT = 6``), with its
+erasure flags and its marker. ``out`` is registered.
+
+The marker of block ``n`` is formed in the clock the block arrives:
+
+* ``start`` is ``sector_pulse``.
+* ``fall`` is set when ``read_gate`` is low and was high in clock ``n - 1``.
+  After reset the previous gate reads as low.
+* ``bank`` is ``start_bank`` when ``sector_pulse`` is set. Otherwise it is the
+  active bank, which is the ``start_bank`` of the last pulse (0 after reset).
+
+``bank`` is therefore valid in every block, and every setting that acts on a
+block is read from ``set_bank[bank]`` of that block. A new bank takes effect
+exactly with the block that carries the start marker.
+
+Sample path
+-----------
+
+For every lane ``k`` of a block, with ``a`` the signed ADC sample, the unit
+computes the following values. The shorthands ``>>``, ``rnd`` and ``sat`` are
+those of the number conventions in the main specification.
+
+==========  ====================================  ======  ================
+Value       Definition                            Width   Clock of block n
+==========  ====================================  ======  ================
+``sq``      ``a * a``                             11, u   n + 1
+``q``       ``asym * sq``                         19, s   n + 2
+``u``       ``4 * a + rnd(q, 10)``                10, s   n + 3
+``p``       ``u * g``                             22, s   n + 4
+``x``       ``sat(rnd(p, 10) - bl, FE_W)``        8, s    n + 5
+==========  ====================================  ======  ================
+
+The last column is the clock in which the value is computed, and ``x`` is
+registered into ``out`` at the end of clock ``n + 5``. ``g`` and ``bl`` are
+the gain and baseline in use in that clock, as defined below.
+
+The output unit is a quarter of an ADC step, so a gain of 1.0 maps the ADC
+range to about ``+-124``.
+
+Settings
+--------
+
+=====================  ======  =====================================================
+Field                  Format  Meaning
+=====================  ======  =====================================================
+``asym``               s8      asymmetry coefficient, ``a + asym * a^2 / 4096`` in
+                               ADC steps
+``gain``               u12     start gain, Q2.10 (1024 is 1.0)
+``gain_shift``         u4      gain loop step, larger is slower
+``gain_freeze``        1       holds the gain loop
+``baseline``           s8      start baseline, in output units
+``baseline_shift``     u4      baseline loop step, larger is slower
+``baseline_freeze``    1       holds the baseline loop
+``ta_threshold``       u10     thermal-asperity threshold on the window sum
+``ta_hangover``        u10     samples the erasure flag is held after the sum falls
+``ta_enable``          1       enables the detector
+=====================  ======  =====================================================
+
+Gain and baseline loops
+-----------------------
+
+The gain loop holds ``G``, an unsigned 20-bit value in Q2.18, and the gain in
+use is ``g = G >> 8``. The baseline loop holds ``B``, a signed 16-bit value
+in Q8.8, and the baseline in use is ``bl = B >> 8``.
+
+In each clock ``m`` the unit sums the lanes of ``loop_err`` whose ``valid``
+bit is set, with ``e`` the error and ``l`` the level:
+
+* ``Sg = sum(sign(l) * e)``, where ``sign(0)`` is 0
+* ``Sb = sum(e)``
+
+Both sums are registered and used in clock ``m + 1``. In clock ``m + 1`` the
+loops are updated at the end of the clock as follows, where block ``m - 3`` is
+the block whose ``p`` is computed in that clock and block ``m - 4`` the block
+whose ``x`` is computed.
+
+* If block ``m - 3`` carries a start marker, the gain used for it is ``gain``
+  of its bank, and ``G`` becomes ``gain * 256``.
+* Otherwise, unless ``gain_freeze`` of block ``m - 3`` is set or any sample of
+  block ``m - 3`` carries an erasure flag, ``G`` becomes
+  ``clamp(G - ((Sg * 256) >> gain_shift), 0, 2^20 - 1)``.
+* If block ``m - 4`` carries a start marker, the baseline used for it is
+  ``baseline`` of its bank, and ``B`` becomes ``baseline * 256``.
+* Otherwise, unless ``baseline_freeze`` of block ``m - 4`` is set or any
+  sample of block ``m - 4`` carries an erasure flag, ``B`` becomes
+  ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
+
+The loop error of clock ``m`` therefore first affects the gain of block
+``m - 2`` and the baseline of block ``m - 3``. After reset ``G`` is ``2^18``
+(gain 1.0) and ``B`` is 0. The loops restart from the bank's values at every
+start marker, and ``sol_itr`` clears ``valid`` while it acquires, so the loops
+do not move on the preamble before timing is locked.
+
+Thermal-asperity detector
+-------------------------
+
+For every sample the unit forms the sum ``s`` of the raw ADC samples over a
+window of eight samples that ends with the sample itself, using the previous
+block's four samples. After reset the previous block reads as zeros. The raw
+flag of a sample is ``r = ta_enable and |s| > ta_threshold``.
+
+A hangover counter ``h`` (10 bits, 0 after reset) runs through the four lanes
+in order. With ``h`` the count before the lane:
+
+* the sample's erasure flag is ``r or h > 0``
+* the count after the lane is ``ta_hangover`` when ``r`` is set, ``h - 1``
+  when ``h > 0``, and 0 otherwise
+
+The count after lane 3 carries into the next block. When ``ta_enable`` is
+clear, every flag is clear and the count becomes 0. The settings of a block's
+bank are used for its window sums and flags. The flag is set for the sample
+that ends the first window over the threshold, and is held for
+``ta_hangover`` samples after the last such window.
+
+Reset
+-----
+
+``rst_n`` clears the active bank, the previous read gate, the hangover counter
+and the loops' state as stated above. ``out`` carries zeros and no marker
+until the first block has passed the pipeline.

@@ -1,0 +1,239 @@
+Timing recovery (sol_itr)
+=========================
+
+Each reader has one ``sol_itr``. It resamples the front end's output at the
+bit rate with an NCO and four cubic Farrow interpolators, takes tentative
+decisions with a decision-feedback slicer against a 3-tap nominal target, and
+closes a second-order loop on a Mueller-Muller timing error detector. At the
+start of a sector it acquires phase and frequency feed-forward from two DFT
+estimates on the 2T preamble, so the closed loop only has to track.
+
+Ports
+-----
+
+=================  ===  ===================================  ===========================================
+Port               Dir  Type                                 Meaning
+=================  ===  ===================================  ===========================================
+``clk``            in   logic
+``rst_n``          in   logic                                asynchronous reset, active low
+``in``             in   ``in_t`` (``sol_fe_out_t``)          four samples per clock from ``sol_fe``
+``set_bank[2]``    in   ``set_t`` (``sol_itr_set_t``)        timing settings of banks 0 and 1
+``out``            out  ``bits_t`` (``sol_bits_t``)          0 to 4 bits, registered
+``loop_err``       out  ``err_t`` (``sol_loop_err_t``)       slicer error and level per bit, registered
+=================  ===  ===================================  ===========================================
+
+The samples on ``in`` in clock ``c`` are called block ``c``. Sample ``j`` of
+block ``c`` (lane ``j``) lies at time ``4c + j`` in sample units. The bits
+produced from block ``c`` leave on ``out`` and ``loop_err`` in clock ``c + 7``.
+
+Settings
+--------
+
+===============  ======  ==========================================================
+Field            Format  Meaning
+===============  ======  ==========================================================
+``step``         u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
+``nominal``      3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
+                         in ``y`` units, ``h0 > 0``
+``kp_shift``     u4      proportional gain, larger is smaller
+``ki_shift``     u4      integral gain, larger is smaller
+``loop_freeze``  1       holds the loop filter
+``acq_enable``   1       runs acquisition at a start marker
+===============  ======  ==========================================================
+
+The bank of block ``c`` is ``in.marker.bank`` of that block, and every setting
+that acts on the block's bits is read from that bank. The ideal sample of bit
+``i`` with symbols ``a`` is ``h0*a[i] + h1*a[i-1] + h2*a[i-2]``.
+
+NCO
+---
+
+The NCO holds a phase ``p`` (unsigned Q3.16, in samples), which is the time of
+the next bit relative to the start of the next block. For block ``c`` it uses
+a step ``s`` (signed Q3.16) and a kick ``K`` (signed Q3.16), both defined
+below, and computes:
+
+1. ``q = p + K``. If ``q < 0``, ``q = q + s``, and the block is said to slip.
+2. ``p_i = q + i * s`` for ``i = 0 .. 4``.
+3. ``count`` is the number of ``i`` in ``0 .. 3`` with ``p_i < 4 * 2^16``.
+4. The new ``p`` is ``p_j - 4 * 2^16`` with ``p_j`` the first ``p_i`` at or
+   above ``4 * 2^16`` (a step below one sample parks ``p`` at 0).
+
+Bit ``i < count`` of the block has base ``n_i = p_i >> 16`` (0 to 3) and
+fraction ``mu_i = (p_i >> 8) & 255``. Its instant lies at time
+``4c + p_i / 2^16``. After reset ``p`` is 0.
+
+The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
+block's bank and ``F`` the frequency integrator as it is in clock ``c``. If
+block ``c`` carries a start marker and its bank has ``acq_enable`` set, ``s``
+is ``step`` alone.
+
+Interpolator
+------------
+
+The window of block ``c`` is the seven samples ``w[0] .. w[6]`` at times
+``4c - 1`` to ``4c + 5`` (the last sample of block ``c - 1``, the block
+itself and the first two samples of block ``c + 1``). Bit ``i`` uses
+``x[-1] .. x[2] = w[n_i] .. w[n_i + 3]`` and computes:
+
+=========  ======================================================  =======
+Value      Definition                                              Width
+=========  ======================================================  =======
+``V3``     ``-x[-1] + 3*x[0] - 3*x[1] + x[2]``                     12, s
+``V2``     ``3*x[-1] - 6*x[0] + 3*x[1]``                           12, s
+``V1``     ``-2*x[-1] - 3*x[0] + 6*x[1] - x[2]``                   12, s
+``mu6``    ``rnd(mu * 2731, 6)``                                   14, u
+``t1``     ``V2 + rnd(V3 * mu, 8)``                                13, s
+``t2``     ``V1 + rnd(t1 * mu, 8)``                                14, s
+``y``      ``sat(x[0] + rnd(t2 * mu6, 16), Y_W)``                  8, s
+=========  ======================================================  =======
+
+This is the Lagrange cubic through the four samples in Farrow form, with the
+factor 1/6 folded into ``mu6``. The bit's erasure flag is the OR of the flags
+of ``x[0]`` and ``x[1]``.
+
+Slicer and loop error
+---------------------
+
+The slicer takes the bits in lane order and keeps the symbols ``a1`` and
+``a2`` of the two previous bits (both -1 after reset), across blocks. For each
+bit:
+
+1. ``v = y - h1*a1 - h2*a2`` and the decision is ``dec = (v >= 0)``, with
+   symbol ``a = 2*dec - 1``.
+2. ``level = sat(h0*a + h1*a1 + h2*a2, Y_W)`` and
+   ``err = sat(y - level, ERR_W)``.
+
+``loop_err`` carries ``err`` and ``level`` of each bit in its lane, and
+``valid`` is set for a bit that is tracked (see below) and not erased.
+
+Timing error detector and loop filter
+-------------------------------------
+
+For each bit ``i`` with previous bit ``i - 1`` (the last bit of an earlier
+block for lane 0) the detector forms
+
+``z = y[i-1] * level[i] - y[i] * level[i-1]``
+
+which is positive when the bits are sampled late. ``z`` counts only if both
+bits are tracked and neither is erased. ``Z`` is the sum of the counted ``z``
+of a block (19 bits, signed).
+
+The ``Z`` of block ``c`` is used in clock ``c + 9``, and at the end of that
+clock the loop filter updates the kick register and the frequency integrator
+``F`` (signed 24 bits, Q24, in samples per bit):
+
+* ``K = clamp(-((Z * 16) >> kp_shift), -2^15, 2^15)``
+* ``F = clamp(F - ((Z * 16) >> ki_shift), -2^20, 2^20)``
+
+The settings are those of the bank of block ``c + 9``. The filter updates only
+in the tracking state and when ``loop_freeze`` is clear; otherwise ``K``
+becomes 0 and ``F`` holds. The kick from block ``c`` therefore acts on block
+``c + 9`` and the frequency on block ``c + 10`` (loop latency 9 clocks).
+After reset ``K`` and ``F`` are 0 and the unit tracks.
+
+Acquisition
+-----------
+
+When a block ``c0`` carries a start marker and its bank has ``acq_enable``
+set, acquisition starts. At the end of clock ``c0`` the unit clears ``F`` and
+``K`` and enters the acquisition state, in which the loop filter does not
+update and no bit is tracked. A start marker with ``acq_enable`` clear only
+switches the bank.
+
+Bits are numbered from 0 at the first bit of block ``c0``, and the number
+saturates at 255. The preamble ``1100`` repeated gives a pure tone at a
+quarter of the bit rate, which the unit measures with a 4-point DFT over two
+windows of 16 bits: window 1 holds bits 0 to 15, window 2 bits 16 to 31. With
+``r`` the bit number modulo 4, each window sums
+
+* ``I = sum(y, r = 0) - sum(y, r = 2)``
+* ``Q = sum(y, r = 3) - sum(y, r = 1)``
+
+The phase of each window, and of the target's own tone ``(h0 - h2, -h1)``,
+comes from the angle function below. All phases are in units of 1/1024 bit,
+modulo one bit, and are held as 10-bit two's complement values
+(``wrap``). With ``thR`` the target's angle and ``th1``, ``th2`` the windows':
+
+* ``m2 = wrap(th2 - thR + 512)``, the phase error of window 2, positive when late
+* ``dm = wrap(th2 - th1)``, the phase drift over 16 bits
+
+The unit records the block ``b24`` and the position ``p24`` (the ``p_i`` of
+the bit) of bit 24, and the block ``b31`` of bit 31, as block numbers counted
+from ``c0``. The correction then acts on block ``J = b31 + 14`` (counted from
+``c0``) as follows.
+
+* ``F`` is set to ``sat(-rnd(dm * step, 6), -2^20, 2^20)`` at the end of clock
+  ``c0 + J - 1``, so ``s`` of block ``J`` already contains it.
+* ``dist = 4 * (J - b24) * 2^16 + step - p24``, the time in Q16 samples from
+  the centre of window 2 to the middle of block ``J``'s first bit period.
+* ``C = rnd(m2 * step, 10) + rnd(dm * dist, 14)``. If ``C > step >> 1`` it is
+  reduced by ``step`` (shift +1), and if ``C < -(step >> 1)`` it is increased by
+  ``step`` (shift -1). ``C`` is then clamped to ``+-2^16`` and the kick of
+  block ``J`` is ``K = -C``.
+* The unit enters the tracking state with block ``J``, whose bits are the
+  first tracked bits.
+
+``step`` in these formulas is that of the bank of block ``c0``. A new start
+marker during acquisition restarts it.
+
+On the preamble the decision-feedback slicer has two self-consistent states,
+and only one gives an unbiased timing error, so the unit seeds the slicer with
+the preamble's own symbols. The angle function also returns the quarter turn
+``qt`` that its fold removed (0 for ``re >= 0`` in the first case, 2 for
+``re < 0``, 1 for ``im > 0`` in the second case and 3 otherwise). With
+``qt2`` and ``qtR`` those of window 2 and of the target,
+``k = qt2 - qtR + u + shift`` modulo 4, where ``u`` is 1 when
+``th2 - thR + 512 >= 512`` and 0 otherwise, and ``shift`` is that of ``C``.
+When block ``J`` reaches the slicer, the two previous symbols are replaced by
+``P(r - 1 + k + sl)`` and ``P(r - 2 + k + sl)``, where ``r`` is the bit number
+of lane 0 modulo 4, ``sl`` is 1 if block ``J`` slipped, and ``P(x)`` is +1
+for ``x mod 4`` of 0 or 1 and -1 otherwise.
+
+Angle function
+--------------
+
+``ang(re, im)`` takes two 12-bit signed values and returns the angle of
+``re + j*im`` in units of 1/1024 bit, modulo one bit (a quarter turn), in the
+range -512 to 512.
+
+1. Fold: if ``|re| >= |im|``, ``(a, b) = (re, im)`` for ``re >= 0`` and
+   ``(-re, -im)`` otherwise. If ``|re| < |im|``, ``(a, b) = (im, -re)`` for
+   ``im > 0`` and ``(-im, re)`` otherwise. Now ``|b| <= a``.
+2. If ``a = 0`` the result is 0. Otherwise shift ``a`` and ``|b|`` left by the
+   same amount so that ``A = a << L`` lies in ``[2048, 4095]``, and take
+   ``idx = (A >> 4) - 128`` and ``bn = (|b| << L) >> 4``.
+3. ``t = min(rnd(bn * RECIP[idx], 8), 1024)``, with
+   ``RECIP[i] = (2^18 + (128 + i) / 2) / (128 + i)`` in integer division,
+   so ``t`` is ``|b| / a`` in Q0.10.
+4. ``w = rnd(t * (1024 - t), 10)``.
+5. ``th = rnd(512 * t + 178 * w, 10)``, negated when ``b < 0``.
+
+Step 5 is the approximation ``atan(t) / (pi/2) = t/2 + 0.1738 * t * (1 - t)``,
+which is within 0.003 bit of the exact angle.
+
+Markers and output
+------------------
+
+``out.count`` is the ``count`` of the block, and lanes at or above ``count``
+carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of bit
+``i``. A start or fall marker of block ``c`` is set on lane 0 of block ``c``,
+or, if that block has no bit, on lane 0 of the next block that has one.
+``out.bank`` is the bank of the block.
+
+Performance
+-----------
+
+The unit test drives ``sol_fe`` and ``sol_itr`` with a 2T preamble followed by
+random data through a raised-cosine partial-response pulse, at rate ratios of
+0.5 and 0.94, offsets of -0.5 % and +0.5 %, and 16 start phases. The phase
+error of a bit is the time of its instant minus the nearest true bit centre,
+in bits. A run is acquired at the first bit after which every phase error
+stays within 0.05 bit, and this must happen within 100 bits of the start
+marker. The RMS phase error from bit 400 on must stay under 0.02 bit.
+
+The kick and frequency gains used by the test are ``kp_shift`` 3 and
+``ki_shift`` 1 at a ratio of 0.5, and 5 and 3 at 0.94. Most runs acquire at bit
+58 (ratio 0.5) or bit 83 (ratio 0.94). Some runs still miss one or both
+targets, mostly because the frequency measured over 16 bits is not accurate
+enough and the loop later slips a bit.

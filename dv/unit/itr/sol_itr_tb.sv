@@ -1,0 +1,310 @@
+// Front end and timing recovery acquisition test
+
+module sol_itr_tb;
+  import sol_pkg::*;
+
+  localparam real PI = 3.14159265358979;
+  localparam int unsigned PHASES = 16;
+  localparam int unsigned RUN_BITS = 1100;
+  localparam int unsigned RMS_FROM = 400;
+  localparam int unsigned ACQ_LIMIT = 100;
+  localparam real ACQ_THRESHOLD = 0.05;
+  localparam real RMS_LIMIT = 0.02;
+  localparam int unsigned PULSE_CLOCK = 40;
+  localparam int unsigned PREAMBLE_AFTER = 96;
+  localparam int unsigned NCO_DELAY = 7;
+  localparam int unsigned MARKER_DELAY = 13;
+  localparam int unsigned PULSE_SPAN = 10;
+  localparam int unsigned FALL_AFTER = 200;
+  localparam int unsigned TABLE_RES = 256;
+  localparam int unsigned TABLE_SIZE = 2 * PULSE_SPAN * TABLE_RES + 1;
+  localparam real ROLL_OFF = 0.3;
+  localparam real NOISE_SIGMA = 0.4;
+  localparam real ADC_SCALE = 4.0;
+  localparam int unsigned WATCHDOG = 4000;
+  localparam int NOMINAL_H0 = 16;
+  localparam int NOMINAL_H1 = 32;
+  localparam int NOMINAL_H2 = 16;
+
+  logic                                 clk;
+  logic                                 rst_n;
+  logic          [LANES-1:0][ADC_W-1:0] adc;
+  logic                                 read_gate;
+  logic                                 sector_pulse;
+  logic                                 start_bank;
+  sol_fe_set_t                          fe_set       [         2];
+  sol_itr_set_t                         itr_set      [         2];
+  sol_loop_err_t                        loop_err;
+  sol_fe_out_t                          fe_out;
+  sol_bits_t                            bits;
+
+  int                                   passed;
+  int                                   failed;
+  int                                   cycle;
+
+  // Stimulus state of the current run
+  real                                  bit_period;
+  real                                  first_centre;
+  int                                   data_from;
+  int                                   symbols      [         $];
+  real                                  pulse_table  [TABLE_SIZE];
+
+  sol_fe u_fe (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adc         (adc),
+      .read_gate   (read_gate),
+      .sector_pulse(sector_pulse),
+      .start_bank  (start_bank),
+      .set_bank    (fe_set),
+      .loop_err    (loop_err),
+      .out         (fe_out)
+  );
+
+  sol_itr u_itr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in      (fe_out),
+      .set_bank(itr_set),
+      .out     (bits),
+      .loop_err(loop_err)
+  );
+
+  initial clk = 1'b0;
+  always #1.25 clk = !clk;
+
+  // Raised-cosine Nyquist pulse
+  function automatic real nyquist(real t);
+    real denominator;
+    real sinc;
+    if (t == 0.0) return 1.0;
+    sinc = $sin(PI * t) / (PI * t);
+    denominator = 1.0 - (2.0 * ROLL_OFF * t) ** 2;
+    if (denominator > -1e-9 && denominator < 1e-9) return sinc * PI / 4.0;
+    return sinc * $cos(PI * ROLL_OFF * t) / denominator;
+  endfunction
+
+  // Tabulate the target-shaped pulse in bit units
+  task automatic build_pulse();
+    for (int i = 0; i < TABLE_SIZE; i++) begin
+      real t;
+      t = real'(i) / TABLE_RES - PULSE_SPAN;
+      pulse_table[i] = NOMINAL_H0 * nyquist(t) + NOMINAL_H1 * nyquist(t - 1.0) +
+          NOMINAL_H2 * nyquist(t - 2.0);
+    end
+  endtask
+
+  function automatic real pulse(real t);
+    real position;
+    int  index;
+    real fraction;
+    position = (t + PULSE_SPAN) * TABLE_RES;
+    if (position < 0.0 || position >= TABLE_SIZE - 1) return 0.0;
+    index = int'($floor(position));
+    fraction = position - index;
+    return pulse_table[index] * (1.0 - fraction) + pulse_table[index+1] * fraction;
+  endfunction
+
+  // Noise from two uniform draws
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(1_000_000, 1)) / 1_000_001.0);
+    u2 = (real'($urandom_range(1_000_000, 0)) / 1_000_001.0);
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int symbol(int m);
+    if (m < 0) return (((m % 4) + 4) % 4) < 2 ? 1 : -1;
+    while (symbols.size() <= m) begin
+      int next;
+      next = symbols.size();
+      if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
+      else symbols.push_back($urandom_range(1, 0) ? 1 : -1);
+    end
+    return symbols[m];
+  endfunction
+
+  // Channel output at one sample time
+  function automatic real channel(real sample_time);
+    real bit_time;
+    int  centre;
+    real value;
+    bit_time = (sample_time - first_centre) / bit_period;
+    centre = int'($floor(bit_time));
+    value = 0.0;
+    for (int m = centre - PULSE_SPAN + 1; m <= centre + PULSE_SPAN; m++) begin
+      value += symbol(m) * pulse(bit_time - m);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [ADC_W-1:0] quantize(real value);
+    int code;
+    code = int'($floor(value / ADC_SCALE + NOISE_SIGMA * gauss() + 0.5));
+    if (code > 31) code = 31;
+    if (code < -32) code = -32;
+    return ADC_W'(code);
+  endfunction
+
+  // Drive the ADC lanes for one clock
+  always @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      adc[k] <= quantize(channel(4.0 * cycle + k));
+    end
+    cycle <= rst_n ? cycle + 1 : 0;
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $display("ERROR: %s", what);
+    end
+  endtask
+
+  task automatic configure(real ratio, int kp, int ki);
+    for (int b = 0; b < 2; b++) begin
+      fe_set[b] = '0;
+      fe_set[b].gain = 12'd1024;
+      fe_set[b].gain_shift = 4'd12;
+      fe_set[b].baseline_shift = 4'd10;
+      fe_set[b].ta_threshold = 10'd300;
+      fe_set[b].ta_hangover = 10'd8;
+      fe_set[b].ta_enable = 1'b1;
+      itr_set[b] = '0;
+      itr_set[b].step = 18'($rtoi(65536.0 / ratio + 0.5));
+      itr_set[b].nominal[0] = 8'(NOMINAL_H0);
+      itr_set[b].nominal[1] = 8'(NOMINAL_H1);
+      itr_set[b].nominal[2] = 8'(NOMINAL_H2);
+      itr_set[b].kp_shift = 4'(kp);
+      itr_set[b].ki_shift = 4'(ki);
+    end
+    fe_set[0].gain_freeze = 1'b1;
+    fe_set[0].baseline_freeze = 1'b1;
+    itr_set[0].loop_freeze = 1'b1;
+    itr_set[1].acq_enable = 1'b1;
+  endtask
+
+  // One acquisition run
+  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, output int acquired,
+                     output real rms);
+    real errors[$];
+    int bit_number;
+    int markers;
+    int falls;
+    int clocks;
+    int total_bits;
+    bit counting;
+    real square_sum;
+    int square_count;
+
+    configure(ratio, kp, ki);
+    bit_period = (1.0 / ratio) * (1.0 + offset);
+    symbols.delete();
+    first_centre = phase_step * bit_period / PHASES - 40.0 * bit_period;
+    data_from = int'((4.0 * PULSE_CLOCK - first_centre) / bit_period) + PREAMBLE_AFTER;
+    sector_pulse = 1'b0;
+    read_gate = 1'b0;
+    start_bank = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    read_gate = 1'b1;
+
+    bit_number = 0;
+    markers = 0;
+    falls = 0;
+    clocks = 0;
+    total_bits = 0;
+    counting = 1'b0;
+    while (bit_number < RUN_BITS && clocks < WATCHDOG) begin
+      @(negedge clk);
+      clocks++;
+      sector_pulse = cycle == PULSE_CLOCK;
+      start_bank   = sector_pulse;
+      if (cycle == PULSE_CLOCK + FALL_AFTER) read_gate = 1'b0;
+
+      // Phase error of every bit the NCO places
+      if (u_itr.nco_first) counting = 1'b1;
+      if (counting) begin
+        for (int i = 0; i < int'(u_itr.nco_count); i++) begin
+          real instant;
+          real position;
+          instant  = 4.0 * (cycle - 1 - NCO_DELAY) + real'(u_itr.lane_pos[i]) / 65536.0;
+          position = (instant - first_centre) / bit_period;
+          errors.push_back(position - $floor(position + 0.5));
+          bit_number++;
+        end
+      end
+
+      // Count and marker invariants
+      if (bits.count > 3'(LANES)) check(1'b0, "more than four bits in a clock");
+      if ((bits.start | bits.fall) & ~((4'b1 << bits.count) - 4'b1)) begin
+        check(1'b0, "marker on an empty lane");
+      end
+      if (bits.start != '0) begin
+        markers++;
+        check(bits.start == 4'b0001 && cycle == PULSE_CLOCK + MARKER_DELAY, $sformatf(
+              "start marker at cycle %0d lanes %b", cycle - 1, bits.start));
+        check(bits.bank == 1'b1, "start marker without its bank");
+      end
+      if (bits.fall != '0) falls++;
+      if (counting) total_bits += int'(bits.count);
+    end
+    check(clocks < WATCHDOG, "watchdog expired");
+    check(markers == 1, $sformatf("%0d start markers", markers));
+    check(falls == 1, $sformatf("%0d fall markers", falls));
+
+    acquired = 0;
+    for (int b = 0; b < errors.size(); b++) begin
+      if (errors[b] > ACQ_THRESHOLD || errors[b] < -ACQ_THRESHOLD) acquired = b + 1;
+    end
+    square_sum   = 0.0;
+    square_count = 0;
+    for (int b = RMS_FROM; b < errors.size(); b++) begin
+      square_sum += errors[b] ** 2;
+      square_count++;
+    end
+    rms = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
+    if ($test$plusargs("trace")) begin
+      for (int b = 0; b < errors.size(); b += 4) $display("trace %0d %0.4f", b, errors[b]);
+    end
+  endtask
+
+  initial begin
+    automatic real ratios[2] = '{0.5, 0.94};
+    automatic real offsets[2] = '{-0.005, 0.005};
+    automatic int kp_shifts[2] = '{3, 5};
+    automatic int ki_shifts[2] = '{1, 3};
+    int worst_acquired;
+    real worst_rms;
+
+    passed = 0;
+    failed = 0;
+    worst_acquired = 0;
+    worst_rms = 0.0;
+    adc = '0;
+    build_pulse();
+    for (int r = 0; r < 2; r++) begin
+      for (int o = 0; o < 2; o++) begin
+        for (int p = 0; p < PHASES; p++) begin
+          int  acquired;
+          real rms;
+          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], acquired, rms);
+          $display("ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit",
+                   ratios[r], offsets[o], p, acquired, rms);
+          check(acquired <= ACQ_LIMIT, $sformatf("acquisition took %0d bits", acquired));
+          check(rms < RMS_LIMIT, $sformatf("steady-state rms %0.4f bit", rms));
+          if (acquired > worst_acquired) worst_acquired = acquired;
+          if (rms > worst_rms) worst_rms = rms;
+        end
+      end
+    end
+    $display("worst acquisition %0d bits, worst rms %0.4f bit", worst_acquired, worst_rms);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sol_itr_tb failed");
+    $finish;
+  end
+
+endmodule

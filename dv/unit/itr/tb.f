@@ -1,0 +1,6 @@
+rtl/sol_pkg.sv
+rtl/sol_fe.sv
+rtl/sol_itr_farrow.sv
+rtl/sol_itr_angle.sv
+rtl/sol_itr.sv
+dv/unit/itr/sol_itr_tb.sv

@@ -1,0 +1,293 @@
+// Reader front end
+
+module sol_fe #(
+    parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
+    parameter type set_t = sol_pkg::sol_fe_set_t,
+    parameter type err_t = sol_pkg::sol_loop_err_t,
+    parameter type out_t = sol_pkg::sol_fe_out_t
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic [sol_pkg::LANES-1:0][sol_pkg::ADC_W-1:0] adc,
+    input  logic                                          read_gate,
+    input  logic                                          sector_pulse,
+    input  logic                                          start_bank,
+    input  set_t                                          set_bank    [2],
+    input  err_t                                          loop_err,
+    output out_t                                          out
+);
+  import sol_pkg::*;
+
+  localparam int unsigned SQ_W = 2 * ADC_W - 1;
+  localparam int unsigned ASYM_W = 8;
+  localparam int unsigned Q_W = SQ_W + ASYM_W;
+  localparam int unsigned ASYM_SHIFT = 10;
+  localparam int unsigned U_W = ADC_W + 4;
+  localparam int unsigned GAIN_W = 12;
+  localparam int unsigned GAIN_FRAC = 10;
+  localparam int unsigned P_W = U_W + GAIN_W;
+  localparam int unsigned G_W = 20;
+  localparam int unsigned G_EXTRA = G_W - GAIN_W;
+  localparam int unsigned BASE_W = 8;
+  localparam int unsigned B_W = 16;
+  localparam int unsigned B_EXTRA = B_W - BASE_W;
+  localparam int unsigned SUM_W = ERR_W + 3;
+  localparam int unsigned TA_LEN = 8;
+  localparam int unsigned TA_SUM_W = ADC_W + $clog2(TA_LEN);
+  localparam int unsigned HANG_W = 10;
+  localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
+  localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
+  localparam int unsigned FE_LAT = 6;
+
+  typedef logic signed [ADC_W-1:0] adc_t;
+  typedef logic signed [FE_W-1:0] fe_t;
+
+  // Input stage
+  logic        gate_q;
+  logic        active_bank;
+  logic        bank_in;
+  adc_t        raw1        [LANES];
+  adc_t        raw_prev    [LANES];
+  sol_marker_t mark1;
+
+  assign bank_in = sector_pulse ? start_bank : active_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q      <= 1'b0;
+      active_bank <= 1'b0;
+      mark1       <= '0;
+      raw1        <= '{default: '0};
+      raw_prev    <= '{default: '0};
+    end else begin
+      gate_q      <= read_gate;
+      active_bank <= bank_in;
+      mark1.start <= sector_pulse;
+      mark1.fall  <= gate_q & ~read_gate;
+      mark1.bank  <= bank_in;
+      raw_prev    <= raw1;
+      for (int k = 0; k < LANES; k++) raw1[k] <= adc_t'(adc[k]);
+    end
+  end
+
+  // Square and window sums
+  logic        [    SQ_W-1:0] sq2    [LANES];
+  adc_t                       raw2   [LANES];
+  logic signed [TA_SUM_W-1:0] ta_sum2[LANES];
+  sol_marker_t                mark2;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [TA_SUM_W-1:0] sum;
+      logic signed [SQ_W:0] wide;
+      wide = (SQ_W + 1)'(raw1[k]);
+      sq2[k]  <= SQ_W'(wide * wide);
+      raw2[k] <= raw1[k];
+      sum = '0;
+      for (int j = 0; j < TA_LEN; j++) begin
+        if (k - j >= 0) sum = sum + TA_SUM_W'(raw1[k-j]);
+        else sum = sum + TA_SUM_W'(raw_prev[k-j+LANES]);
+      end
+      ta_sum2[k] <= sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark2 <= '0;
+    else mark2 <= mark1;
+  end
+
+  // Asymmetry product and erasure flags
+  logic signed [   Q_W-1:0] q3     [LANES];
+  adc_t                     raw3   [LANES];
+  logic        [ LANES-1:0] erase3;
+  logic        [HANG_W-1:0] hang;
+  sol_marker_t              mark3;
+  set_t                     set2;
+
+  assign set2 = set_bank[mark2.bank];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [Q_W-1:0] coef;
+      logic signed [Q_W-1:0] square;
+      coef   = Q_W'(set2.asym);
+      square = Q_W'({1'b0, sq2[k]});
+      q3[k]   <= coef * square;
+      raw3[k] <= raw2[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hang   <= '0;
+      erase3 <= '0;
+      mark3  <= '0;
+    end else begin
+      logic [HANG_W-1:0] count;
+      count = hang;
+      for (int k = 0; k < LANES; k++) begin
+        logic [TA_SUM_W-1:0] magnitude;
+        logic                raw_flag;
+        magnitude = ta_sum2[k][TA_SUM_W-1] ? TA_SUM_W'(-ta_sum2[k]) : TA_SUM_W'(ta_sum2[k]);
+        raw_flag  = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
+        erase3[k] <= raw_flag || (count != '0);
+        if (raw_flag) count = set2.ta_hangover;
+        else if (count != '0) count = count - 1'b1;
+      end
+      hang  <= set2.ta_enable ? count : '0;
+      mark3 <= mark2;
+      if (!set2.ta_enable) erase3 <= '0;
+    end
+  end
+
+  // Asymmetry correction
+  logic signed [  U_W-1:0] u4     [LANES];
+  logic        [LANES-1:0] erase4;
+  sol_marker_t             mark4;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [Q_W-1:0] rounded;
+      rounded = (q3[k] + Q_W'(1 << (ASYM_SHIFT - 1))) >>> ASYM_SHIFT;
+      u4[k] <= U_W'(signed'(raw3[k]) * 4) + U_W'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erase4 <= '0;
+      mark4  <= '0;
+    end else begin
+      erase4 <= erase3;
+      mark4  <= mark3;
+    end
+  end
+
+  // Loop error sums
+  logic signed [SUM_W-1:0] gain_sum;
+  logic signed [SUM_W-1:0] base_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_sum <= '0;
+      base_sum <= '0;
+    end else begin
+      logic signed [SUM_W-1:0] sum_g;
+      logic signed [SUM_W-1:0] sum_b;
+      sum_g = '0;
+      sum_b = '0;
+      for (int i = 0; i < LANES; i++) begin
+        if (loop_err.valid[i]) begin
+          logic signed [ERR_W-1:0] e;
+          logic signed [  Y_W-1:0] l;
+          e = loop_err.err[i];
+          l = loop_err.level[i];
+          sum_b = sum_b + SUM_W'(e);
+          if (l > 0) sum_g = sum_g + SUM_W'(e);
+          else if (l < 0) sum_g = sum_g - SUM_W'(e);
+        end
+      end
+      gain_sum <= sum_g;
+      base_sum <= sum_b;
+    end
+  end
+
+  // Gain stage
+  set_t                     set4;
+  logic        [   G_W-1:0] gain_acc;
+  logic        [GAIN_W-1:0] gain_use;
+  logic signed [   P_W-1:0] p5       [LANES];
+  logic        [ LANES-1:0] erase5;
+  sol_marker_t              mark5;
+
+  assign set4     = set_bank[mark4.bank];
+  assign gain_use = mark4.start ? set4.gain : gain_acc[G_W-1-:GAIN_W];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [P_W-1:0] sample;
+      logic signed [P_W-1:0] gain;
+      sample = P_W'(u4[k]);
+      gain   = P_W'({1'b0, gain_use});
+      p5[k] <= sample * gain;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_acc <= G_W'(1 << (GAIN_FRAC + G_EXTRA));
+      erase5   <= '0;
+      mark5    <= '0;
+    end else begin
+      erase5 <= erase4;
+      mark5  <= mark4;
+      if (mark4.start) begin
+        gain_acc <= {set4.gain, G_EXTRA'(0)};
+      end else if (!set4.gain_freeze && erase4 == '0) begin
+        logic signed [STEP_W-1:0] delta;
+        logic signed [   G_W+1:0] next;
+        delta = (STEP_W'(gain_sum) <<< G_EXTRA) >>> set4.gain_shift;
+        next  = $signed({2'b0, gain_acc}) - (G_W + 2)'(delta);
+        if (next < 0) gain_acc <= '0;
+        else if (next > $signed({2'b0, {G_W{1'b1}}})) gain_acc <= '1;
+        else gain_acc <= G_W'(next);
+      end
+    end
+  end
+
+  // Baseline stage
+  set_t                     set5;
+  logic signed [   B_W-1:0] base_acc;
+  logic signed [BASE_W-1:0] base_use;
+
+  assign set5     = set_bank[mark5.bank];
+  assign base_use = mark5.start ? set5.baseline : base_acc[B_W-1-:BASE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_acc <= '0;
+      out      <= '0;
+    end else begin
+      if (mark5.start) begin
+        base_acc <= {set5.baseline, B_EXTRA'(0)};
+      end else if (!set5.baseline_freeze && erase5 == '0) begin
+        logic signed [STEP_W-1:0] delta;
+        logic signed [   B_W+1:0] next;
+        delta = (STEP_W'(base_sum) <<< B_EXTRA) >>> set5.baseline_shift;
+        next  = (B_W + 2)'(base_acc) + (B_W + 2)'(delta);
+        if (next < -(2 ** (B_W - 1))) base_acc <= B_W'(-(2 ** (B_W - 1)));
+        else if (next > 2 ** (B_W - 1) - 1) base_acc <= B_W'(2 ** (B_W - 1) - 1);
+        else base_acc <= B_W'(next);
+      end
+      for (int k = 0; k < LANES; k++) begin
+        logic signed [RESULT_W-1:0] scaled;
+        logic signed [RESULT_W-1:0] shifted;
+        scaled  = RESULT_W'((p5[k] + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
+        shifted = scaled - RESULT_W'(base_use);
+        if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
+        else if (shifted < -(2 ** (FE_W - 1))) out.x[k] <= fe_t'(-(2 ** (FE_W - 1)));
+        else out.x[k] <= fe_t'(shifted);
+      end
+      out.erase  <= erase5;
+      out.marker <= mark5;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Marker and flag invariants
+  assert property (@(posedge clk) disable iff (!rst_n) sector_pulse |-> ##(FE_LAT) out.marker.start)
+  else $error("sol_fe: start marker lost in the pipeline");
+
+  assert property (@(posedge clk) disable iff (!rst_n) out.marker.start |-> $past(
+      sector_pulse, FE_LAT
+  ) && out.marker.bank == $past(
+      start_bank, FE_LAT
+  ))
+  else $error("sol_fe: start marker or bank out of place");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !set2.ta_enable |=> erase3 == '0)
+  else $error("sol_fe: erasure flagged with the detector off");
+`endif
+
+endmodule

@@ -1,0 +1,671 @@
+// Reader timing recovery
+
+module sol_itr #(
+    parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
+    parameter type in_t = sol_pkg::sol_fe_out_t,
+    parameter type set_t = sol_pkg::sol_itr_set_t,
+    parameter type bits_t = sol_pkg::sol_bits_t,
+    parameter type err_t = sol_pkg::sol_loop_err_t
+) (
+    input  logic  clk,
+    input  logic  rst_n,
+    input  in_t   in,
+    input  set_t  set_bank[2],
+    output bits_t out,
+    output err_t  loop_err
+);
+  import sol_pkg::*;
+
+  localparam int unsigned PH_W = 19;
+  localparam int unsigned PH_FRAC = 16;
+  localparam int unsigned PH_FOUR = 4 << PH_FRAC;
+  localparam int unsigned KICK_W = 20;
+  localparam int signed KICK_LIMIT = 1 << 15;
+  localparam int unsigned STEP_W = 18;
+  localparam int unsigned F_W = 24;
+  localparam int signed F_LIMIT = 1 << 20;
+  localparam int unsigned F_DROP = 8;
+  localparam int unsigned MU_W = 8;
+  localparam int unsigned BASE_W = 2;
+  localparam int unsigned IDX_W = 8;
+  localparam int unsigned BIT_MAX = (1 << IDX_W) - 1;
+  localparam int unsigned WIN_LEN = 16;
+  localparam int unsigned WIN2_END = 2 * WIN_LEN - 1;
+  localparam int unsigned MARK_BIT = 24;
+  localparam int unsigned JUMP_DELAY = 14;
+  localparam int unsigned WINDOW = LANES + 3;
+  localparam int unsigned LEVEL_W = Y_W + 3;
+  localparam int unsigned Z_W = 2 * Y_W + 1;
+  localparam int unsigned ZSUM_W = Z_W + 2;
+  localparam int unsigned ZGAIN = 4;
+  localparam int unsigned ACC_W = 12;
+  localparam int unsigned TH_W = 11;
+  localparam int unsigned PHASE_W = 10;
+  localparam int unsigned HALF_BIT = 1 << (PHASE_W - 1);
+  localparam int unsigned DIST_W = 26;
+  localparam int unsigned TAG_R = 0;
+  localparam int unsigned TAG_W1 = 1;
+  localparam int unsigned TAG_W2 = 2;
+
+  typedef logic signed [FE_W-1:0] x_t;
+  typedef logic signed [Y_W-1:0] y_t;
+  typedef logic signed [PH_W+1:0] ph_t;
+  typedef logic signed [PHASE_W-1:0] phase_t;
+
+  // Per-block side information through the interpolator
+  typedef struct packed {
+    logic [2:0]            count;
+    logic [LANES-1:0]      erase;
+    logic [LANES-1:0]      start;
+    logic [LANES-1:0]      fall;
+    logic                  bank;
+    logic                  tracked;
+    logic                  epoch;
+    logic                  first;
+    logic                  seed;
+    logic                  slip;
+    logic [LANES-1:0][1:0] quarter;
+    logic [LANES-1:0]      win1;
+    logic [LANES-1:0]      win2;
+    logic                  end1;
+    logic                  end2;
+  } side_t;
+
+  set_t set_in;
+  assign set_in = set_bank[in.marker.bank];
+
+  // One when the phase error of window 2 wrapped into the next bit
+  function automatic logic phase_wrapped(logic signed [TH_W-1:0] window_theta,
+                                         logic signed [PHASE_W-1:0] target_theta);
+    logic signed [PHASE_W+2:0] unwrapped;
+    unwrapped = (PHASE_W + 3)'(window_theta) - (PHASE_W + 3)'(target_theta) + (PHASE_W + 3)'(HALF_BIT);
+    return unwrapped >= (PHASE_W + 3)'(HALF_BIT);
+  endfunction
+
+  // Preamble symbol at a quarter position
+  function automatic logic preamble_bit(logic [1:0] position);
+    return position < 2'd2;
+  endfunction
+
+  logic acq_begin;
+  assign acq_begin = in.marker.start && set_in.acq_enable;
+
+  // Sample history
+  in_t in_q;
+  in_t in_q2;
+  in_t in_q3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_q  <= '0;
+      in_q2 <= '0;
+      in_q3 <= '0;
+    end else begin
+      in_q  <= in;
+      in_q2 <= in_q;
+      in_q3 <= in_q2;
+    end
+  end
+
+  // Loop state
+  logic signed [   F_W-1:0] freq;
+  logic signed [KICK_W-1:0] kick;
+  logic                     acquiring;
+  logic                     acquiring_q;
+  logic                     acquiring_done;
+  logic        [       1:0] seed_turn;
+  logic        [       1:0] jump_shift;
+
+  assign acquiring_done = acquiring_q && !acquiring;
+  logic [PH_W+1:0] step_mult[LANES+2];
+  logic            epoch;
+
+  // Step multiples for the next block
+  always_ff @(posedge clk) begin
+    logic signed [PH_W+1:0] step_now;
+    step_now = (PH_W + 2)'({1'b0, set_in.step});
+    if (!acq_begin) step_now = step_now + (PH_W + 2)'(freq >>> F_DROP);
+    for (int i = 0; i < LANES + 2; i++) step_mult[i] <= (PH_W + 2)'(i) * step_now;
+  end
+
+  // NCO
+  logic [ PH_W-1:0] phase;
+  logic [IDX_W-1:0] bit_count;
+  logic [IDX_W-1:0] block_count;
+  logic             start_pending;
+  logic             fall_pending;
+  ph_t              lane_pos      [LANES];
+  logic [      2:0] nco_count;
+  logic             nco_slip;
+  logic             nco_first;
+  logic [IDX_W-1:0] nco_base_bit;
+  logic [IDX_W-1:0] nco_block;
+
+  logic [ PH_W-1:0] phase_next;
+
+  always_comb begin
+    ph_t q;
+    ph_t position[LANES+1];
+    q = ph_t'({1'b0, phase}) + ph_t'(kick);
+    nco_slip = q < 0;
+    for (int j = 0; j <= LANES; j++) begin
+      position[j] = q + ph_t'(step_mult[q<0?j+1 : j]);
+    end
+    nco_count = '0;
+    for (int i = 0; i < LANES; i++) begin
+      lane_pos[i] = position[i];
+      if (position[i] < ph_t'(PH_FOUR)) nco_count = 3'(i + 1);
+    end
+    // Park the phase when the step is below one sample, which is outside the legal range
+    if (position[nco_count] < ph_t'(PH_FOUR)) phase_next = '0;
+    else phase_next = PH_W'(position[nco_count] - ph_t'(PH_FOUR));
+    nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
+    nco_base_bit = nco_first ? '0 : bit_count;
+    nco_block = nco_first ? '0 : block_count;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase         <= '0;
+      bit_count     <= IDX_W'(BIT_MAX);
+      block_count   <= IDX_W'(BIT_MAX);
+      start_pending <= 1'b0;
+      fall_pending  <= 1'b0;
+      epoch         <= 1'b0;
+    end else begin
+      logic [IDX_W:0] bits_next;
+      phase <= phase_next;
+      bits_next = (IDX_W + 1)'(nco_base_bit) + (IDX_W + 1)'(nco_count);
+      bit_count <= bits_next > BIT_MAX ? IDX_W'(BIT_MAX) : IDX_W'(bits_next);
+      block_count <= nco_block == IDX_W'(BIT_MAX) ? nco_block : nco_block + 1'b1;
+      start_pending <= nco_count == '0 && (start_pending || in_q.marker.start);
+      fall_pending <= nco_count == '0 && (fall_pending || in_q.marker.fall);
+      if (acq_begin) epoch <= !epoch;
+    end
+  end
+
+  // Lane set-up for the interpolators
+  side_t                         side1;
+  logic  [LANES-1:0][BASE_W-1:0] base1;
+  logic  [LANES-1:0][  MU_W-1:0] mu1;
+  logic  [IDX_W-1:0]             mark_block;
+  logic  [ PH_W-1:0]             mark_pos;
+  logic  [IDX_W-1:0]             last_block;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side1      <= '0;
+      base1      <= '0;
+      mu1        <= '0;
+      mark_block <= '0;
+      mark_pos   <= '0;
+      last_block <= '0;
+    end else begin
+      side_t side;
+      side = '0;
+      side.count = nco_count;
+      side.bank = in_q.marker.bank;
+      side.tracked = !acquiring;
+      side.seed = acquiring_done;
+      side.slip = nco_slip;
+      side.epoch = epoch;
+      side.first = nco_first;
+      for (int i = 0; i < LANES; i++) begin
+        logic [IDX_W:0] index;
+        index = (IDX_W + 1)'(nco_base_bit) + (IDX_W + 1)'(i);
+        if (3'(i) < nco_count) begin
+          base1[i] <= BASE_W'(lane_pos[i] >>> PH_FRAC);
+          mu1[i]   <= MU_W'(lane_pos[i] >>> (PH_FRAC - MU_W));
+          side.quarter[i] = index[1:0];
+          side.win1[i] = index < WIN_LEN;
+          side.win2[i] = index >= WIN_LEN && index <= WIN2_END;
+          if (index == WIN_LEN - 1) side.end1 = 1'b1;
+          if (index == WIN2_END) begin
+            side.end2 = 1'b1;
+            last_block <= nco_block;
+          end
+          if (index == MARK_BIT) begin
+            mark_block <= nco_block;
+            mark_pos   <= PH_W'(lane_pos[i]);
+          end
+        end else begin
+          base1[i] <= '0;
+          mu1[i]   <= '0;
+        end
+      end
+      if (nco_count != '0) begin
+        side.start[0] = start_pending || in_q.marker.start;
+        side.fall[0]  = fall_pending || in_q.marker.fall;
+      end
+      side1 <= side;
+    end
+  end
+
+  // Sample selection
+  x_t                 window       [WINDOW];
+  logic  [WINDOW-1:0] window_erase;
+  x_t                 taps         [ LANES] [4];
+  side_t              side2;
+
+  always_comb begin
+    window[0] = $signed(in_q3.x[LANES-1]);
+    window_erase[0] = in_q3.erase[LANES-1];
+    for (int j = 0; j < LANES; j++) begin
+      window[j+1] = $signed(in_q2.x[j]);
+      window_erase[j+1] = in_q2.erase[j];
+    end
+    window[LANES+1] = $signed(in_q.x[0]);
+    window[LANES+2] = $signed(in_q.x[1]);
+    window_erase[LANES+1] = in_q.erase[0];
+    window_erase[LANES+2] = in_q.erase[1];
+    for (int i = 0; i < LANES; i++) begin
+      for (int k = 0; k < 4; k++) taps[i][k] = window[int'(base1[i])+k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side2 <= '0;
+    end else begin
+      side_t side;
+      side = side1;
+      for (int i = 0; i < LANES; i++) begin
+        side.erase[i] = 3'(i) < side1.count
+            && (window_erase[int'(base1[i])+1] || window_erase[int'(base1[i])+2]);
+      end
+      side2 <= side;
+    end
+  end
+
+  // Interpolators
+  y_t y5[LANES];
+
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    sol_itr_farrow #(
+        .X_W (FE_W),
+        .MU_W(MU_W),
+        .Y_W (Y_W)
+    ) u_farrow (
+        .clk(clk),
+        .x  (taps[i]),
+        .mu (mu1[i]),
+        .y  (y5[i])
+    );
+  end
+
+  side_t side3;
+  side_t side4;
+  side_t side5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side3 <= '0;
+      side4 <= '0;
+      side5 <= '0;
+    end else begin
+      side3 <= side2;
+      side4 <= side3;
+      side5 <= side4;
+    end
+  end
+
+  // Slicer
+  logic [1:0] history;
+  set_t       set5;
+  assign set5 = set_bank[side5.bank];
+
+  side_t side6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history  <= '0;
+      out      <= '0;
+      loop_err <= '0;
+      side6    <= '0;
+    end else begin
+      logic        [        1:0] past;
+      logic signed [LEVEL_W-1:0] feedback;
+      logic signed [LEVEL_W-1:0] level;
+      logic signed [LEVEL_W-1:0] error;
+      logic                      decision;
+      logic signed [LEVEL_W-1:0] h0;
+      logic signed [LEVEL_W-1:0] h1;
+      logic signed [LEVEL_W-1:0] h2;
+      h0   = LEVEL_W'($signed(set5.nominal[0]));
+      h1   = LEVEL_W'($signed(set5.nominal[1]));
+      h2   = LEVEL_W'($signed(set5.nominal[2]));
+      past = history;
+      if (side5.seed) begin
+        past[0] = preamble_bit(side5.quarter[0] - 2'd1 + seed_turn + 2'(side5.slip));
+        past[1] = preamble_bit(side5.quarter[0] - 2'd2 + seed_turn + 2'(side5.slip));
+      end
+      out <= '0;
+      loop_err <= '0;
+      out.count <= side5.count;
+      out.bank <= side5.bank;
+      for (int i = 0; i < LANES; i++) begin
+        if (3'(i) < side5.count) begin
+          feedback = (past[0] ? h1 : -h1) + (past[1] ? h2 : -h2);
+          decision = LEVEL_W'(y5[i]) - feedback >= 0;
+          level = (decision ? h0 : -h0) + feedback;
+          if (level > 2 ** (Y_W - 1) - 1) level = LEVEL_W'(2 ** (Y_W - 1) - 1);
+          else if (level < -(2 ** (Y_W - 1))) level = LEVEL_W'(-(2 ** (Y_W - 1)));
+          error = LEVEL_W'(y5[i]) - level;
+          if (error > 2 ** (ERR_W - 1) - 1) error = LEVEL_W'(2 ** (ERR_W - 1) - 1);
+          else if (error < -(2 ** (ERR_W - 1))) error = LEVEL_W'(-(2 ** (ERR_W - 1)));
+          out.y[i] <= y5[i];
+          out.dec[i] <= decision;
+          out.erase[i] <= side5.erase[i];
+          out.start[i] <= side5.start[i];
+          out.fall[i] <= side5.fall[i];
+          loop_err.valid[i] <= side5.tracked && !side5.erase[i];
+          loop_err.err[i] <= ERR_W'(error);
+          loop_err.level[i] <= Y_W'(level);
+          past = {past[0], decision};
+        end
+      end
+      history <= past;
+      side6   <= side5;
+    end
+  end
+
+  // Preamble DFT windows
+  logic signed [ACC_W-1:0] acc_i      [2];
+  logic signed [ACC_W-1:0] acc_q      [2];
+  logic                    done1;
+  logic                    done2;
+  logic                    done_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_i      <= '{default: '0};
+      acc_q      <= '{default: '0};
+      done1      <= 1'b0;
+      done2      <= 1'b0;
+      done_epoch <= 1'b0;
+    end else begin
+      logic signed [ACC_W-1:0] sum_i[2];
+      logic signed [ACC_W-1:0] sum_q[2];
+      logic                    live;
+      live = side5.epoch == epoch;
+      for (int w = 0; w < 2; w++) begin
+        sum_i[w] = side5.first ? '0 : acc_i[w];
+        sum_q[w] = side5.first ? '0 : acc_q[w];
+      end
+      for (int i = 0; i < LANES; i++) begin
+        int w;
+        w = side5.win2[i] ? 1 : 0;
+        if (live && (side5.win1[i] || side5.win2[i])) begin
+          case (side5.quarter[i])
+            2'd0: sum_i[w] = sum_i[w] + ACC_W'(y5[i]);
+            2'd1: sum_q[w] = sum_q[w] - ACC_W'(y5[i]);
+            2'd2: sum_i[w] = sum_i[w] - ACC_W'(y5[i]);
+            default: sum_q[w] = sum_q[w] + ACC_W'(y5[i]);
+          endcase
+        end
+      end
+      acc_i <= sum_i;
+      acc_q <= sum_q;
+      done1 <= live && side5.end1;
+      done2 <= live && side5.end2;
+      done_epoch <= side5.epoch;
+    end
+  end
+
+  // Target tone captured at the start marker
+  logic signed [ACC_W-1:0] target_re;
+  logic signed [ACC_W-1:0] target_im;
+  logic                    target_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_re   <= '0;
+      target_im   <= '0;
+      target_load <= 1'b0;
+    end else begin
+      target_load <= acq_begin;
+      if (acq_begin) begin
+        target_re <= ACC_W'($signed(set_in.nominal[0])) - ACC_W'($signed(set_in.nominal[2]));
+        target_im <= -ACC_W'($signed(set_in.nominal[1]));
+      end
+    end
+  end
+
+  // Angle pipeline
+  logic                    angle_in_valid;
+  logic signed [ACC_W-1:0] angle_re;
+  logic signed [ACC_W-1:0] angle_im;
+  logic        [      1:0] angle_in_tag;
+  logic                    angle_valid;
+  logic signed [ TH_W-1:0] angle_theta;
+  logic        [      1:0] angle_tag;
+  logic        [      1:0] angle_quadrant;
+
+  always_comb begin
+    angle_in_valid = target_load || ((done1 || done2) && done_epoch == epoch);
+    angle_re = target_re;
+    angle_im = target_im;
+    angle_in_tag = 2'(TAG_R);
+    if (done1) begin
+      angle_re = acc_i[0];
+      angle_im = acc_q[0];
+      angle_in_tag = 2'(TAG_W1);
+    end else if (done2) begin
+      angle_re = acc_i[1];
+      angle_im = acc_q[1];
+      angle_in_tag = 2'(TAG_W2);
+    end
+  end
+
+  sol_itr_angle #(
+      .IN_W (ACC_W),
+      .TAG_W(2),
+      .TH_W (TH_W)
+  ) u_angle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (acq_begin),
+      .in_valid (angle_in_valid && !acq_begin),
+      .re       (angle_re),
+      .im       (angle_im),
+      .in_tag   (angle_in_tag),
+      .out_valid(angle_valid),
+      .theta    (angle_theta),
+      .out_tag  (angle_tag),
+      .quadrant (angle_quadrant)
+  );
+
+  // Phase and drift of window 2
+  phase_t                   theta_target;
+  logic        [       1:0] turn_target;
+  logic        [       1:0] data_turn;
+  phase_t                   theta_first;
+  logic                     solve_valid;
+  phase_t                   phase_error;
+  phase_t                   drift;
+  logic                     jump_valid;
+  logic signed [KICK_W+8:0] jump_phase;
+  logic signed [DIST_W-1:0] jump_dist;
+  logic        [STEP_W-1:0] acq_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_target <= '0;
+      turn_target  <= '0;
+      data_turn    <= '0;
+      theta_first  <= '0;
+      solve_valid  <= 1'b0;
+      phase_error  <= '0;
+      drift        <= '0;
+      jump_valid   <= 1'b0;
+      jump_phase   <= '0;
+      jump_dist    <= '0;
+      acq_step     <= '0;
+    end else begin
+      if (acq_begin) acq_step <= set_in.step;
+      solve_valid <= 1'b0;
+      if (angle_valid && !acq_begin) begin
+        if (angle_tag == 2'(TAG_R)) begin
+          theta_target <= PHASE_W'(angle_theta);
+          turn_target  <= angle_quadrant;
+        end
+        if (angle_tag == 2'(TAG_W1)) theta_first <= PHASE_W'(angle_theta);
+        if (angle_tag == 2'(TAG_W2)) begin
+          solve_valid <= 1'b1;
+          phase_error <= PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
+          drift <= PHASE_W'(angle_theta) - theta_first;
+          data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
+        end
+      end
+      jump_valid <= solve_valid && !acq_begin;
+      if (solve_valid) begin
+        logic signed [IDX_W+1:0] blocks;
+        blocks = (IDX_W + 2)'(last_block) - (IDX_W + 2)'(mark_block) + (IDX_W + 2)'(JUMP_DELAY);
+        jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step});
+        jump_dist <= (DIST_W'(blocks) <<< (PH_FRAC + 2)) + DIST_W'({1'b0, acq_step})
+            - DIST_W'({1'b0, mark_pos});
+      end
+    end
+  end
+
+  // Loop filter and acquisition control
+  logic signed [ZSUM_W-1:0] z_sum;
+  set_t                     set_loop;
+  assign set_loop = set_in;
+
+  logic signed [F_W-1:0] freq_preset;
+  logic signed [KICK_W+1:0] jump_kick;
+
+  always_comb begin
+    logic signed [F_W+STEP_W:0] product;
+    logic signed [F_W+STEP_W:0] rounded;
+    logic signed [DIST_W+PHASE_W:0] extrapolated;
+    logic signed [KICK_W+8:0] correction;
+    logic signed [KICK_W+8:0] half;
+    product = (F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'({1'b0, acq_step});
+    rounded = -((product + 32) >>> 6);
+    if (rounded > F_LIMIT) freq_preset = F_W'(F_LIMIT);
+    else if (rounded < -F_LIMIT) freq_preset = F_W'(-F_LIMIT);
+    else freq_preset = F_W'(rounded);
+    extrapolated = (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist);
+    correction = ((jump_phase + (1 << 9)) >>> 10)
+        + (KICK_W + 9)'((extrapolated + (1 << 13)) >>> 14);
+    half = (KICK_W + 9)'({1'b0, acq_step}) >>> 1;
+    jump_shift = 2'd0;
+    if (correction > half) begin
+      correction = correction - (KICK_W + 9)'({1'b0, acq_step});
+      jump_shift = 2'd1;
+    end else if (correction < -half) begin
+      correction = correction + (KICK_W + 9)'({1'b0, acq_step});
+      jump_shift = 2'd3;
+    end
+    if (correction > (1 << PH_FRAC)) correction = (1 << PH_FRAC);
+    else if (correction < -(1 << PH_FRAC)) correction = -(1 << PH_FRAC);
+    jump_kick = -(KICK_W + 2)'(correction);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq        <= '0;
+      kick        <= '0;
+      acquiring   <= 1'b0;
+      acquiring_q <= 1'b0;
+      seed_turn   <= '0;
+    end else begin
+      logic signed [ZSUM_W+ZGAIN:0] scaled;
+      logic signed [ZSUM_W+ZGAIN:0] kick_next;
+      logic signed [         F_W:0] freq_next;
+      acquiring_q <= acquiring;
+      scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
+      kick_next = -(scaled >>> set_loop.kp_shift);
+      freq_next = (F_W + 1)'(freq) - (F_W + 1)'(scaled >>> set_loop.ki_shift);
+      if (acq_begin) begin
+        freq      <= '0;
+        kick      <= '0;
+        acquiring <= 1'b1;
+      end else if (acquiring) begin
+        kick <= '0;
+        if (solve_valid) freq <= freq_preset;
+        if (jump_valid) begin
+          kick      <= KICK_W'(jump_kick);
+          seed_turn <= data_turn + jump_shift;
+          acquiring <= 1'b0;
+        end
+      end else if (!set_loop.loop_freeze) begin
+        if (kick_next > KICK_LIMIT) kick <= KICK_W'(KICK_LIMIT);
+        else if (kick_next < -KICK_LIMIT) kick <= KICK_W'(-KICK_LIMIT);
+        else kick <= KICK_W'(kick_next);
+        if (freq_next > F_LIMIT) freq <= F_W'(F_LIMIT);
+        else if (freq_next < -F_LIMIT) freq <= F_W'(-F_LIMIT);
+        else freq <= F_W'(freq_next);
+      end else begin
+        kick <= '0;
+      end
+    end
+  end
+
+  // Mueller-Muller detector
+  y_t                    last_y;
+  y_t                    last_level;
+  logic                  last_ok;
+  logic signed [Z_W-1:0] z_term     [LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_y     <= '0;
+      last_level <= '0;
+      last_ok    <= 1'b0;
+      z_term     <= '{default: '0};
+      z_sum      <= '0;
+    end else begin
+      y_t                       prev_y;
+      y_t                       prev_level;
+      logic                     prev_ok;
+      logic                     ok;
+      y_t                       this_y;
+      y_t                       this_level;
+      logic signed [   Z_W-1:0] early;
+      logic signed [   Z_W-1:0] late;
+      logic signed [ZSUM_W-1:0] total;
+      prev_y = last_y;
+      prev_level = last_level;
+      prev_ok = last_ok;
+      for (int i = 0; i < LANES; i++) begin
+        this_y = out.y[i];
+        this_level = loop_err.level[i];
+        ok = side6.tracked && !out.erase[i];
+        early = Z_W'(prev_y) * Z_W'(this_level);
+        late = Z_W'(this_y) * Z_W'(prev_level);
+        z_term[i] <= (3'(i) < out.count && ok && prev_ok) ? early - late : '0;
+        if (3'(i) < out.count) begin
+          prev_y = this_y;
+          prev_level = this_level;
+          prev_ok = ok;
+        end
+      end
+      last_y <= prev_y;
+      last_level <= prev_level;
+      last_ok <= prev_ok;
+      total = '0;
+      for (int i = 0; i < LANES; i++) total = total + ZSUM_W'(z_term[i]);
+      z_sum <= total;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Output invariants
+  assert property (@(posedge clk) disable iff (!rst_n) out.count <= 3'(LANES))
+  else $error("sol_itr: more than four bits in a clock");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (out.start | out.fall) == '0 || out.count
+      != '0)
+  else $error("sol_itr: marker on a clock without bits");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (out.start & ~4'b0001) == '0)
+  else $error("sol_itr: start marker off lane 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) phase < PH_W'(PH_FOUR))
+  else $error("sol_itr: NCO phase out of range");
+`endif
+
+endmodule
