@@ -1,0 +1,177 @@
+Two-dimensional equalizer (sol_eq2d)
+====================================
+
+Each track has one ``sol_eq2d``. It sums one 10-tap FIR per reader over the
+aligned stream, slices the result against the track's monic GPR target with
+decision feedback, and adapts both the FIR taps (sign-data LMS) and the target
+(LMS). It writes four equalized samples per data word to the sector buffer and
+reports the adapted target and the error and signal energies at the end of
+each sector.
+
+Ports
+-----
+
+=================  =====  ===================  ====================================
+Port               Dir    Type                 Meaning
+=================  =====  ===================  ====================================
+``clk``            in     logic
+``rst_n``          in     logic                asynchronous reset, active low
+``in``             in     ``sol_aligned_t``    aligned stream from ``sol_sync``
+``set_bank[2]``    in     ``sol_eq_set_t``     this track's settings in banks 0, 1
+``out``            out    ``sol_wr_req_t``     equalized samples, registered
+``desc``           out    ``sol_eq_desc_t``    sector results, registered
+=================  =====  ===================  ====================================
+
+Number formats
+--------------
+
+=============================  ========  =========  ===========================
+Quantity                       Bits      Format     Meaning of one LSB
+=============================  ========  =========  ===========================
+FIR tap ``c[r][k]``            10        Q1.8       1/256
+FIR tap accumulator            20        Q1.18      1/262144
+target tap ``g_i``             8         Q2.5       1/32
+target accumulator             18        Q2.15      1/32768
+sample ``x`` (``in.y``)        8         integer
+equalized sample ``z``         8         integer
+target output ``T``, error     12        integer    one LSB of ``z``
+=============================  ========  =========  ===========================
+
+``set.taps[r][k]`` is tap ``k`` of reader ``r``. ``set.target[i-1]`` is
+``g_i`` for ``i = 1 .. ISI_MEM``. The leading target tap ``g_0`` is 1.0 (32 in
+Q2.5) and is not stored or adapted, so the target stays monic.
+
+Positions
+---------
+
+A sector arrives as ``W = (N + 16) / 4`` words. Word ``v`` holds positions
+``n = 4v - 8 + i`` (lane ``i``), so data bit 0 is position 0 and the stream
+covers positions -8 to ``N + 7``. In the formulas below ``x_r[n]`` is reader
+``r``'s sample at position ``n`` and is zero for ``n < -8``. The equalizer
+computes positions -8 to ``N - 1`` (words 0 to ``N / 4 + 1``). The last two
+words only supply look-ahead.
+
+Equalizer
+---------
+
+Tap 4 is the centre tap, so the FIR looks 4 samples ahead and 5 back::
+
+   acc[n] = sum over r, k = 0..9 of c[r][k] * x_r[n + 4 - k]
+   z[n]   = sat(rnd(acc[n], 8), 8)
+
+The sum is exact (24 bits). The erasure flag of position ``n`` is the OR over
+readers of ``erase`` at position ``n``, the sample under the centre tap.
+
+Slicer
+------
+
+The slicer decides ``b[n]`` (0 or 1, symbol ``a[n] = 2b[n] - 1``) from the
+previous ``ISI_MEM`` decisions. With ``c = sum over i = 1..ISI_MEM of
+b[n-i] << (i-1)``::
+
+   ISI[c] = sum over i = 1..ISI_MEM of g_i * a[n-i]
+   b[n]   = 1 if z[n] >= ISI[c], else 0
+   T[n]   = 32 * a[n] + ISI[c]
+   e[n]   = z[n] - T[n]
+
+The target output is in units of ``z``, so a lone symbol on the leading tap
+gives ``z = 32``, the scale of the row detector. Decisions before position -8
+are taken as ``b = 0``. The slicer's own decisions on positions -8 to -1 (the
+end of the sync mark) are the history of data bit 0. Nothing here saturates.
+
+Adaptation
+----------
+
+Only data positions (0 to ``N - 1``) without an erasure adapt. With
+``mask[n] = 1`` for such positions and 0 otherwise, word ``v`` contributes,
+summed over its four positions::
+
+   U[r][k] = sum of mask[n] * e[n] * s(x_r[n + 4 - k])
+   G[i]    = sum of mask[n] * e[n] * a[n - i]
+
+where ``s(x) = +1`` for ``x >= 0`` and -1 otherwise. After word ``v`` the
+accumulators are updated, unless the freeze bit of the current bank is set::
+
+   A[r][k] = sat(A[r][k] - (U[r][k] >> tap_shift), 20)
+   B[i]    = sat(B[i]    + (G[i]    >> target_shift), 18)
+
+The taps in use are ``c[r][k] = A[r][k] >> 10`` and ``g_i = B[i] >> 10``.
+Because the updates are pipelined, word ``v`` is equalized with the FIR taps
+after the updates of words up to ``v - 8`` and sliced with the target after
+the updates of words up to ``v - 6``. These delays count words of the
+sector, not clocks, and do not depend on gaps in the aligned stream.
+
+Banks and sector start
+----------------------
+
+The equalizer follows the bank of the aligned stream (``in.bank`` on the word
+with ``first``). When a sector's first word arrives with a bank different
+from the current one, or for the first sector after reset, the accumulators
+are loaded from that bank's ``taps`` and ``target`` with zero fractions.
+Otherwise they continue from the previous sector, including every update of
+that sector, even if it was aborted. ``tap_shift``, ``target_shift`` and the
+freeze bits are always read from the current bank.
+
+Output and sector results
+-------------------------
+
+``out`` carries one entry per data word, in order, with ``z`` and ``erase``
+of its four positions in lanes 0 to 3. ``first`` is set on the first data word
+(positions 0 to 3) and ``last`` on the last (positions ``N - 4`` to
+``N - 1``). If the aligned stream shows ``aborted``, ``out`` shows one clock
+with ``aborted`` set and ``valid`` clear after the sector's last entry, and no
+``desc`` is issued. This clock is shown only if the sector's ``first`` entry
+went out, so the writer never sees an abort without a start. Because the last
+data word is launched only by the sector's final word, ``aborted`` never
+follows ``last``.
+
+``desc`` is valid for one clock after the sector's last data word.
+
+====================  ====================================================
+Field                 Value
+====================  ====================================================
+``target``            ``g_i`` after the updates of every word of the sector
+``err_energy``        sum of ``mask[n] * e[n]^2``, unsigned, saturating at
+                      ``2^32 - 1``
+``sig_energy``        sum of ``mask[n] * T[n]^2``, saturating likewise
+``erasures``          number of data positions with an erasure
+====================  ====================================================
+
+The energies are in LSBs of ``z`` squared and are counted even while
+adaptation is frozen.
+
+Pipeline
+--------
+
+The pipeline advances only in steps. A step is a clock in which ``in.valid``
+or ``in.aborted`` is set, or one of the 12 drain clocks that follow the final
+word of a sector (word ``W - 1``) or an abort. Word ``v`` is launched in the
+step in which word ``v + 2`` arrives, and moves one stage per step.
+
+======  ==============================================================
+Step    Stage
+======  ==============================================================
+a       word ``v + 2`` arrives and launches word ``v``
+a + 1   products ``c * x`` with the taps of this step
+a + 2   sum of the 10 products of each reader
+a + 3   sum over readers, rounding and saturation to ``z``
+a + 4   compare ``z`` with every ``ISI`` entry, ``out`` is loaded
+a + 5   decision chain over the four positions
+a + 6   ``T`` and ``e``
+a + 7   gradients ``U`` and ``G``, squares
+a + 8   accumulator update, sums of the squares
+a + 9   energy accumulation
+a + 10  ``desc`` is loaded for the last data word
+======  ==============================================================
+
+``out`` and ``desc`` are visible in the clock after the step that loads them.
+``sol_sync`` leaves at least 16 clocks between sectors, so every update of a
+sector lands before the next sector's first word. The decision chain is the
+one single-cycle loop of the unit.
+
+Reset
+-----
+
+Reset clears the pipeline valid bits, the current bank and the loaded flag.
+``out`` and ``desc`` are zero during reset. The accumulators are loaded by the
+first sector after reset.

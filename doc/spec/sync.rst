@@ -1,0 +1,203 @@
+Sync and deskew (sol_sync)
+==========================
+
+One ``sol_sync`` serves every reader. It finds the sync mark in each reader's
+tentative bits, measures the downtrack skew of each reader, and writes each
+reader's bits into a ring. Once the marks are known it pops four bits of every
+reader per clock, starting 8 bits before the first data bit of each reader,
+so that the equalizers see the same bit time from every reader.
+
+Ports
+-----
+
+====================  =====  ==================================  ================================
+Port                  Dir    Type                                Meaning
+====================  =====  ==================================  ================================
+``clk``               in     logic
+``rst_n``             in     logic                               asynchronous reset, active low
+``bits[NREADERS]``    in     ``sol_bits_t``                      bits of each reader from timing
+                                                                 recovery
+``set_bank[2]``       in     ``sol_sync_set_t``                  sync settings of banks 0 and 1
+``sector_bits_bank``  in     ``logic [POS_W-1:0]`` x 2           ``det.sector_bits`` of each bank
+``out``               out    ``sol_aligned_t``                   aligned stream, registered
+``evt``               out    ``sol_sync_evt_t``                  sector outcome, registered
+====================  =====  ==================================  ================================
+
+Input bits
+----------
+
+In each clock reader ``r`` delivers ``bits[r].count`` bits (0 to 4) in lanes
+``0`` to ``count - 1``, the earliest in lane 0. Lanes at or above ``count``
+are ignored, including their marker flags. A bit carries ``y`` (the sample),
+``dec`` (the tentative decision), ``erase``, and the marker flags ``start``
+and ``fall``. ``bank`` is the bank of a start marker in the same clock.
+
+The bits of each reader are handled one at a time in lane order, except for
+the marker order given under the gate fall rules.
+
+Sector stream of a reader
+-------------------------
+
+The bit that carries ``start`` is bit ``j = 0`` of reader ``r``'s stream for
+the new sector. Bits ``j < open`` are skipped. Bit ``j = open + p`` is written
+into the reader's ring at sector position ``p``, so position 0 is the first
+bit after the open region. All positions below are sector positions, counted
+per reader.
+
+The settings of a sector are those of the bank carried by the first start
+marker that arrives (the lowest-numbered reader if several arrive in one
+clock). ``open``, ``window``, ``pattern`` and ``threshold`` are read from
+``set_bank[bank]``, and ``N`` from ``sector_bits_bank[bank]``. A threshold of
+3 acts as 2.
+
+Mark search
+-----------
+
+A mark that ends at position ``m`` occupies positions ``m - 16`` to ``m - 1``,
+and ``m`` is the position of the first data bit. Candidate ``m`` is accepted
+when ``16 <= m <= window`` and the Hamming distance between the decisions at
+positions ``m - 16 .. m - 1`` and ``pattern`` is at most the threshold. The
+decision at ``m - 16`` is compared with ``pattern[15]``, so the mark is sent
+most significant bit first. A reader's mark is its accepted candidate with the
+smallest ``m``, and the reader stops searching once it has one.
+
+Resolution
+----------
+
+Let ``m_min`` be the smallest mark position among the readers that have a mark,
+and ``e`` the lowest-numbered reader with that position. The limit is
+``L = min(window, m_min + 64)``, or ``L = window`` while no reader has a mark.
+Reader ``r`` is found when its mark satisfies ``m_r <= L``.
+
+The resolution condition holds once every reader has seen the start marker and
+either has a mark or has written ``L`` or more bits. The sector is then
+resolved as follows.
+
+* If no reader has a mark, the sector fails sync.
+* Otherwise each found reader starts at ``m_r``. A reader that is not found is
+  missing, and its start is
+  ``m_r = clamp(m_min + clamp(S_r - S_e, -64, 64), 8, L)``,
+  where ``S`` are the stored skews.
+
+The skew of every reader is ``skew_r = sat(m_r - m_0, SKEW_W)``, using the
+derived start for missing readers. At resolution the stored skew ``S_r`` of
+every found reader is set to ``skew_r``. Stored skews of missing readers keep
+their value. Reset sets every stored skew to zero.
+
+Note that a reader whose mark lies more than 64 bits after ``m_min`` is
+missing even though it found a mark, and that its stored skew then keeps its
+old value.
+
+Aligned stream
+--------------
+
+Reader ``r`` delivers positions ``m_r - 8`` to ``m_r + N + 7`` of its stream,
+which are ``(N + 16) / 4`` words of four bits. Word ``w`` holds, in lane ``i``,
+the bit at position ``m_r - 8 + 4w + i`` of every reader ``r`` (``y`` and
+``erase``). The words carry these flags.
+
+=========  =================================================================
+Field      Set on
+=========  =================================================================
+``valid``  every word
+``first``  word 0
+``data``   words 2 to ``N / 4 + 1``
+``last``   word ``N / 4 + 1``, which holds data bit ``N - 1``
+``bank``   every word, the sector's bank
+=========  =================================================================
+
+A word is popped in a clock when the sector is being delivered and every
+reader's ring holds the next four bits of the sector. The word appears on
+``out`` in the next clock. Gaps between words are therefore normal whenever
+the bit rate is below four bits per clock.
+
+Delivery of a sector starts after resolution, but its first pop is never
+earlier than 18 clocks after the previous sector's final pop or abort. Under
+the formatter timing this wait never delays a sector. It gives the equalizer a
+quiet gap of at least 16 clocks between sectors.
+
+Ring
+----
+
+Each reader's ring holds 160 bit times (``RING_BITS``). This covers the case
+where a missing reader leads the earliest mark by 64 bits and the search runs
+64 bits past that mark. A reader's bit is written into the ring when its
+current sector is past the open region and still needs the bit (position below
+``m_r + N + 8``, or any position before resolution). Other bits are dropped.
+
+Before resolution a ring keeps the most recent 160 bits. After resolution,
+while the sector waits for delivery, a start position that falls more than 160
+bits behind a reader's write position aborts the sector. During delivery, a
+bit that would overwrite a bit that has not been popped aborts the sector.
+Neither case happens when the skews stay within 64 bits.
+
+Gate fall and new start markers
+-------------------------------
+
+A fall marker on reader ``r`` applies to the newest sector whose start marker
+reader ``r`` has seen. Within one clock a reader's fall is handled before its
+start marker, whatever lanes they ride on, and only the first start marker of
+a reader in a clock counts.
+
+* Before resolution, a fall aborts the sector.
+* After resolution, a fall at position ``q`` aborts the sector when
+  ``q < m_r + N + 8``, that is, when reader ``r`` has not yet delivered every
+  bit that the sector needs. Otherwise the fall is ignored and the sector
+  completes.
+* With no sector in progress, a fall is ignored.
+
+A start marker on reader ``r`` joins the sector that is searching if reader
+``r`` has not yet seen that sector's start. Otherwise it begins a new sector,
+and the sector that is still searching or waiting for delivery is aborted.
+Either way, a sector that is being delivered is aborted only if reader ``r``
+still owes it bits, using the same test as for a fall. Otherwise its remaining
+words are popped while the new sector searches. The formatter timing keeps a
+start marker from arriving while a reader still owes bits. Note that a sector
+cannot resolve until every reader has seen its start marker.
+
+When a sector is aborted during delivery, ``out`` shows one clock with
+``aborted`` set, ``valid`` clear and the sector's ``bank``, after its last
+popped word. A sector that is aborted before its first word shows nothing on
+``out``.
+
+Events
+------
+
+Every sector that reaches a start marker produces exactly one event on
+``evt``, valid for one clock, in sector order.
+
+==============  ==========================================  ===================
+Outcome         Clock of ``evt.valid``                      Fields
+==============  ==========================================  ===================
+found           with word 4 of the sector on ``out``        ``missing``, ``skew``
+sync failure    the clock after resolution                  ``sync_fail``
+aborted         the clock after the abort, if word 4 has    ``aborted``, and
+                not been popped                             ``missing`` and
+                                                            ``skew`` if resolved
+==============  ==========================================  ===================
+
+The found event waits for word 4 because that word lets the equalizer emit the
+sector's first data word, so the event always reaches the scheduler before the
+writer's ``first``. A sector that is aborted after word 4 has already reported
+found, and its abort is seen only on ``out`` (and from there on the writer
+stream). Fields that do not apply are zero. When an older sector and a newer one
+have an event in the same clock, the newer one is delayed by one clock.
+
+Timing
+------
+
+Bits presented on ``bits`` in clock ``c`` are registered at its end and
+written into the ring at the end of ``c + 1``. A mark found among them is
+known at the end of ``c + 1``. The resolution condition is tested from the
+registered state, so it can first hold in clock ``c + 2``. When it holds in
+clock ``t``, the outcome is registered at the end of ``t + 2``, which is the
+moment of resolution. The first pop is in ``t + 4`` at the earliest, and each
+popped word is on ``out`` one clock after its pop. A fall that is handled in
+clock ``t + 2`` or earlier counts as before resolution.
+
+Reset
+-----
+
+Reset clears every sector in progress, the stored skews and the rings' fill
+state. ``out`` and ``evt`` are zero during reset and in the first clock after
+it. The ring contents are not reset and are never read before being written.

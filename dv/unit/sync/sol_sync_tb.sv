@@ -1,0 +1,620 @@
+// Sync and deskew unit testbench
+
+module sol_sync_tb;
+
+  import sol_pkg::*;
+
+  localparam int READERS = NREADERS;
+  localparam int PREAMBLE = 256;
+  localparam int POSTAMBLE = 100;
+  localparam int LEAD_IN = 300;
+  localparam int PRE_BITS = 8;
+  localparam int POST_BITS = 8;
+  localparam int SKEW_LIMIT = 64;
+  localparam int ERASED = 420;
+  localparam int DRIFT = 6;
+  localparam int CLOCK_LIMIT = 400000;
+  localparam int SETTLE_CLOCKS = 2000;
+  localparam int REPORT_WORD = 4;
+
+  typedef enum int {
+    FALL_NONE,
+    FALL_EARLY,
+    FALL_MID,
+    FALL_EXACT,
+    FALL_SHORT
+  } fall_e;
+
+  typedef enum int {
+    OUT_FOUND,
+    OUT_FAIL,
+    OUT_ABORTED
+  } outcome_e;
+
+  typedef struct {
+    logic [Y_W-1:0] y;
+    bit dec;
+    bit erase;
+    bit start;
+    bit fall;
+    bit bank;
+  } stream_bit_t;
+
+  typedef struct {
+    int    bank;
+    int    skew[READERS];
+    int    errors[READERS];
+    int    lead;
+    fall_e fall;
+  } sector_spec_t;
+
+  typedef struct {
+    outcome_e outcome;
+    outcome_e reported;
+    bit resolved;
+    bit [READERS-1:0] missing;
+    logic [READERS-1:0][SKEW_W-1:0] skew;
+    int words;
+    int base;
+    int first[READERS];
+    bit bank;
+    int n;
+    string name;
+  } expect_t;
+
+  // Clock, reset and the unit
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  sol_bits_t bits[READERS];
+  sol_sync_set_t set_bank[2];
+  logic [POS_W-1:0] sector_bits_bank[2];
+  sol_aligned_t out;
+  sol_sync_evt_t evt;
+
+  always #1 clk = ~clk;
+
+  sol_sync u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .bits            (bits),
+      .set_bank        (set_bank),
+      .sector_bits_bank(sector_bits_bank),
+      .out             (out),
+      .evt             (evt)
+  );
+
+  // Test state
+  stream_bit_t stream[READERS][$];
+  bit track_bits[$];
+  sector_spec_t specs[$];
+  expect_t expected[$];
+  int start_time[$];
+  int stored_skew[READERS];
+  int passed = 0;
+  int failed = 0;
+  int clocks = 0;
+  bit checking = 1'b0;
+  int evt_index = 0;
+  int word_sector = 0;
+  int word_index = 0;
+  int lane_hits[4][4];
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // Watchdog
+  always @(posedge clk) begin
+    clocks++;
+    if (clocks > CLOCK_LIMIT) begin
+      $error("watchdog: no progress after %0d clocks", clocks);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "hung");
+    end
+  end
+
+  // Settings of both banks
+  task automatic set_banks(input int n0, input int n1);
+    set_bank[0].pattern = 16'hF0B2;
+    set_bank[0].threshold = 2'd2;
+    set_bank[0].open = 10'd40;
+    set_bank[0].window = 10'd400;
+    set_bank[1].pattern = 16'h9D1C;
+    set_bank[1].threshold = 2'd1;
+    set_bank[1].open = 10'd24;
+    set_bank[1].window = 10'd360;
+    sector_bits_bank[0] = POS_W'(n0);
+    sector_bits_bank[1] = POS_W'(n1);
+  endtask
+
+  function automatic int max_skew(input sector_spec_t spec);
+    int result = 0;
+    for (int r = 0; r < READERS; r++) if (spec.skew[r] > result) result = spec.skew[r];
+    return result;
+  endfunction
+
+  function automatic int clamp(input int value, input int low, input int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int saturate_skew(input int value);
+    return clamp(value, -(1 << (SKEW_W - 1)), (1 << (SKEW_W - 1)) - 1);
+  endfunction
+
+  // Build the track and every reader's stream for a list of sectors
+  task automatic build_streams();
+    int base[$];
+    int length;
+    int total;
+    track_bits.delete();
+    start_time.delete();
+    for (int r = 0; r < READERS; r++) stream[r].delete();
+
+    // Lay out the sectors on the track
+    length = LEAD_IN;
+    repeat (LEAD_IN) track_bits.push_back(1'($urandom_range(0, 1)));
+    foreach (specs[k]) begin
+      int n = int'(sector_bits_bank[specs[k].bank]);
+      logic [SYNC_W-1:0] pattern = set_bank[specs[k].bank].pattern;
+      base.push_back(length);
+      for (int i = 0; i < PREAMBLE; i++) track_bits.push_back((i % 4) < 2);
+      for (int i = 0; i < SYNC_W; i++) track_bits.push_back(pattern[SYNC_W-1-i]);
+      for (int i = 0; i < n; i++) track_bits.push_back(1'($urandom_range(0, 1)));
+      for (int i = 0; i < POSTAMBLE; i++) track_bits.push_back((i % 4) < 2);
+      length += PREAMBLE + SYNC_W + n + POSTAMBLE;
+    end
+    total = length + 2 * SKEW_LIMIT;
+
+    // Start each sector when the latest reader is 128 bits before its mark
+    foreach (specs[k]) begin
+      start_time.push_back(base[k] + max_skew(specs[k]) + PREAMBLE - 128 - specs[k].lead);
+    end
+
+    // Read the track through each reader's skew
+    for (int r = 0; r < READERS; r++) begin
+      int k = -1;
+      for (int t = 0; t < total; t++) begin
+        stream_bit_t b;
+        int index;
+        while (k + 1 < specs.size() && t >= start_time[k+1]) k++;
+        index = (k < 0) ? t : t - specs[k].skew[r];
+        b.y = Y_W'($urandom);
+        b.erase = ($urandom_range(0, 15) == 0);
+        b.dec = (index >= 0 && index < track_bits.size()) ? track_bits[index] :
+            1'($urandom_range(0, 1));
+        b.start = 1'b0;
+        b.fall = 1'b0;
+        b.bank = 1'b0;
+        stream[r].push_back(b);
+      end
+    end
+
+    // Place markers and mark errors
+    foreach (specs[k]) begin
+      for (int r = 0; r < READERS; r++) begin
+        int mark_time = base[k] + PREAMBLE + specs[k].skew[r];
+        stream[r][start_time[k]].start = 1'b1;
+        stream[r][start_time[k]].bank  = 1'(specs[k].bank);
+        if (specs[k].errors[r] >= SYNC_W) begin
+          // Erase the mark and the bits after it, as a thermal asperity would
+          for (int i = 0; i < SYNC_W + ERASED; i++) stream[r][mark_time+i].dec = (i % 4) < 2;
+        end else begin
+          for (int e = 0; e < specs[k].errors[r]; e++) begin
+            int bit_index = (r * 5 + e * 7) % SYNC_W;
+            stream[r][mark_time+bit_index].dec = !stream[r][mark_time+bit_index].dec;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Reference model of one sector, written from the unit's rules
+  function automatic expect_t model_sector(input int k);
+    expect_t result;
+    sector_spec_t spec = specs[k];
+    int bank = spec.bank;
+    int open = int'(set_bank[bank].open);
+    int window = int'(set_bank[bank].window);
+    int threshold = clamp(int'(set_bank[bank].threshold), 0, 2);
+    logic [SYNC_W-1:0] pattern = set_bank[bank].pattern;
+    int n = int'(sector_bits_bank[bank]);
+    int base = start_time[k] + open;
+    int mark[READERS];
+    bit has_mark[READERS];
+    bit found[READERS];
+    int earliest = -1;
+    int limit;
+    int fall_time = -1;
+
+    result.bank = 1'(bank);
+    result.n = n;
+    result.base = base;
+    result.words = 0;
+    result.resolved = 1'b0;
+    result.missing = '0;
+    result.skew = '0;
+
+    // Search each reader from the opening
+    for (int r = 0; r < READERS; r++) begin
+      has_mark[r] = 1'b0;
+      mark[r] = 0;
+      for (int m = SYNC_W; m <= window && !has_mark[r]; m++) begin
+        int distance = 0;
+        for (int i = 0; i < SYNC_W; i++) begin
+          if (stream[r][base+m-SYNC_W+i].dec != pattern[SYNC_W-1-i]) distance++;
+        end
+        if (distance <= threshold) begin
+          has_mark[r] = 1'b1;
+          mark[r] = m;
+        end
+      end
+      if (has_mark[r] && (earliest < 0 || mark[r] < mark[earliest])) earliest = r;
+    end
+
+    // Fall markers that belong to this sector
+    case (spec.fall)
+      FALL_EARLY: fall_time = base + 8;
+      FALL_MID: fall_time = base + n / 2 + 200;
+      FALL_EXACT, FALL_SHORT: begin
+        for (int r = 0; r < READERS; r++) begin
+          if (base + mark[r] + n + POST_BITS > fall_time)
+            fall_time = base + mark[r] + n + POST_BITS;
+        end
+        if (spec.fall == FALL_SHORT) fall_time--;
+      end
+      default: fall_time = -1;
+    endcase
+    if (fall_time >= 0) begin
+      for (int r = 0; r < READERS; r++) stream[r][fall_time].fall = 1'b1;
+    end
+
+    if (spec.fall == FALL_EARLY) begin
+      result.outcome = OUT_ABORTED;
+      result.reported = OUT_ABORTED;
+      result.name = "aborted while searching";
+      return result;
+    end
+    if (earliest < 0) begin
+      result.outcome = OUT_FAIL;
+      result.reported = OUT_FAIL;
+      result.name = "sync failure";
+      return result;
+    end
+
+    // Resolve found and missing readers
+    limit = mark[earliest] + SKEW_LIMIT;
+    if (window < limit) limit = window;
+    for (int r = 0; r < READERS; r++) begin
+      found[r] = has_mark[r] && mark[r] <= limit;
+      if (!found[r]) begin
+        mark[r] = clamp(
+            mark[earliest] + clamp(
+                stored_skew[r] - stored_skew[earliest], -SKEW_LIMIT, SKEW_LIMIT
+            ),
+            PRE_BITS,
+            limit
+        );
+        result.missing[r] = 1'b1;
+      end
+      if (spec.errors[r] >= SYNC_W) begin
+        check(result.missing[r], $sformatf(
+              "sector %0d: reader %0d with an erased mark is missing", k, r));
+      end
+    end
+    for (int r = 0; r < READERS; r++) begin
+      result.skew[r]  = SKEW_W'(saturate_skew(mark[r] - mark[0]));
+      result.first[r] = mark[r] - PRE_BITS;
+    end
+    for (int r = 0; r < READERS; r++) begin
+      if (found[r]) stored_skew[r] = saturate_skew(mark[r] - mark[0]);
+    end
+    result.resolved = 1'b1;
+    result.words = (n + PRE_BITS + POST_BITS) / LANES;
+    result.outcome = OUT_FOUND;
+    result.reported = OUT_FOUND;
+    result.name = (result.missing != 0) ? "found with missing readers" : "found";
+
+    // Apply the fall rule per reader
+    if (fall_time >= 0) begin
+      for (int r = 0; r < READERS; r++) begin
+        if (fall_time - base < mark[r] + n + POST_BITS) result.outcome = OUT_ABORTED;
+      end
+      // These falls come long after word 4, so the sector has already reported found
+      if (result.outcome == OUT_ABORTED) result.name = "aborted while delivering";
+    end
+
+    // Note the lane of each found mark's last bit
+    for (int r = 0; r < READERS && r < 4; r++) begin
+      if (found[r]) lane_hits[spec.errors[r]][(base+mark[r]-1)%4]++;
+    end
+    return result;
+  endfunction
+
+  // Drive the streams with random bit counts per reader
+  task automatic drive(input bit full);
+    int taken[READERS];
+    int reference = 0;
+    int length = stream[0].size();
+    bit busy = 1'b1;
+    for (int r = 0; r < READERS; r++) taken[r] = 0;
+    while (busy) begin
+      @(posedge clk);
+      reference += full ? LANES : $urandom_range(0, LANES);
+      busy = 1'b0;
+      for (int r = 0; r < READERS; r++) begin
+        sol_bits_t word;
+        int count = full ? LANES : $urandom_range(0, LANES);
+        if (!full) begin
+          if (taken[r] + count > reference + DRIFT)
+            count = clamp(reference + DRIFT - taken[r], 0, LANES);
+          if (taken[r] + count < reference - DRIFT)
+            count = clamp(reference - DRIFT - taken[r], 0, LANES);
+        end
+        if (taken[r] + count > length) count = length - taken[r];
+        word.count = 3'(count);
+        word.bank  = 1'($urandom_range(0, 1));
+        for (int i = 0; i < LANES; i++) begin
+          if (i < count) begin
+            stream_bit_t b = stream[r][taken[r]+i];
+            word.y[i] = b.y;
+            word.dec[i] = b.dec;
+            word.erase[i] = b.erase;
+            word.start[i] = b.start;
+            word.fall[i] = b.fall;
+            if (b.start) word.bank = b.bank;
+          end else begin
+            // Unused lanes carry noise, including marker flags, to show they are ignored
+            word.y[i] = Y_W'($urandom);
+            word.dec[i] = 1'($urandom_range(0, 1));
+            word.erase[i] = 1'($urandom_range(0, 1));
+            word.start[i] = ($urandom_range(0, 7) == 0);
+            word.fall[i] = ($urandom_range(0, 7) == 0);
+          end
+        end
+        taken[r] += count;
+        if (taken[r] < length) busy = 1'b1;
+        bits[r] <= word;
+      end
+    end
+    @(posedge clk);
+    for (int r = 0; r < READERS; r++) bits[r] <= '0;
+  endtask
+
+  // Compare the aligned stream and the events with the model
+  function automatic bit word_matches(input expect_t exp, input int w);
+    for (int r = 0; r < READERS; r++) begin
+      for (int i = 0; i < LANES; i++) begin
+        stream_bit_t b = stream[r][exp.base+exp.first[r]+LANES*w+i];
+        if (out.y[r][i] !== b.y || out.erase[r][i] !== b.erase) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void skip_silent_sectors();
+    while (word_sector < expected.size() && expected[word_sector].words == 0) word_sector++;
+  endfunction
+
+  always @(posedge clk) begin
+    bit reporting;
+    expect_t exp;
+    int quarter;
+    if (checking && rst_n) begin
+      reporting = 1'b0;
+      skip_silent_sectors();
+      if (out.valid) begin
+        if (word_sector >= expected.size()) begin
+          check(1'b0, "aligned word with no sector expected");
+        end else begin
+          exp = expected[word_sector];
+          quarter = exp.n / LANES;
+          check(out.first == (word_index == 0), $sformatf(
+                "sector %0d word %0d: first flag", word_sector, word_index));
+          check(out.data == (word_index >= 2 && word_index <= quarter + 1), $sformatf(
+                "sector %0d word %0d: data flag", word_sector, word_index));
+          check(out.last == (word_index == quarter + 1), $sformatf(
+                "sector %0d word %0d: last flag", word_sector, word_index));
+          check(out.bank == exp.bank, $sformatf("sector %0d: bank", word_sector));
+          check(word_matches(exp, word_index), $sformatf(
+                "sector %0d word %0d: samples", word_sector, word_index));
+          reporting = word_index == REPORT_WORD;
+          word_index++;
+          if (word_index == exp.words) begin
+            check(exp.outcome == OUT_FOUND, $sformatf(
+                  "sector %0d delivered in full but should abort", word_sector));
+            word_sector++;
+            word_index = 0;
+          end
+        end
+      end
+      if (out.aborted) begin
+        check(
+            word_sector < expected.size() && expected[word_sector].outcome == OUT_ABORTED && word_index > 0,
+            $sformatf("unexpected abort on the aligned stream at sector %0d", word_sector));
+        word_sector++;
+        word_index = 0;
+      end
+      if (evt.valid) begin
+        if (evt_index >= expected.size()) begin
+          check(1'b0, "event with no sector expected");
+        end else begin
+          exp = expected[evt_index];
+          check(
+              evt.sync_fail == (exp.reported == OUT_FAIL) && evt.aborted == (exp.reported == OUT_ABORTED),
+              $sformatf(
+              "sector %0d: outcome %0d/%0d, expected %s",
+              evt_index,
+              evt.sync_fail,
+              evt.aborted,
+              exp.name
+              ));
+          check(evt.missing == exp.missing, $sformatf(
+                "sector %0d: missing %b, expected %b", evt_index, evt.missing, exp.missing));
+          check(evt.skew == exp.skew, $sformatf("sector %0d: skews differ", evt_index));
+          if (exp.reported == OUT_FOUND)
+            check(reporting, $sformatf("sector %0d: event not with word 4", evt_index));
+          $display("[%0d] sector %0d: %s, missing %b", clocks, evt_index, exp.name, evt.missing);
+          evt_index++;
+        end
+      end
+    end
+  end
+
+  // Run one list of sectors
+  task automatic run_phase(input string name, input bit full);
+    $display("[%0d] phase: %s, %0d sectors", clocks, name, specs.size());
+    build_streams();
+    expected.delete();
+    foreach (specs[k]) expected.push_back(model_sector(k));
+    evt_index = 0;
+    word_sector = 0;
+    word_index = 0;
+    checking = 1'b1;
+    drive(full);
+    for (int i = 0; i < SETTLE_CLOCKS && evt_index < expected.size(); i++) @(posedge clk);
+    skip_silent_sectors();
+    check(evt_index == expected.size(), $sformatf(
+          "%s: %0d of %0d events seen", name, evt_index, expected.size()));
+    check(word_sector == expected.size(), $sformatf(
+          "%s: delivery stopped at sector %0d", name, word_sector));
+    checking = 1'b0;
+  endtask
+
+  function automatic sector_spec_t plain(input int bank);
+    sector_spec_t spec;
+    spec.bank = bank;
+    spec.lead = 0;
+    spec.fall = FALL_NONE;
+    for (int r = 0; r < READERS; r++) begin
+      spec.skew[r]   = 0;
+      spec.errors[r] = 0;
+    end
+    return spec;
+  endfunction
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    for (int r = 0; r < READERS; r++) stored_skew[r] = 0;
+    repeat (3) begin
+      @(posedge clk);
+      check(out == '0 && evt == '0, "outputs clear in reset");
+    end
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    sector_spec_t spec;
+    for (int r = 0; r < READERS; r++) begin
+      bits[r] = '0;
+      stored_skew[r] = 0;
+    end
+    foreach (lane_hits[e, l]) lane_hits[e][l] = 0;
+    set_banks(256, 512);
+    apply_reset();
+
+    // Mark errors at every lane offset, four bits every clock
+    specs.delete();
+    for (int errors = 0; errors < 4; errors++) begin
+      for (int lead = 0; lead < 4; lead++) begin
+        spec = plain(lead % 2);
+        spec.lead = lead;
+        for (int r = 0; r < READERS; r++) begin
+          spec.skew[r]   = r + lead;
+          spec.errors[r] = (errors + r) % 4;
+        end
+        specs.push_back(spec);
+      end
+    end
+    run_phase("mark errors and lane offsets", 1'b1);
+    for (int e = 0; e < 3; e++) begin
+      $display("marks found with %0d errors, by lane of the last bit: %0d %0d %0d %0d", e,
+               lane_hits[e][0], lane_hits[e][1], lane_hits[e][2], lane_hits[e][3]);
+      for (int l = 0; l < 4; l++)
+      check(lane_hits[e][l] > 0, $sformatf("mark with %0d errors ending in lane %0d", e, l));
+    end
+
+    // Skews, missing readers and sync failures with random bit counts
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 24 * r;
+    spec.errors[1] = 16;
+    specs.push_back(spec);  // missing reader after reset
+    spec = plain(0);
+    specs.push_back(spec);  // no skew
+    spec = plain(0);
+    spec.skew[1] = SKEW_LIMIT;
+    if (READERS > 2) spec.skew[2] = 32;
+    specs.push_back(spec);  // +64
+    spec = plain(1);
+    spec.skew[0] = SKEW_LIMIT;
+    if (READERS > 2) spec.skew[2] = 20;
+    specs.push_back(spec);  // -64
+    spec = plain(0);
+    for (int r = 0; r < READERS; r++) spec.skew[r] = (r == 0) ? 0 : 40 - 20 * (r % 2);
+    specs.push_back(spec);  // measure skews
+    spec.errors[1] = 16;
+    specs.push_back(spec);  // missing reader after a measured sector
+    spec = plain(0);
+    for (int r = 1; r < READERS; r++) spec.skew[r] = SKEW_LIMIT;
+    specs.push_back(spec);  // measure the leading reader
+    spec.errors[0] = 16;
+    specs.push_back(spec);  // leading reader misses its mark
+    spec = plain(1);
+    for (int r = 0; r < READERS; r++) spec.errors[r] = 16;
+    specs.push_back(spec);  // no mark anywhere
+    spec = plain(0);
+    specs.push_back(spec);  // recovers
+    run_phase("skews and missing readers", 1'b0);
+
+    // Gate falls
+    specs.delete();
+    spec = plain(0);
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 16 * r;
+    spec.fall = FALL_EXACT;
+    specs.push_back(spec);
+    spec.fall = FALL_SHORT;
+    specs.push_back(spec);
+    spec.fall = FALL_MID;
+    specs.push_back(spec);
+    spec.fall = FALL_EARLY;
+    specs.push_back(spec);
+    spec.fall = FALL_NONE;
+    spec.bank = 1;
+    specs.push_back(spec);
+    run_phase("gate falls", 1'b0);
+
+    // Reset in mid-delivery, then a sector that starts in the first clock after it
+    specs.delete();
+    spec = plain(0);
+    specs.push_back(spec);
+    build_streams();
+    fork
+      drive(1'b0);
+      begin
+        repeat (150) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    apply_reset();
+    specs.delete();
+    spec = plain(1);
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 8 * (READERS - r);
+    specs.push_back(spec);
+    spec.bank = 0;
+    specs.push_back(spec);
+    run_phase("after a reset in mid-delivery", 1'b0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sol_sync_tb failed");
+    $finish;
+  end
+
+endmodule

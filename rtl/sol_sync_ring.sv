@@ -1,0 +1,61 @@
+// Deskew ring of one reader
+
+module sol_sync_ring #(
+    parameter  int unsigned DEPTH   = 160,
+    parameter  int unsigned WIDTH   = 9,
+    parameter  int unsigned PORTS   = 4,
+    localparam int unsigned IDX_W   = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(PORTS + 1)
+) (
+    input  logic                          clk,
+    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use.
+    // verilator lint_off SYNCASYNCNET
+    input  logic                          rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic [COUNT_W-1:0]            wr_count,
+    input  logic [  PORTS-1:0][WIDTH-1:0] wr_data,
+    input  logic [  IDX_W-1:0]            rd_idx,
+    output logic [  PORTS-1:0][WIDTH-1:0] rd_data,
+    output logic [  IDX_W-1:0]            wr_idx_next
+);
+
+  // The ring takes four writes and four reads per clock, which no one-port
+  // macro offers, so it is kept in flops (under 4,096 bits for every build).
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  function automatic logic [IDX_W-1:0] wrap(input logic [IDX_W:0] index);
+    if (index >= (IDX_W + 1)'(DEPTH)) return IDX_W'(index - (IDX_W + 1)'(DEPTH));
+    return IDX_W'(index);
+  endfunction
+
+  logic [IDX_W-1:0] wr_idx;
+
+  // Advance write pointer
+  assign wr_idx_next = wrap({1'b0, wr_idx} + (IDX_W + 1)'(wr_count));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wr_idx <= '0;
+    else wr_idx <= wr_idx_next;
+  end
+
+  // Store written bits
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < PORTS; i++) begin
+      if (i < int'(wr_count)) mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= wr_data[i];
+    end
+  end
+
+  // Read four consecutive bits
+  always_comb begin
+    for (int i = 0; i < PORTS; i++) rd_data[i] = mem[wrap({1'b0, rd_idx}+(IDX_W+1)'(i))];
+  end
+
+`ifndef SYNTHESIS
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_count <= COUNT_W'(PORTS));
+  a_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_idx < IDX_W'(DEPTH) && rd_idx < IDX_W'(DEPTH));
+`endif
+
+endmodule
