@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""Canceller and column stage model"""
+
+import math
+import sys
+from collections import defaultdict
+
+ITI_LAT = 4
+LATE_DELAY = 138
+COL_LAT = 14
+EQ_W = 8
+COEF_W = 8
+GPR_W = 8
+MAIN = 32
+NEIGHBORS = 2
+TAPS = 5
+CENTER = 2
+
+
+def sat(x, width):
+    high = (1 << (width - 1)) - 1
+    return max(-high - 1, min(high, x))
+
+
+def satl(x, width):
+    high = (1 << (width - 1)) - 1
+    return max(-high, min(high, x))
+
+
+def rnd(x, shift):
+    return x if shift == 0 else (x + (1 << (shift - 1))) >> shift
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def table_entry(index):
+    return math.floor(16 * math.tanh(index / 8) + 0.5)
+
+
+def soft_symbol(llr, llr_w):
+    magnitude = abs(llr)
+    if llr_w <= 6:
+        index = magnitude << (6 - llr_w)
+    else:
+        index = rnd(magnitude, llr_w - 6)
+    level = table_entry(min(index, 63))
+    return -level if llr < 0 else level
+
+
+def print_table():
+    last = next(i for i in range(64) if table_entry(i) == 16) - 1
+    print(f"  // Entries 0 to {last}, every later entry is 16")
+    for i in range(last, -1, -1):
+        print(f"    6'd{table_entry(i)}{',' if i else ''}")
+
+
+class Dump:
+    def __init__(self, path):
+        self.taps = defaultdict(int)
+        self.target = defaultdict(int)
+        self.scale = {}
+        self.inputs = {}
+        self.outputs = {}
+        with open(path) as handle:
+            for line in handle:
+                word = line.split()
+                if not word:
+                    continue
+                if word[0] == "cfg":
+                    self.tracks, self.lanes, self.mem, self.llr_w, self.run_clocks = map(int, word[1:])
+                elif word[0] == "scale":
+                    self.scale[int(word[1])] = int(word[2])
+                elif word[0] == "tap":
+                    run, track, neighbor, k, value = map(int, word[1:])
+                    self.taps[run, track, neighbor, k] = signed(value, COEF_W)
+                elif word[0] == "target":
+                    run, track, k, value = map(int, word[1:])
+                    self.target[run, track, k] = signed(value, GPR_W)
+                elif word[0] == "in":
+                    clock, track, lane = map(int, word[1:4])
+                    head, tail, void, first, z, erase, le_col, l_out, le_dec, le_row = map(int, word[4:])
+                    w = self.llr_w
+                    self.inputs[clock, track, lane] = dict(
+                        head=head, tail=tail, void=void, first=first, z=signed(z, EQ_W), erase=erase,
+                        le_col=signed(le_col, w), l_out=signed(l_out, w), le_dec=signed(le_dec, w),
+                        le_row=le_row)
+                elif word[0] == "out":
+                    clock, track, lane = map(int, word[1:4])
+                    self.outputs[clock, track, lane] = word[4:]
+
+    def entry(self, clock, track, lane):
+        return self.inputs.get((clock, track, lane))
+
+
+def is_start(dump, clock, lane):
+    entry = dump.entry(clock, 0, lane)
+    before = dump.entry(clock - 1, 0, lane)
+    return entry is not None and entry["head"] and not (before is not None and before["head"])
+
+
+def same_stream(dump, clock, other, lane):
+    low, high = min(clock, other), max(clock, other)
+    return not any(is_start(dump, c, lane) for c in range(low + 1, high + 1))
+
+
+def iti_symbol(dump, clock, track, lane):
+    if not 0 <= track < dump.tracks:
+        return 0
+    entry = dump.entry(clock, track, lane)
+    if entry is None or entry["void"]:
+        return 0
+    return soft_symbol(sat(entry["l_out"] + entry["le_dec"], dump.llr_w + 1), dump.llr_w)
+
+
+def col_symbol(dump, clock, track, lane):
+    entry = dump.entry(clock, track, lane)
+    if entry is None or entry["void"]:
+        return 0
+    if entry["head"] or entry["tail"]:
+        llr = entry["l_out"] + entry["le_dec"]
+    else:
+        llr = entry["le_row"] + entry["le_col"] + entry["le_dec"]
+    return soft_symbol(sat(llr, dump.llr_w + 1), dump.llr_w)
+
+
+def expect_row_in(dump, run, clock, track, lane):
+    entry = dump.entry(clock, track, lane)
+    if entry["void"]:
+        return [1, entry["head"], entry["tail"], 1, 0, entry["erase"], 0]
+    total = 0
+    for neighbor in range(NEIGHBORS):
+        other = track - 1 if neighbor == 0 else track + 1
+        for k in range(TAPS):
+            position = clock + k - CENTER
+            if same_stream(dump, clock, position, lane):
+                total += dump.taps[run, track, neighbor, k] * iti_symbol(dump, position, other, lane)
+    z = entry["z"]
+    if not entry["first"] and dump.tracks > 1:
+        z = sat(z - rnd(total, 6), EQ_W)
+    apriori = sat(entry["le_col"] + entry["le_dec"], dump.llr_w + 1)
+    return [1, entry["head"], entry["tail"], 0, z, entry["erase"], apriori]
+
+
+def expect_column(dump, run, clock, lane):
+    tracks, llr_w = dump.tracks, dump.llr_w
+    entries = [dump.entry(clock, t, lane) for t in range(tracks)]
+    if tracks == 1:
+        le_row = entries[0]["le_row"]
+        return [(0, le_row, int((le_row > 0) != (entries[0]["l_out"] > 0)))]
+    observation, prior = [], []
+    for t, entry in enumerate(entries):
+        total = 64 * entry["z"]
+        for k in range(1, dump.mem + 1):
+            total -= 4 * dump.target[run, t, k - 1] * col_symbol(dump, clock - k, t, lane)
+        for neighbor in range(NEIGHBORS):
+            other = t - 1 if neighbor == 0 else t + 1
+            if not 0 <= other < tracks:
+                continue
+            for k in (0, 1, 3, 4):
+                total -= dump.taps[run, t, neighbor, k] * col_symbol(dump, clock + k - CENTER, other, lane)
+        observation.append(sat(rnd(total, 4), 11))
+        prior.append(sat(entry["le_row"] + entry["le_dec"], llr_w + 1))
+    metric = []
+    for path in range(1 << tracks):
+        bits = [(path >> t) & 1 for t in range(tracks)]
+        value = 0
+        for t, entry in enumerate(entries):
+            expected = 4 * MAIN * (2 * bits[t] - 1)
+            for neighbor in range(NEIGHBORS):
+                other = t - 1 if neighbor == 0 else t + 1
+                if 0 <= other < tracks:
+                    expected += dump.taps[run, t, neighbor, CENTER] * (2 * bits[other] - 1)
+            if not entry["erase"]:
+                value -= dump.scale[run] * (observation[t] - expected) ** 2
+            value += bits[t] * (prior[t] << 16)
+        metric.append(value)
+    results = []
+    for t, entry in enumerate(entries):
+        best = [max(m for h, m in enumerate(metric) if (h >> t) & 1 == b) for b in (0, 1)]
+        le_col = satl(rnd(best[1] - best[0] - (prior[t] << 16), 16), llr_w)
+        l_out = satl(entry["le_row"] + le_col, llr_w)
+        results.append((le_col, l_out, int((l_out > 0) != (entry["l_out"] > 0))))
+    return results
+
+
+def check(path):
+    dump = Dump(path)
+    passed = failed = 0
+    write_delay = LATE_DELAY + (COL_LAT if dump.tracks > 1 else 1)
+    expected = {}
+    clocks = sorted({key[0] for key in dump.inputs})
+    print(f"model: {dump.tracks} tracks, {dump.lanes} lanes, {len(clocks)} input clocks")
+    for clock in clocks:
+        run = clock // dump.run_clocks
+        for lane in range(dump.lanes):
+            for track in range(dump.tracks):
+                if (clock, track, lane) in dump.inputs:
+                    row_in = expect_row_in(dump, run, clock, track, lane)
+                    expected[clock + ITI_LAT, track, lane, "row_in"] = row_in
+            entry = dump.entry(clock, 0, lane)
+            if entry and not (entry["head"] or entry["tail"] or entry["void"]):
+                for track, result in enumerate(expect_column(dump, run, clock, lane)):
+                    expected[clock + write_delay, track, lane, "wb"] = [1, *result]
+    for (clock, track, lane), word in sorted(dump.outputs.items()):
+        w = dump.llr_w
+        row_valid = int(word[0])
+        if row_valid:
+            got = [row_valid, int(word[1]), int(word[2]), int(word[3]), signed(int(word[4]), EQ_W),
+                   int(word[5]), signed(int(word[6]), w + 1)]
+            want = expected.pop((clock, track, lane, "row_in"), None)
+            if got == want:
+                passed += 1
+            else:
+                failed += 1
+                print(f"model: clock {clock} track {track} lane {lane} row_in {got} expected {want}")
+        if word[7] == "1":
+            got = [1, signed(int(word[8]), w), signed(int(word[9]), w), int(word[10])]
+            want = expected.pop((clock, track, lane, "wb"), None)
+            if got == want:
+                passed += 1
+            else:
+                failed += 1
+                print(f"model: clock {clock} track {track} lane {lane} wb {got} expected {want}")
+    for key in sorted(expected):
+        failed += 1
+        print(f"model: no output for {key}")
+    print(f"{passed} passed, {failed} failed")
+    return failed == 0
+
+
+def main():
+    if len(sys.argv) == 2 and sys.argv[1] == "table":
+        print_table()
+        return 0
+    if len(sys.argv) == 3 and sys.argv[1] == "check":
+        return 0 if check(sys.argv[2]) else 1
+    print("usage: model.py table | model.py check DUMP", file=sys.stderr)
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())

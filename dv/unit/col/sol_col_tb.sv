@@ -1,0 +1,469 @@
+// Canceller and column stage testbench
+
+module sol_col_tb;
+  import sol_pkg::*;
+
+  localparam int LEN_HEAD = 32;
+  localparam int SEG_LEN = 64;
+  localparam int STREAM_LEN = LEN_HEAD + SEG_LEN + LEN_HEAD;
+  localparam int SECTOR_BITS = SEG_LEN * NWINDOWS - LEN_HEAD;
+  localparam int RUNS = 4;
+  localparam int PASSES = 3;
+  localparam int LEAD = 8;
+  localparam int GAP = 5;
+  localparam int DRAIN = 200;
+  localparam int RUN_CLOCKS = LEAD + PASSES * STREAM_LEN + GAP + DRAIN;
+  localparam int CLOCKS = RUNS * RUN_CLOCKS;
+  localparam int RESET_CLOCKS = 4;
+  localparam int WATCHDOG = CLOCKS + 1000;
+  localparam int COL_LAT = 14;
+  localparam int WB_DELAY = (NTRACKS > 1) ? LATE_DELAY + COL_LAT : LATE_DELAY + 1;
+  localparam int ROW_DELAY = ITI_LAT + ROW_LAT;
+  localparam int LLR_MAX = (1 << (LLRW - 1)) - 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  int dump = 0;
+
+  sol_lane_rd_t stim[CLOCKS][NTRACKS][NWINDOWS];
+  logic signed [LLRW-1:0] le_row_plane[CLOCKS][NTRACKS][NWINDOWS];
+  sol_row_in_t expect_row_in[CLOCKS][NTRACKS][NWINDOWS];
+  sol_wb_t expect_wb[CLOCKS][NTRACKS][NWINDOWS];
+
+  sol_lane_rd_t rd[NTRACKS][NWINDOWS];
+  sol_lane_rd_t rd_late[NTRACKS][NWINDOWS];
+  sol_row_out_t row_out[NTRACKS][NWINDOWS];
+  sol_row_in_t row_in[NTRACKS][NWINDOWS];
+  sol_wb_t wb[NTRACKS][NWINDOWS];
+  sol_iti_set_t taps[NTRACKS];
+  logic [MEM-1:0][GPR_COEF_W-1:0] target[NTRACKS];
+  logic [7:0] llr_scale;
+
+  sol_iti_set_t run_taps[RUNS][NTRACKS];
+  logic [MEM-1:0][GPR_COEF_W-1:0] run_target[RUNS][NTRACKS];
+  logic [7:0] run_scale[RUNS];
+
+  always #1.25 clk = ~clk;
+
+  // Devices under test
+  if (NTRACKS > 1) begin : g_multi
+    for (genvar t = 0; t < NTRACKS; t++) begin : g_track
+      sol_lane_rd_t nbr_rd[NEIGHBORS][NWINDOWS];
+      logic nbr_present[NEIGHBORS];
+
+      for (genvar w = 0; w < NWINDOWS; w++) begin : g_lane
+        assign nbr_rd[0][w] = (t > 0) ? rd[(t>0)?t-1 : 0][w] : '0;
+        assign nbr_rd[1][w] = (t < NTRACKS - 1) ? rd[(t<NTRACKS-1)?t+1 : t][w] : '0;
+      end
+      assign nbr_present[0] = (t > 0);
+      assign nbr_present[1] = (t < NTRACKS - 1);
+
+      sol_iti u_iti (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .rd         (rd[t]),
+          .nbr_rd     (nbr_rd),
+          .nbr_present(nbr_present),
+          .taps       (taps[t]),
+          .row_in     (row_in[t])
+      );
+    end
+
+    sol_col u_col (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .row_out  (row_out),
+        .rd_late  (rd_late),
+        .target   (target),
+        .taps     (taps),
+        .llr_scale(llr_scale),
+        .wb       (wb)
+    );
+  end else begin : g_single
+    sol_pass1d u_pass1d (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rd     (rd[0]),
+        .rd_late(rd_late[0]),
+        .row_in (row_in[0]),
+        .row_out(row_out[0]),
+        .wb     (wb[0])
+    );
+  end
+
+  // Reference arithmetic
+  function automatic longint sat(longint x, int width);
+    longint high = (longint'(1) <<< (width - 1)) - 1;
+    longint low = -(longint'(1) <<< (width - 1));
+    return (x > high) ? high : (x < low) ? low : x;
+  endfunction
+
+  function automatic longint satl(longint x, int width);
+    longint high = (longint'(1) <<< (width - 1)) - 1;
+    return (x > high) ? high : (x < -high) ? -high : x;
+  endfunction
+
+  function automatic longint rnd(longint x, int shift);
+    return (shift == 0) ? x : (x + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic int soft_symbol(longint llr);
+    longint magnitude = (llr < 0) ? -llr : llr;
+    longint index;
+    real level;
+    if (LLRW <= 6) index = magnitude <<< (6 - LLRW);
+    else index = rnd(magnitude, LLRW - 6);
+    if (index > 63) index = 63;
+    level = $floor(16.0 * $tanh(real'(index) / 8.0) + 0.5);
+    return (llr < 0) ? -int'(level) : int'(level);
+  endfunction
+
+  function automatic longint sx(logic [15:0] value, int width);
+    return longint'(signed'(value << (16 - width))) >>> (16 - width);
+  endfunction
+
+  function automatic bit is_segment(sol_lane_rd_t entry);
+    return entry.valid && !entry.head && !entry.tail;
+  endfunction
+
+  // Neighbour symbol seen by the canceller, zero outside the stream
+  function automatic int iti_symbol(int clock, int first, int track, int lane);
+    sol_lane_rd_t entry;
+    if (track < 0 || track >= NTRACKS) return 0;
+    if (clock < first || clock >= first + STREAM_LEN) return 0;
+    entry = stim[clock][track][lane];
+    if (!entry.valid || entry.void_pos) return 0;
+    return soft_symbol(sat(sx(entry.l_out, LLRW) + sx(entry.le_dec, LLRW), LLRW + 1));
+  endfunction
+
+  // Symbol seen by the column stage
+  function automatic int col_symbol(int clock, int track, int lane);
+    sol_lane_rd_t entry = stim[clock][track][lane];
+    longint llr;
+    if (!entry.valid || entry.void_pos) return 0;
+    if (entry.head || entry.tail) llr = sx(entry.l_out, LLRW) + sx(entry.le_dec, LLRW);
+    else
+      llr = longint'(le_row_plane[clock][track][lane]) + sx(
+          entry.le_col, LLRW
+      ) + sx(
+          entry.le_dec, LLRW
+      );
+    return soft_symbol(sat(llr, LLRW + 1));
+  endfunction
+
+  function automatic void reference_iti(int run, int clock, int first, int track, int lane);
+    sol_lane_rd_t entry = stim[clock][track][lane];
+    sol_row_in_t result = '0;
+    longint sum = 0;
+    longint z;
+    result.valid = entry.valid;
+    result.head = entry.head;
+    result.tail = entry.tail;
+    result.void_pos = entry.void_pos;
+    result.erase = entry.erase;
+    if (entry.valid && !entry.void_pos) begin
+      for (int n = 0; n < NEIGHBORS; n++) begin
+        for (int k = 0; k < ITI_TAPS; k++) begin
+          sum += sx(run_taps[run][track].taps[n][k], ITI_COEF_W) *
+              iti_symbol(clock + k - 2, first, (n == 0) ? track - 1 : track + 1, lane);
+        end
+      end
+      z = sx(entry.z, EQ_W);
+      if (!entry.first_pass && NTRACKS > 1) z = sat(z - rnd(sum, 6), EQ_W);
+      result.z = EQ_W'(z);
+      result.apriori = APRI_W'(sx(entry.le_col, LLRW) + sx(entry.le_dec, LLRW));
+    end
+    expect_row_in[clock+ITI_LAT][track][lane] = result;
+  endfunction
+
+  function automatic void reference_col(int run, int clock, int lane);
+    longint obs[NTRACKS];
+    longint prior[NTRACKS];
+    longint metric[1<<NTRACKS];
+    for (int t = 0; t < NTRACKS; t++) begin
+      sol_lane_rd_t entry = stim[clock][t][lane];
+      longint sum = 64 * sx(entry.z, EQ_W);
+      for (int k = 1; k <= MEM; k++) begin
+        sum -= 4 * sx(run_target[run][t][k-1], GPR_COEF_W) * col_symbol(clock - k, t, lane);
+      end
+      for (int n = 0; n < NEIGHBORS; n++) begin
+        int neighbor = (n == 0) ? t - 1 : t + 1;
+        if (neighbor < 0 || neighbor >= NTRACKS) continue;
+        for (int k = 0; k < ITI_TAPS; k++) begin
+          if (k == 2) continue;
+          sum -= sx(
+              run_taps[run][t].taps[n][k], ITI_COEF_W
+          ) * col_symbol(
+              clock + k - 2, neighbor, lane
+          );
+        end
+      end
+      obs[t]   = sat(rnd(sum, 4), 11);
+      prior[t] = sat(longint'(le_row_plane[clock][t][lane]) + sx(entry.le_dec, LLRW), LLRW + 1);
+    end
+    for (int h = 0; h < (1 << NTRACKS); h++) begin
+      metric[h] = 0;
+      for (int t = 0; t < NTRACKS; t++) begin
+        longint level = 4 * 32 * (((h >> t) & 1) ? 1 : -1);
+        for (int n = 0; n < NEIGHBORS; n++) begin
+          int neighbor = (n == 0) ? t - 1 : t + 1;
+          if (neighbor < 0 || neighbor >= NTRACKS) continue;
+          level += sx(run_taps[run][t].taps[n][2], ITI_COEF_W) * (((h >> neighbor) & 1) ? 1 : -1);
+        end
+        if (!stim[clock][t][lane].erase) begin
+          metric[h] -= longint'(run_scale[run]) * (obs[t] - level) * (obs[t] - level);
+        end
+        if ((h >> t) & 1) metric[h] += prior[t] <<< 16;
+      end
+    end
+    for (int t = 0; t < NTRACKS; t++) begin
+      longint best[2] = '{-(longint'(1) <<< 62), -(longint'(1) <<< 62)};
+      longint extrinsic;
+      longint total;
+      sol_wb_t result = '0;
+      for (int h = 0; h < (1 << NTRACKS); h++) begin
+        int b = (h >> t) & 1;
+        if (metric[h] > best[b]) best[b] = metric[h];
+      end
+      extrinsic = satl(rnd(best[1] - best[0] - (prior[t] <<< 16), 16), LLRW);
+      total = satl(longint'(le_row_plane[clock][t][lane]) + extrinsic, LLRW);
+      result.valid = 1'b1;
+      result.le_col = LLRW'(extrinsic);
+      result.l_out = LLRW'(total);
+      result.changed = (total > 0) != (sx(stim[clock][t][lane].l_out, LLRW) > 0);
+      expect_wb[clock+WB_DELAY][t][lane] = result;
+    end
+  endfunction
+
+  function automatic void reference_pass1d(int clock, int lane);
+    sol_wb_t result = '0;
+    longint  le_row = longint'(le_row_plane[clock][0][lane]);
+    result.valid = 1'b1;
+    result.le_col = '0;
+    result.l_out = LLRW'(le_row);
+    result.changed = (le_row > 0) != (sx(stim[clock][0][lane].l_out, LLRW) > 0);
+    expect_wb[clock+WB_DELAY][0][lane] = result;
+  endfunction
+
+  function automatic logic [LLRW-1:0] random_llr();
+    return LLRW'(int'($urandom_range(2 * LLR_MAX)) - LLR_MAX);
+  endfunction
+
+  // Build one pass stream on every lane and track
+  function automatic void build_pass(int first, bit first_pass);
+    for (int t = 0; t < NTRACKS; t++) begin
+      for (int w = 0; w < NWINDOWS; w++) begin
+        for (int j = 0; j < STREAM_LEN; j++) begin
+          sol_lane_rd_t entry = '0;
+          int position = SEG_LEN * w - LEN_HEAD + j;
+          entry.valid = 1'b1;
+          entry.head = (j < LEN_HEAD);
+          entry.tail = (j >= LEN_HEAD + SEG_LEN);
+          entry.first_pass = first_pass;
+          if (position < 0 || position >= SECTOR_BITS) begin
+            entry.void_pos = 1'b1;
+          end else begin
+            entry.z = EQ_W'($urandom_range(255));
+            entry.erase = ($urandom_range(7) == 0);
+            if (!first_pass) begin
+              entry.le_col = random_llr();
+              entry.l_out  = random_llr();
+              entry.le_dec = random_llr();
+            end
+            if (!entry.head && !entry.tail) begin
+              le_row_plane[first+j][t][w] = random_llr();
+            end
+          end
+          stim[first+j][t][w] = entry;
+        end
+      end
+    end
+  endfunction
+
+  // Compute every expected output of a pass
+  function automatic void expect_pass(int run, int first);
+    for (int w = 0; w < NWINDOWS; w++) begin
+      for (int j = 0; j < STREAM_LEN; j++) begin
+        for (int t = 0; t < NTRACKS; t++) begin
+          reference_iti(run, first + j, first, t, w);
+        end
+        if (is_segment(stim[first+j][0][w]) && !stim[first+j][0][w].void_pos) begin
+          if (NTRACKS > 1) reference_col(run, first + j, w);
+          else reference_pass1d(first + j, w);
+        end
+      end
+    end
+  endfunction
+
+  initial begin
+    int first[PASSES];
+    for (int c = 0; c < CLOCKS; c++) begin
+      for (int t = 0; t < NTRACKS; t++) begin
+        for (int w = 0; w < NWINDOWS; w++) begin
+          stim[c][t][w] = '0;
+          le_row_plane[c][t][w] = '0;
+          expect_row_in[c][t][w] = '0;
+          expect_wb[c][t][w] = '0;
+        end
+      end
+    end
+    for (int r = 0; r < RUNS; r++) begin
+      run_scale[r] = (r == 0) ? 8'd128 : 8'($urandom_range(255));
+      for (int t = 0; t < NTRACKS; t++) begin
+        run_taps[r][t] = '0;
+        for (int n = 0; n < NEIGHBORS; n++) begin
+          for (int k = 0; k < ITI_TAPS; k++) begin
+            run_taps[r][t].taps[n][k] = (r == 0) ? ITI_COEF_W'(int'($urandom_range(64)) - 32) :
+                ITI_COEF_W'($urandom_range(255));
+          end
+        end
+        for (int k = 0; k < MEM; k++) begin
+          run_target[r][t][k] = (r == 0) ? GPR_COEF_W'(int'($urandom_range(32)) - 16) :
+              GPR_COEF_W'($urandom_range(255));
+        end
+      end
+      first[0] = r * RUN_CLOCKS + LEAD;
+      first[1] = first[0] + STREAM_LEN + GAP;
+      first[2] = first[1] + STREAM_LEN;
+      for (int p = 0; p < PASSES; p++) begin
+        build_pass(first[p], p == 0);
+      end
+      for (int p = 0; p < PASSES; p++) begin
+        expect_pass(r, first[p]);
+      end
+    end
+    $display("sol_col_tb: %0d tracks, %0d lanes, ISI_MEM %0d, LLR_W %0d, %0d runs of %0d passes",
+             NTRACKS, NWINDOWS, MEM, LLRW, RUNS, PASSES);
+    dump_settings();
+  end
+
+  // Write settings, stimulus and outputs for the Python model
+  function automatic void dump_settings();
+    string path;
+    if (!$value$plusargs("dump=%s", path)) return;
+    dump = $fopen(path, "w");
+    if (dump == 0) $fatal(1, "sol_col_tb: cannot open %s", path);
+    $display("sol_col_tb: writing %s", path);
+    $fdisplay(dump, "cfg %0d %0d %0d %0d %0d", NTRACKS, NWINDOWS, MEM, LLRW, RUN_CLOCKS);
+    for (int r = 0; r < RUNS; r++) begin
+      $fdisplay(dump, "scale %0d %0d", r, run_scale[r]);
+      for (int t = 0; t < NTRACKS; t++) begin
+        for (int n = 0; n < NEIGHBORS; n++) begin
+          for (int k = 0; k < ITI_TAPS; k++) begin
+            $fdisplay(dump, "tap %0d %0d %0d %0d %0d", r, t, n, k, run_taps[r][t].taps[n][k]);
+          end
+        end
+        for (int k = 0; k < MEM; k++) begin
+          $fdisplay(dump, "target %0d %0d %0d %0d", r, t, k, run_target[r][t][k]);
+        end
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (dump != 0 && cycle < CLOCKS) begin
+      for (int t = 0; t < NTRACKS; t++) begin
+        for (int w = 0; w < NWINDOWS; w++) begin
+          if (rd[t][w].valid) begin
+            $fdisplay(dump, "in %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, t, w,
+                      rd[t][w].head, rd[t][w].tail, rd[t][w].void_pos, rd[t][w].first_pass,
+                      rd[t][w].z, rd[t][w].erase, rd[t][w].le_col, rd[t][w].l_out, rd[t][w].le_dec,
+                      le_row_plane[cycle][t][w]);
+          end
+          if (rst_n && (row_in[t][w].valid || wb[t][w].valid)) begin
+            $fdisplay(dump, "out %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle,
+                      t, w, row_in[t][w].valid, row_in[t][w].head, row_in[t][w].tail,
+                      row_in[t][w].void_pos, row_in[t][w].z, row_in[t][w].erase,
+                      row_in[t][w].apriori, wb[t][w].valid, wb[t][w].le_col, wb[t][w].l_out,
+                      wb[t][w].changed);
+          end
+        end
+      end
+    end
+  end
+
+  // Drive the streams
+  always_comb begin
+    int run;
+    sol_lane_rd_t entry;
+    run = cycle / RUN_CLOCKS;
+    if (run >= RUNS) run = RUNS - 1;
+    llr_scale = run_scale[run];
+    for (int t = 0; t < NTRACKS; t++) begin
+      taps[t]   = run_taps[run][t];
+      target[t] = run_target[run][t];
+      for (int w = 0; w < NWINDOWS; w++) begin
+        rd[t][w] = (cycle < CLOCKS) ? stim[cycle][t][w] : '0;
+        rd_late[t][w] = (cycle >= LATE_DELAY && cycle - LATE_DELAY < CLOCKS) ?
+            stim[cycle-LATE_DELAY][t][w] : '0;
+        row_out[t][w] = '0;
+        if (cycle >= ROW_DELAY && cycle - ROW_DELAY < CLOCKS) begin
+          entry = stim[cycle-ROW_DELAY][t][w];
+          if (is_segment(entry) && !entry.void_pos) begin
+            row_out[t][w].valid  = 1'b1;
+            row_out[t][w].le_row = le_row_plane[cycle-ROW_DELAY][t][w];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == RESET_CLOCKS) rst_n <= 1'b1;
+  end
+
+  // Compare every output clock
+  always @(negedge clk) begin
+    if (rst_n && cycle < CLOCKS) begin
+      for (int t = 0; t < NTRACKS; t++) begin
+        for (int w = 0; w < NWINDOWS; w++) begin
+          if (row_in[t][w] === expect_row_in[cycle][t][w]) begin
+            passed++;
+          end else begin
+            failed++;
+            if (failed < 20)
+              $error(
+                  "cycle %0d track %0d lane %0d: row_in %h, expected %h",
+                  cycle,
+                  t,
+                  w,
+                  row_in[t][w],
+                  expect_row_in[cycle][t][w]
+              );
+          end
+          if (wb[t][w].valid !== expect_wb[cycle][t][w].valid ||
+              (expect_wb[cycle][t][w].valid && wb[t][w] !== expect_wb[cycle][t][w])) begin
+            failed++;
+            if (failed < 20)
+              $error(
+                  "cycle %0d track %0d lane %0d: wb %h, expected %h",
+                  cycle,
+                  t,
+                  w,
+                  wb[t][w],
+                  expect_wb[cycle][t][w]
+              );
+          end else if (expect_wb[cycle][t][w].valid) begin
+            passed++;
+          end
+        end
+      end
+      if (cycle % RUN_CLOCKS == RUN_CLOCKS - 1) begin
+        $display("sol_col_tb: run %0d done at cycle %0d, %0d checks passed, %0d failed",
+                 cycle / RUN_CLOCKS, cycle, passed, failed);
+      end
+    end
+    if (cycle == CLOCKS) begin
+      if (dump != 0) $fclose(dump);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "sol_col_tb: mismatches");
+      $finish;
+    end
+    if (cycle > WATCHDOG) $fatal(1, "sol_col_tb: watchdog expired");
+  end
+
+endmodule

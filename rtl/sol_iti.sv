@@ -1,0 +1,234 @@
+// ITI canceller
+
+module sol_iti #(
+    parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
+    parameter type lane_rd_t = sol_pkg::sol_lane_rd_t,
+    parameter type row_in_t = sol_pkg::sol_row_in_t,
+    parameter type iti_set_t = sol_pkg::sol_iti_set_t
+) (
+    input  logic     clk,
+    input  logic     rst_n,
+    input  lane_rd_t rd         [       CFG.WINDOWS],
+    input  lane_rd_t nbr_rd     [sol_pkg::NEIGHBORS][CFG.WINDOWS],
+    input  logic     nbr_present[sol_pkg::NEIGHBORS],
+    // The adaptation fields (load, shift, freeze) are read once LMS is built
+    // verilator lint_off UNUSEDSIGNAL
+    input  iti_set_t taps,
+    // verilator lint_on UNUSEDSIGNAL
+    output row_in_t  row_in     [       CFG.WINDOWS]
+);
+
+  localparam int unsigned WINDOWS = CFG.WINDOWS;
+  localparam int unsigned NEIGHBORS = sol_pkg::NEIGHBORS;
+  localparam int unsigned LLR_W = CFG.LLR_W;
+  localparam int unsigned APRI_W = LLR_W + 1;
+  localparam int unsigned EQ_W = sol_pkg::EQ_W;
+  localparam int unsigned TAPS = sol_pkg::ITI_TAPS;
+  localparam int unsigned COEF_W = sol_pkg::ITI_COEF_W;
+  localparam int unsigned SOFT_W = 6;
+  localparam int unsigned PRODUCT_W = COEF_W + SOFT_W;
+  localparam int unsigned SUM_W = 18;
+  localparam int unsigned FRAC = 6;
+  localparam int unsigned STAGES = sol_pkg::ITI_LAT - 1;
+  localparam logic signed [SUM_W-1:0] EQ_MAX = SUM_W'((1 <<< (EQ_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] EQ_MIN = SUM_W'(-(1 <<< (EQ_W - 1)));
+
+  // Offsets -2 to +2 sit at tap indices 0 to 4
+  localparam int unsigned TAP_BEFORE2 = 0;
+  localparam int unsigned TAP_BEFORE1 = 1;
+  localparam int unsigned TAP_CENTER = 2;
+  localparam int unsigned TAP_AFTER1 = 3;
+  localparam int unsigned TAP_AFTER2 = 4;
+
+  typedef struct packed {
+    logic              valid;
+    logic              head;
+    logic              tail;
+    logic              void_pos;
+    logic              first_pass;
+    logic              erase;
+    logic [EQ_W-1:0]   z;
+    logic [APRI_W-1:0] apriori;
+  } entry_t;
+
+  for (genvar w = 0; w < WINDOWS; w++) begin : g_lane
+    logic signed [SOFT_W-1:0] symbol_now[NEIGHBORS];
+    logic signed [SOFT_W-1:0] symbol_q[NEIGHBORS];
+    logic signed [PRODUCT_W:0] term[TAPS];
+    logic signed [SUM_W-1:0] chain1;
+    logic signed [SUM_W-1:0] chain2;
+    logic signed [SUM_W-1:0] chain3;
+    logic signed [SUM_W-1:0] chain4;
+    logic signed [SUM_W-1:0] residual;
+    logic signed [SUM_W-1:0] z_clean;
+    logic prev_valid_head;
+    logic start_now;
+    logic start_q;
+    logic start_qq;
+    entry_t entry_now;
+    entry_t entry_pipe[STAGES];
+    row_in_t out_q;
+
+    // Look up neighbour symbols
+    for (genvar n = 0; n < NEIGHBORS; n++) begin : g_neighbor
+      logic signed [APRI_W-1:0] nbr_llr;
+      logic signed [SOFT_W-1:0] table_symbol;
+      logic use_symbol;
+
+      assign nbr_llr = $signed(
+          {nbr_rd[n][w].l_out[LLR_W-1], nbr_rd[n][w].l_out}
+      ) + $signed(
+          {nbr_rd[n][w].le_dec[LLR_W-1], nbr_rd[n][w].le_dec}
+      );
+      assign use_symbol = nbr_present[n] && nbr_rd[n][w].valid && !nbr_rd[n][w].void_pos;
+
+      sol_iti_soft #(
+          .CFG(CFG)
+      ) u_soft (
+          .llr   (nbr_llr),
+          .symbol(table_symbol)
+      );
+
+      assign symbol_now[n] = use_symbol ? table_symbol : '0;
+    end
+
+    // Find stream starts
+    assign start_now = rd[w].valid && rd[w].head && !prev_valid_head;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prev_valid_head <= 1'b0;
+        start_q <= 1'b0;
+        start_qq <= 1'b0;
+      end else begin
+        prev_valid_head <= rd[w].valid && rd[w].head;
+        start_q <= start_now;
+        start_qq <= start_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      symbol_q <= symbol_now;
+    end
+
+    // Weight the newest symbols by every tap
+    for (genvar k = 0; k < TAPS; k++) begin : g_term
+      assign term[k] = $signed(
+          taps.taps[0][k]
+      ) * symbol_q[0] + $signed(
+          taps.taps[1][k]
+      ) * symbol_q[1];
+    end
+
+    // Accumulate in transposed form
+    // A stream start clears the sums of later positions and drops the newest
+    // symbol from the sums of earlier positions, so no estimate reaches across
+    // two streams that follow each other without a gap.
+    always_ff @(posedge clk) begin
+      chain1 <= SUM_W'(term[TAP_BEFORE2]);
+      chain2 <= (start_q ? '0 : chain1) + SUM_W'(term[TAP_BEFORE1]);
+      chain3 <= (start_q ? '0 : chain2) + SUM_W'(term[TAP_CENTER]);
+      chain4 <= chain3 + (start_q ? '0 : SUM_W'(term[TAP_AFTER1]));
+    end
+
+    // Delay this track's entry
+    always_comb begin
+      entry_now = '0;
+      entry_now.valid = rd[w].valid;
+      entry_now.head = rd[w].head;
+      entry_now.tail = rd[w].tail;
+      entry_now.void_pos = rd[w].void_pos;
+      entry_now.first_pass = rd[w].first_pass;
+      entry_now.erase = rd[w].erase;
+      entry_now.z = rd[w].z;
+      entry_now.apriori = $signed({rd[w].le_col[LLR_W-1], rd[w].le_col}) +
+          $signed({rd[w].le_dec[LLR_W-1], rd[w].le_dec});
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int s = 0; s < STAGES; s++) begin
+          entry_pipe[s] <= '0;
+        end
+      end else begin
+        entry_pipe[0] <= entry_now;
+        for (int s = 1; s < STAGES; s++) begin
+          entry_pipe[s] <= entry_pipe[s-1];
+        end
+      end
+    end
+
+    // Subtract the estimate with its rounding folded in
+    assign residual = (SUM_W'($signed(
+        entry_pipe[STAGES-1].z
+    )) <<< FRAC) + SUM_W'((1 << (FRAC - 1)) - 1) - chain4 -
+        ((start_q || start_qq) ? '0 : SUM_W'(term[TAP_AFTER2]));
+    assign z_clean = residual >>> FRAC;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_q <= '0;
+      end else begin
+        out_q.valid <= entry_pipe[STAGES-1].valid;
+        out_q.head <= entry_pipe[STAGES-1].head;
+        out_q.tail <= entry_pipe[STAGES-1].tail;
+        out_q.void_pos <= entry_pipe[STAGES-1].void_pos;
+        out_q.erase <= entry_pipe[STAGES-1].erase;
+        out_q.apriori <= entry_pipe[STAGES-1].apriori;
+        out_q.z <= entry_pipe[STAGES-1].z;
+        if (!entry_pipe[STAGES-1].valid || entry_pipe[STAGES-1].void_pos) begin
+          out_q.z <= '0;
+          out_q.apriori <= '0;
+        end else if (!entry_pipe[STAGES-1].first_pass) begin
+          if (z_clean > EQ_MAX) begin
+            out_q.z <= EQ_MAX[EQ_W-1:0];
+          end else if (z_clean < EQ_MIN) begin
+            out_q.z <= EQ_MIN[EQ_W-1:0];
+          end else begin
+            out_q.z <= z_clean[EQ_W-1:0];
+          end
+        end
+      end
+    end
+
+    assign row_in[w] = out_q;
+  end
+
+`ifndef SYNTHESIS
+  // Only the assertions sample rst_n synchronously, through disable iff
+  // verilator lint_off SYNCASYNCNET
+  for (genvar w = 0; w < WINDOWS; w++) begin : g_check
+    logic prev_valid;
+    logic prev_tail;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prev_valid <= 1'b0;
+        prev_tail  <= 1'b0;
+      end else begin
+        prev_valid <= rd[w].valid;
+        prev_tail  <= rd[w].tail;
+      end
+    end
+
+    a_stream_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd[w].valid && !g_lane[w].start_now |-> prev_valid)
+    else $error("sol_iti: lane %0d stream has a gap", w);
+
+    a_stream_ends_in_tail :
+    assert property (@(posedge clk) disable iff (!rst_n) !rd[w].valid && prev_valid |-> prev_tail)
+    else $error("sol_iti: lane %0d stream ended outside its tail", w);
+
+    for (genvar n = 0; n < NEIGHBORS; n++) begin : g_lockstep
+      a_neighbor_lockstep :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        nbr_present[n] |-> nbr_rd[n][w].valid == rd[w].valid &&
+                           (!rd[w].valid || nbr_rd[n][w].head == rd[w].head))
+      else $error("sol_iti: lane %0d neighbour %0d out of lockstep", w, n);
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
