@@ -1,0 +1,250 @@
+Scheduler (sol_itc)
+===================
+
+``sol_itc`` is the only unit that decides what happens to a sector after the
+sample path. It gives every sector pulse a tag, gives every sector that reaches
+the writer a slot, runs one pass engine over the slots, queues the finished
+rounds for sending and accounts for every tag on the LLR streams. It holds the
+slot descriptors and feeds the lane stages with the descriptor of the slot in
+pass.
+
+Ports
+-----
+
+===================  =====  ===============================  ==============================================
+Port                 Dir    Type                             Meaning
+===================  =====  ===============================  ==============================================
+``clk``, ``rst_n``   in     1                                clock, asynchronous reset active low
+``sector_pulse``     in     1                                formatter sector pulse
+``read_gate``        in     1                                formatter read gate
+``sync_evt``         in     ``sol_sync_evt_t``               sync outcome of the oldest sector
+``wr``               in     ``sol_wr_req_t [T]``             writer stream of every track
+``eq_desc``          in     ``sol_eq_desc_t [T]``            adapted target and energies, per track
+``set``              in     ``sol_set_t``                    settings of the bank in force at the writer
+``iti_taps``         in     ``[T]`` ITI taps                 taps after a pass, per track
+``iti_taps_valid``   in     ``[T]``                          ``iti_taps`` valid
+``fill``             out    ``sol_fill_t``                   writer slot and ``S``, to every buffer
+``pass_cmd``         out    ``sol_pass_cmd_t``               pass start, to every buffer
+``geom``             out    ``sol_geom_t [3]``               ``S`` and ``N`` per slot, to every buffer
+``slot_state``       out    ``sol_slot_state_e [3]``         state per slot
+``slot_tag``         out    ``[3][TAG_W]``                   tag per slot
+``slot_round``       out    ``[3][ROUND_W]``                 round per slot
+``pass_rsp``         in     ``sol_pass_rsp_t [T]``           pass done, per track buffer
+``pass_desc``        out    ``sol_pass_desc_t``              descriptor of the slot in pass
+``send``             out    ``sol_send_t [T]``               send command per track stream
+``send_ready``       in     ``[T]``                          stream takes ``send``
+``sent``             in     ``[T]``                          stream finished its oldest message
+``verdict``          in     ``sol_verdict_t [T]``            verdict summary per track stream
+``stat``             out    ``sol_stat_t``                   statistics record
+``stat_valid``       out    1                                ``stat`` valid, one clock
+``evt``              out    ``sol_itc_evt_t``                event pulses for interrupts
+===================  =====  ===============================  ==============================================
+
+``T`` is ``TRACKS``. The package ``sol_itc_pkg`` holds the new types.
+
+=====================  =====================================================================
+Type                   Fields
+=====================  =====================================================================
+``sol_slot_state_e``   ``FREE`` = 0, ``FILL`` = 1, ``READY`` = 2, ``ITER`` = 3, ``SEND`` = 4,
+                       ``WAIT`` = 5
+``sol_fill_t``         ``valid``, ``slot``, ``seg`` (``S``)
+``sol_pass_cmd_t``     ``start``, ``slot``, ``first_pass``, ``seg`` (``S``), ``bits`` (``N``)
+``sol_geom_t``         ``seg`` (``S``), ``bits`` (``N``)
+``sol_pass_rsp_t``     ``done``, ``changed``
+``sol_pass_desc_t``    ``active``, ``slot``, ``tag``, ``round``, ``pass_index``,
+                       ``first_pass``, ``seg``, ``bits``, ``det``, ``start_state``,
+                       ``target [T]``, ``iti_taps [T]``, ``iti_valid``
+``sol_itc_evt_t``      ``overrun``, ``sync_fail``, ``aborted``, ``cut``, ``mismatch``,
+                       ``verdicts`` (tracks that consumed a verdict in the clock)
+=====================  =====================================================================
+
+``set`` must be the bank of the sector at the writer, from ``wr.first`` until
+``wr.last``. Every track's ``wr`` must carry ``valid``, ``first``, ``last`` and
+``aborted`` in the same clocks, every track's ``eq_desc.valid`` must be set in
+the same clock, and the scheduler follows track 0.
+
+Sector lifecycle
+----------------
+
+Tags come from an 8-bit counter that is 0 after reset. Each clock with
+``sector_pulse`` and ``read_gate`` high pushes the counter value into the
+acquisition queue (four entries) and increments the counter.
+
+``sol_sync`` reports exactly one ``sync_evt`` per sector, in sector order. It
+applies to the oldest queue entry that has no outcome yet.
+
+* With ``sync_fail`` set the sector becomes a one-beat ``sync_fail`` sector.
+* With ``aborted`` set (the gate fell before the mark) it becomes a one-beat
+  ``aborted`` sector.
+* Otherwise the entry keeps ``missing`` (any bit set) and the skews, and waits
+  for the writer.
+
+A failed or aborted entry leaves the queue when it is the oldest entry and no
+sector is at the writer (from ``wr.first`` to ``wr.last`` or ``wr.aborted``).
+This keeps one-beat sectors in tag order, because the sector at the writer is
+older and may still abort.
+
+``wr.first`` takes the oldest entry with a good outcome. If a slot is
+``FREE``, the lowest such slot goes to ``FILL`` with this tag, round 0,
+passes 0 and no flags, and ``fill`` names it from the next clock until the
+clock after ``wr.last``. If no slot is free, the sector becomes a one-beat
+``overrun`` sector and ``fill.valid`` stays low.
+
+The segment size ``S = ceil(N / 32 / WINDOWS)`` is counted from
+``N = set.det.sector_bits`` as follows. In the ``wr.first`` clock ``S`` is set
+to 1 and an accumulator to ``WINDOWS``. In every later clock in which the
+accumulator is below ``N / 32``, ``S`` grows by one and the accumulator by
+``WINDOWS``. ``fill.seg`` shows the count as it grows.
+
+``wr.last`` ends ``FILL``. In that clock the slot captures ``N``, ``S``,
+``set.det`` and the start state (``set.sync.pattern[ISI_MEM-1:0]``, the last
+``ISI_MEM`` bits of the sync mark, with bit 0 the last one). The slot becomes
+``READY`` once every track's ``eq_desc.valid`` has been seen, in the
+``wr.last`` clock or later, and no earlier than four clocks after ``wr.last``,
+so that the buffer has written the last word while the slot is in ``FILL``. The slot keeps each track's ``target`` and the sums
+over the tracks of ``err_energy``, ``sig_energy`` and ``erasures``, each
+saturated to its width. ``eq_desc`` is ignored when no slot waits for it.
+
+``wr.aborted`` in ``FILL`` frees the slot at once, and the sector becomes a
+one-beat ``aborted`` sector.
+
+Pass engine
+-----------
+
+There is one pass engine. When it is idle, it starts a pass on the oldest slot
+(in allocation order) that needs one. A slot needs a pass when it is
+``READY``, or when it is ``ITER`` and its round is not finished. The pass
+starts with ``pass_cmd.start`` high for one clock, and the slot becomes
+``ITER``. ``pass_desc`` is valid (``active``) from that clock until the clock
+after the last track's ``pass_rsp.done``, and it does not change meanwhile.
+The next pass can start in the clock after the pass ends.
+
+``pass_desc.first_pass`` is set when the slot has used no pass yet, and
+``pass_desc.pass_index`` is the number of passes used before this one. Each
+pass's ``iti_taps`` are captured into the slot when ``iti_taps_valid`` is set
+during the pass, and ``pass_desc.iti_valid`` tells the canceller that the
+slot holds taps of its own.
+
+When a pass ends, the slot's passes-used and round-pass counts grow by one
+and ``changed`` is the OR of every track's ``pass_rsp.changed``. The round
+ends when one of these holds.
+
+* The round has run its budget. Round 0 has ``B = det.otf_passes``, with 0
+  taken as 1.
+* The round has run two or more passes and ``changed`` is clear (early stop).
+* The slot is cut.
+
+A finished round puts the slot in ``SEND`` and at the back of the send queue.
+An assertion checks at every pass start that the round's count is below its
+budget and that passes used is at most 8.
+
+Pressure and cut
+----------------
+
+There is pressure in every clock in which a slot is in ``FILL`` and no slot is
+``FREE``. Under pressure the oldest occupied slot is cut if it is ``READY``,
+``ITER`` or ``WAIT``, and nothing is cut if it is in ``SEND``. A cut slot gets
+the ``cut`` flag and the ``cut`` event pulse once. A ``READY`` slot that is
+cut still runs one pass. An ``ITER`` slot that is cut finishes the pass it is
+in, or ends its round at once when no pass of it is running. A ``WAIT`` slot
+that is cut is released at once.
+
+Messages
+--------
+
+Every tag leaves on every track exactly once in round 0, as a data message or
+as part of a one-beat message, in tag order. A next-tag counter (0 after reset)
+holds the tag that must leave next.
+
+One-beat sectors wait in their own queue. A new one-beat sector takes a new
+entry with its tag, ``count`` 1 and its flag. When the queue holds four or more
+entries and the new sector's tag is the youngest entry's tag plus its count,
+the sector merges into the youngest entry instead, which adds 1 to ``count``
+and ORs its flag. The queue has three entries beyond the four, because each
+sector that cannot merge is preceded by a data sector that holds a slot. An
+entry whose ``count`` reached 255 takes no more merges. A one-beat sector that
+finds all seven entries in use is lost and fires an assertion.
+
+The send queue holds the slots of finished rounds in completion order.
+
+Messages are issued into a message ring of four entries, at most one per
+clock, while the ring has room. The head of the send queue is issued when its
+round is above 0 or its tag equals the next tag, and otherwise the head of the
+one-beat queue is issued when its tag equals the next tag. Issuing a round-0
+message adds its ``count`` to the next tag.
+
+Each track has its own pointer into the ring. ``send[t]`` shows the ring entry
+at track ``t``'s pointer with ``valid`` set, and ``send_ready[t]`` moves the
+pointer on. A pulse on ``sent[t]`` says that track ``t`` has finished the
+oldest message it took and not yet reported, data or one-beat. A ring entry is
+retired once every track has reported it. Retiring a data message releases its
+slot to ``FREE`` (``WAIT`` when retry is built and enabled).
+
+====================  ===========================  ===========================
+``send`` field        Data message                 One-beat message
+====================  ===========================  ===========================
+``slot``              the slot                     0
+``one_beat``          0                            1
+``beats``             ``N / 8``                    1
+``user.tag``          slot tag                     first tag
+``user.round``        slot round                   0
+``user.count``        1                            sectors merged
+flags                 ``cut``, ``missing``         ``aborted``, ``sync_fail``,
+                                                   ``overrun`` (ORed)
+====================  ===========================  ===========================
+
+Statistics and events
+---------------------
+
+One record is pushed on ``stat`` for every sector, with the flag bits of
+``doc/interface.rst``. A one-beat sector's record is pushed when it becomes
+one-beat, with its own tag, its flag, passes 0, and zero erasures, skews and
+energies. A data sector's record is pushed when its round-0 message retires,
+with the slot's flags, passes used, the skews from its ``sync_evt`` and the
+summed erasures and energies. A retirement waits one clock when a one-beat
+record is pushed in the same clock.
+
+``evt`` pulses ``overrun``, ``sync_fail`` and ``aborted`` when a sector becomes
+a one-beat sector of that kind, ``cut`` when a slot is cut and ``verdicts`` with
+the number of ``verdict[t].valid`` bits in the clock.
+
+Verdicts and retry rounds
+-------------------------
+
+Retry rounds are specified here but are not built in this version, so slots
+never enter ``WAIT`` and every verdict is consumed and counted only. The rules
+below are those that the retry build must follow.
+
+* With ``det.retry_enable`` set, a finished round goes to ``WAIT`` instead of
+  ``FREE`` when its message retires.
+* A verdict is matched by its tag and round against the three slot
+  descriptors, never against the head of a FIFO, because one unmatched FIFO
+  entry would block every later verdict. A verdict that matches no slot in
+  ``SEND`` or ``WAIT`` is consumed, counted and pulses ``mismatch``.
+* A slot in ``WAIT`` leaves when every track has a matched verdict. If all of
+  them passed, or the slot has used ``det.retry_passes`` passes, or it is cut,
+  it is released. Otherwise it becomes ``READY`` with its round increased by one,
+  and that round runs ``min(det.retry_round, det.retry_passes - passes used)``
+  passes. An assertion checks this count at every pass start.
+* Under pressure the oldest slot in ``WAIT`` is released at once, whatever its
+  age, and no new retry round starts while no slot is ``FREE``, because a new
+  sector would otherwise overrun while a delivered sector waits.
+
+Reset
+-----
+
+Reset empties every queue and the ring, sets every slot to ``FREE``, and
+clears the tag and next-tag counters, the engine and every output valid. A
+sector that was in flight is forgotten, so the first sector pulse after reset
+gets tag 0.
+
+Assertions
+----------
+
+* Every slot is in exactly one state, and the writer, the pass and the send
+  ring each use only a slot in their own state.
+* The acquisition queue, the one-beat queue, the send queue and the ring never
+  overflow.
+* A pass never starts while one runs, and never exceeds its round budget.
+* ``send[t]`` holds its contents while ``valid`` is high and ``send_ready[t]``
+  is low.

@@ -1,0 +1,576 @@
+// Scheduler and sector buffer handoff testbench
+
+module sol_itc_tb;
+
+  import sol_pkg::*;
+  import sol_itc_pkg::*;
+
+  localparam int unsigned NTRK = NTRACKS;
+  localparam int unsigned NWIN = NWINDOWS;
+  localparam int unsigned MIN_BITS = SUB_BLOCK * ((NWIN - 1) * (NWIN - 1) + 1);
+  localparam int unsigned N = (MIN_BITS > 2048) ? ((MIN_BITS + 31) / 32) * 32 : 2048;
+  localparam int unsigned BEATS = N / BEAT_LLRS;
+  localparam int unsigned WB_DELAY = 4;
+  // Leave room for three passes per sector, so that a ready sink sees no cut
+  localparam int unsigned SPACING = 3 * (N / NWIN + 250);
+  localparam int unsigned WATCHDOG = 2_000_000;
+  localparam int unsigned MAX_TAGS = 256;
+
+  typedef enum int {
+    KIND_GOOD,
+    KIND_SYNC_FAIL,
+    KIND_ACQ_ABORT,
+    KIND_FILL_ABORT
+  } kind_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus signals
+
+  logic sector_pulse, read_gate;
+  sol_sync_evt_t sync_evt;
+  sol_wr_req_t [NTRK-1:0] wr;
+  sol_eq_desc_t [NTRK-1:0] eq_desc;
+  sol_set_t set;
+  sol_iti_taps_t [NTRK-1:0] iti_taps;
+  logic [NTRK-1:0] iti_taps_valid;
+  sol_fill_t fill;
+  sol_pass_cmd_t pass_cmd;
+  sol_geom_t [SLOTS-1:0] geom;
+  sol_slot_state_e [SLOTS-1:0] slot_state;
+  logic [SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic [SLOTS-1:0][ROUND_W-1:0] slot_round;
+  sol_pass_rsp_t [NTRK-1:0] pass_rsp;
+  sol_pass_desc_t pass_desc;
+  sol_send_t [NTRK-1:0] send;
+  logic [NTRK-1:0] send_ready, sent;
+  sol_verdict_t [NTRK-1:0] verdict;
+  sol_stat_t stat;
+  logic stat_valid;
+  sol_itc_evt_t evt;
+
+  sol_lane_rd_t [NTRK-1:0][NWIN-1:0] rd, rd_late;
+  sol_wb_t [NTRK-1:0][NWIN-1:0] wb;
+  sol_out_req_t [NTRK-1:0] out_req;
+  sol_out_rsp_t [NTRK-1:0] out_rsp;
+  sol_ext_wr_t [NTRK-1:0] ext_wr;
+  logic [NTRK-1:0][SLOTS-1:0] dec_valid;
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+
+  sol_itc u_itc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sector_pulse  (sector_pulse),
+      .read_gate     (read_gate),
+      .sync_evt      (sync_evt),
+      .wr            (wr),
+      .eq_desc       (eq_desc),
+      .set           (set),
+      .iti_taps      (iti_taps),
+      .iti_taps_valid(iti_taps_valid),
+      .fill          (fill),
+      .pass_cmd      (pass_cmd),
+      .geom          (geom),
+      .slot_state    (slot_state),
+      .slot_tag      (slot_tag),
+      .slot_round    (slot_round),
+      .pass_rsp      (pass_rsp),
+      .pass_desc     (pass_desc),
+      .send          (send),
+      .send_ready    (send_ready),
+      .sent          (sent),
+      .verdict       (verdict),
+      .stat          (stat),
+      .stat_valid    (stat_valid),
+      .evt           (evt)
+  );
+
+  for (genvar t = 0; t < NTRK; t++) begin : g_track
+    sol_sbuf u_sbuf (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr        (wr[t]),
+        .fill      (fill),
+        .pass_cmd  (pass_cmd),
+        .geom      (geom),
+        .slot_state(slot_state),
+        .rd        (rd[t]),
+        .rd_late   (rd_late[t]),
+        .wb        (wb[t]),
+        .pass_rsp  (pass_rsp[t]),
+        .out_req   (out_req[t]),
+        .out_rsp   (out_rsp[t]),
+        .ext_wr    (ext_wr[t]),
+        .dec_valid (dec_valid[t])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference values
+
+  function automatic int unsigned mix(int unsigned a);
+    a ^= a >> 16;
+    a *= 32'h7feb352d;
+    a ^= a >> 15;
+    a *= 32'h846ca68b;
+    a ^= a >> 16;
+    return a;
+  endfunction
+
+  function automatic int unsigned sample_of(int tag, int t, int pos);
+    return mix({8'(tag), 4'(t), 20'(pos)});
+  endfunction
+
+  function automatic logic [LLRW-1:0] le_col_of(int tag, int t, int pos, int pass);
+    return LLRW'(mix({8'(tag), 4'(t), 16'(pos), 4'(pass)} ^ 32'h5bd1e995));
+  endfunction
+
+  function automatic logic [LLRW-1:0] l_out_of(int tag, int t, int pos, int pass);
+    return LLRW'(mix({8'(tag), 4'(t), 16'(pos), 4'(pass)} ^ 32'h1b873593));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+
+  int passed = 0;
+  int failed = 0;
+  kind_e kind_of[MAX_TAGS];
+  int last_pass[MAX_TAGS];
+  bit stop_early[MAX_TAGS];
+  bit stress = 1'b0;
+  int sectors_made = 0;
+  int next_expected[NTRK];
+  int messages[NTRK];
+  int cuts_seen = 0;
+  int overruns_seen = 0;
+  int merged_seen = 0;
+  int stats_seen = 0;
+  int passes_run = 0;
+  int ready_percent = 90;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Lane stub: check both copies, turn the late copy into write-back
+
+  int stream_entry[2][NTRK][NWIN];
+  sol_wb_t wb_pipe[NTRK][NWIN][WB_DELAY];
+  int lane_errors = 0;
+
+  task automatic check_entry(int copy, int t, int w, sol_lane_rd_t e, int index);
+    int pos;
+    bit void_exp;
+    int tag;
+    int pi;
+    pos = int'(SUB_BLOCK * pass_desc.seg * w) + index - int'(SUB_BLOCK);
+    void_exp = (pos < 0) || (pos >= int'(pass_desc.bits));
+    tag = int'(pass_desc.tag);
+    pi = int'(pass_desc.pass_index);
+    if (e.head != (index < int'(SUB_BLOCK)) ||
+        e.tail != (index >= int'(SUB_BLOCK * (pass_desc.seg + 1))) ||
+        e.void_pos != void_exp || e.first_pass != pass_desc.first_pass) begin
+      lane_errors++;
+      if (lane_errors < 10)
+        $error(
+            "copy %0d track %0d lane %0d entry %0d: flags h%0d t%0d v%0d",
+            copy,
+            t,
+            w,
+            index,
+            e.head,
+            e.tail,
+            e.void_pos
+        );
+      return;
+    end
+    if (void_exp) begin
+      if (e.z != 0 || e.erase != 0 || e.le_col != 0 || e.l_out != 0 || e.le_dec != 0) begin
+        lane_errors++;
+        if (lane_errors < 10) $error("void entry carries data");
+      end
+      return;
+    end
+    begin
+      int unsigned smp = sample_of(tag, t, pos);
+      logic [LLRW-1:0] col_exp, out_exp;
+      col_exp = (pi == 0) ? '0 : le_col_of(tag, t, pos, pi - 1);
+      out_exp = (pi == 0) ? '0 : l_out_of(tag, t, pos, pi - 1);
+      if (e.z != EQ_W'(smp) || e.erase != smp[EQ_W] || e.le_col != col_exp ||
+          e.l_out != out_exp || e.le_dec != 0) begin
+        lane_errors++;
+        if (lane_errors < 10)
+          $error(
+              "copy %0d track %0d lane %0d pos %0d pass %0d: z %0h/%0h col %0h/%0h out %0h/%0h",
+              copy,
+              t,
+              w,
+              pos,
+              pi,
+              e.z,
+              EQ_W'(smp),
+              e.le_col,
+              col_exp,
+              e.l_out,
+              out_exp
+          );
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (pass_cmd.start) begin
+      for (int c = 0; c < 2; c++)
+      for (int t = 0; t < NTRK; t++) for (int w = 0; w < NWIN; w++) stream_entry[c][t][w] = 0;
+      passes_run++;
+      last_pass[pass_desc.tag] = int'(pass_desc.pass_index);
+    end
+    for (int t = 0; t < NTRK; t++) begin
+      for (int w = 0; w < NWIN; w++) begin
+        sol_wb_t next;
+        if (rd[t][w].valid) begin
+          check_entry(0, t, w, rd[t][w], stream_entry[0][t][w]);
+          stream_entry[0][t][w]++;
+        end
+        next = '0;
+        if (rd_late[t][w].valid) begin
+          int index;
+          int pos;
+          index = stream_entry[1][t][w];
+          pos   = int'(SUB_BLOCK * pass_desc.seg * w) + index - int'(SUB_BLOCK);
+          check_entry(1, t, w, rd_late[t][w], index);
+          stream_entry[1][t][w]++;
+          if (!rd_late[t][w].head && !rd_late[t][w].tail && !rd_late[t][w].void_pos) begin
+            next.valid   = 1'b1;
+            next.le_col  = le_col_of(pass_desc.tag, t, pos, pass_desc.pass_index);
+            next.l_out   = l_out_of(pass_desc.tag, t, pos, pass_desc.pass_index);
+            next.changed = !(stop_early[pass_desc.tag] && pass_desc.pass_index >= 1);
+          end
+        end
+        for (int d = WB_DELAY - 1; d > 0; d--) wb_pipe[t][w][d] <= wb_pipe[t][w][d-1];
+        wb_pipe[t][w][0] <= next;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NTRK; t++)
+    for (int w = 0; w < NWIN; w++) wb[t][w] = rst_n ? wb_pipe[t][w][WB_DELAY-1] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream stub per track: random ready, beat requests, data check
+
+  logic [NTRK-1:0] busy;
+  sol_send_t cmd[NTRK];
+  int beat_req[NTRK], beat_rsp[NTRK];
+  logic [NTRK-1:0] ready_bit, sink_bit;
+
+  always_comb begin
+    for (int t = 0; t < NTRK; t++) send_ready[t] = rst_n && !busy[t] && ready_bit[t];
+  end
+
+  task automatic log_message(int t, sol_send_t c);
+    int tag = int'(c.user.tag);
+    int count = int'(c.user.count);
+    bit exp_abort = 0, exp_fail = 0, has_good = 0;
+    messages[t]++;
+    check(tag == next_expected[t] % MAX_TAGS, $sformatf(
+          "track %0d: message tag %0d, expected %0d", t, tag, next_expected[t] % MAX_TAGS));
+    check(count >= 1, $sformatf("track %0d: message with count 0", t));
+    check(c.user.round == 0, "round above 0 without retry");
+    for (int i = 0; i < count; i++) begin
+      kind_e k = kind_of[(tag+i)%MAX_TAGS];
+      exp_abort |= (k == KIND_ACQ_ABORT || k == KIND_FILL_ABORT);
+      exp_fail |= (k == KIND_SYNC_FAIL);
+      has_good |= (k == KIND_GOOD);
+    end
+    if (c.one_beat) begin
+      check(
+          c.user.aborted == exp_abort && c.user.sync_fail == exp_fail &&
+            c.user.overrun == has_good && !c.user.cut,
+          $sformatf(
+          "track %0d: one-beat tag %0d count %0d flags a%0d s%0d o%0d",
+          t,
+          tag,
+          count,
+          c.user.aborted,
+          c.user.sync_fail,
+          c.user.overrun
+          ));
+      check(stress || !has_good, $sformatf("track %0d: overrun of tag %0d outside stress", t, tag));
+      if (t == 0 && count > 1) merged_seen++;
+      if (t == 0 && c.user.overrun) overruns_seen++;
+    end else begin
+      check(
+          count == 1 && kind_of[tag] == KIND_GOOD && !c.user.aborted && !c.user.sync_fail &&
+            !c.user.overrun,
+          $sformatf("track %0d: data message for tag %0d", t, tag));
+      check(c.beats == BEATS, $sformatf("track %0d: %0d beats", t, c.beats));
+      check(stress || !c.user.cut, $sformatf("track %0d: cut of tag %0d outside stress", t, tag));
+      if (t == 0 && c.user.cut) cuts_seen++;
+    end
+    next_expected[t] += count;
+  endtask
+
+  for (genvar t = 0; t < NTRK; t++) begin : g_stream
+    logic out_valid_q;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        busy[t] <= 1'b0;
+        sent[t] <= 1'b0;
+        out_req[t] <= '0;
+        ready_bit[t] <= 1'b0;
+        sink_bit[t] <= 1'b0;
+        beat_req[t] <= 0;
+        beat_rsp[t] <= 0;
+      end else begin
+        sent[t] <= 1'b0;
+        out_req[t] <= '0;
+        ready_bit[t] <= ($urandom_range(99) < ready_percent);
+        sink_bit[t] <= ($urandom_range(99) < ready_percent);
+        if (send[t].valid && send_ready[t]) begin
+          busy[t] <= 1'b1;
+          cmd[t] <= send[t];
+          beat_req[t] <= 0;
+          beat_rsp[t] <= 0;
+        end else if (busy[t]) begin
+          if (cmd[t].one_beat) begin
+            if (sink_bit[t]) begin
+              log_message(t, cmd[t]);
+              sent[t] <= 1'b1;
+              busy[t] <= 1'b0;
+            end
+          end else begin
+            if (beat_req[t] < int'(cmd[t].beats) && sink_bit[t]) begin
+              out_req[t].valid <= 1'b1;
+              out_req[t].slot <= cmd[t].slot;
+              out_req[t].beat <= (POS_W - 3)'(beat_req[t]);
+              beat_req[t] <= beat_req[t] + 1;
+            end
+            if (out_rsp[t].valid) begin
+              int tag;
+              logic [BEAT_LLRS-1:0][LLRW-1:0] beat_data;
+              tag = int'(cmd[t].user.tag);
+              beat_data = out_rsp[t].data;
+              for (int i = 0; i < BEAT_LLRS; i++) begin
+                int pos;
+                logic [LLRW-1:0] exp_llr;
+                pos = BEAT_LLRS * beat_rsp[t] + i;
+                exp_llr = l_out_of(tag, t, pos, last_pass[tag]);
+                if (beat_data[i] !== exp_llr) begin
+                  lane_errors++;
+                  if (lane_errors < 10)
+                    $error(
+                        "track %0d tag %0d pos %0d: sent %0h, written %0h",
+                        t,
+                        tag,
+                        pos,
+                        beat_data[i],
+                        exp_llr
+                    );
+                end
+              end
+              beat_rsp[t] <= beat_rsp[t] + 1;
+              if (beat_rsp[t] + 1 == int'(cmd[t].beats)) begin
+                log_message(t, cmd[t]);
+                sent[t] <= 1'b1;
+                busy[t] <= 1'b0;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Statistics and verdict inputs
+
+  always @(posedge clk) begin
+    if (stat_valid) stats_seen++;
+  end
+
+  always_comb begin
+    verdict = '0;
+    ext_wr = '0;
+    iti_taps = '0;
+    iti_taps_valid = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sector source: formatter, sync outcome and equalizer writer
+
+  task automatic idle(int clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic sector(kind_e kind, int gap, bit early);
+    int tag = sectors_made % MAX_TAGS;
+    kind_of[tag] = kind;
+    stop_early[tag] = early;
+    last_pass[tag] = 0;
+    sectors_made++;
+    sector_pulse <= 1'b1;
+    @(posedge clk);
+    sector_pulse <= 1'b0;
+    idle(20);
+    sync_evt <= '0;
+    sync_evt.valid <= 1'b1;
+    sync_evt.sync_fail <= (kind == KIND_SYNC_FAIL);
+    sync_evt.aborted <= (kind == KIND_ACQ_ABORT);
+    sync_evt.skew[0] <= SKEW_W'(tag);
+    @(posedge clk);
+    sync_evt <= '0;
+    if (kind == KIND_GOOD || kind == KIND_FILL_ABORT) begin
+      idle(20);
+      for (int c = 0; c < int'(N / LANES); c++) begin
+        if (kind == KIND_FILL_ABORT && c == int'(N / LANES) / 2) begin
+          for (int t = 0; t < NTRK; t++) begin
+            wr[t] <= '0;
+            wr[t].aborted <= 1'b1;
+          end
+          @(posedge clk);
+          break;
+        end
+        for (int t = 0; t < NTRK; t++) begin
+          wr[t] <= '0;
+          wr[t].valid <= 1'b1;
+          wr[t].first <= (c == 0);
+          wr[t].last <= (c == int'(N / LANES) - 1);
+          for (int i = 0; i < LANES; i++) begin
+            int unsigned smp = sample_of(tag, t, LANES * c + i);
+            wr[t].z[i] <= EQ_W'(smp);
+            wr[t].erase[i] <= smp[EQ_W];
+          end
+          eq_desc[t] <= '0;
+          if (c == int'(N / LANES) - 1) begin
+            eq_desc[t].valid <= 1'b1;
+            eq_desc[t].err_energy <= 32'(100 + t);
+            eq_desc[t].sig_energy <= 32'(5000 + t);
+            eq_desc[t].erasures <= POS_W'(t);
+          end
+        end
+        @(posedge clk);
+        // Leave a gap now and then, as the equalizer does at 3.75 bits per clock
+        if (c % 16 == 15) begin
+          for (int t = 0; t < NTRK; t++) begin
+            wr[t] <= '0;
+            eq_desc[t] <= '0;
+          end
+          @(posedge clk);
+        end
+      end
+      for (int t = 0; t < NTRK; t++) begin
+        wr[t] <= '0;
+        eq_desc[t] <= '0;
+      end
+    end
+    idle(gap);
+  endtask
+
+  task automatic drain(string name, int limit);
+    int waited = 0;
+    while (waited < limit) begin
+      bit done = 1;
+      for (int t = 0; t < NTRK; t++) if (next_expected[t] != sectors_made) done = 0;
+      if (done) break;
+      @(posedge clk);
+      waited++;
+    end
+    // Let the last release and its record come through
+    idle(20);
+    for (int t = 0; t < NTRK; t++)
+      check(next_expected[t] == sectors_made, $sformatf(
+            "%s: track %0d accounted for %0d of %0d tags", name, t, next_expected[t], sectors_made
+            ));
+    check(lane_errors == 0, $sformatf("%s: %0d data errors", name, lane_errors));
+    for (int s = 0; s < SLOTS; s++)
+      check(slot_state[s] == SLOT_FREE, $sformatf("%s: slot %0d not released", name, s));
+    $display("[%0t] %s: %0d sectors, %0d passes, %0d cuts, %0d overruns, %0d merged, %0d records",
+             $time, name, sectors_made, passes_run, cuts_seen, overruns_seen, merged_seen,
+             stats_seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+
+  initial begin
+    sector_pulse = 1'b0;
+    read_gate = 1'b1;
+    sync_evt = '0;
+    wr = '0;
+    eq_desc = '0;
+    set = '0;
+    set.det.sector_bits = POS_W'(N);
+    set.det.otf_passes = PASS_W'(3);
+    set.sync.pattern = 16'h069D;
+    for (int t = 0; t < NTRK; t++) next_expected[t] = 0;
+    $display("itc handoff test: TRACKS %0d WINDOWS %0d LLR_W %0d, sector of %0d bits", NTRK, NWIN,
+             LLRW, N);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    $display("[%0t] spaced sectors, three passes and one early stop", $time);
+    for (int i = 0; i < 5; i++) sector(KIND_GOOD, SPACING, i == 2);
+    drain("spaced", 30000);
+    check(cuts_seen == 0 && overruns_seen == 0, "cut or overrun with a ready sink");
+    check(passes_run == 14, $sformatf("%0d passes, expected 14 with one early stop", passes_run));
+    set.det.otf_passes = PASS_W'(2);
+    check(stats_seen == sectors_made, $sformatf(
+          "%0d records for %0d sectors", stats_seen, sectors_made));
+
+    $display("[%0t] abort in FILL and sync failures", $time);
+    sector(KIND_GOOD, 50, 0);
+    sector(KIND_FILL_ABORT, 50, 0);
+    sector(KIND_SYNC_FAIL, 50, 0);
+    sector(KIND_ACQ_ABORT, 50, 0);
+    sector(KIND_GOOD, 50, 0);
+    drain("abort and sync failure", 20000);
+    check(stats_seen == sectors_made, $sformatf(
+          "%0d records for %0d sectors", stats_seen, sectors_made));
+
+    $display("[%0t] one-beat merging under a stalled sink", $time);
+    stress = 1'b1;
+    ready_percent = 0;
+    sector(KIND_GOOD, 20, 0);
+    for (int i = 0; i < 10; i++) sector(i % 3 == 0 ? KIND_ACQ_ABORT : KIND_SYNC_FAIL, 20, 0);
+    idle(2000);
+    ready_percent = 50;
+    drain("merging", 50000);
+    check(merged_seen > 0, "no message was merged");
+
+    $display("[%0t] overrun and cuts under a stalled sink", $time);
+    merged_seen   = 0;
+    ready_percent = 0;
+    for (int i = 0; i < 8; i++) sector(KIND_GOOD, 10, 0);
+    ready_percent = 70;
+    drain("overrun", 100000);
+    check(overruns_seen > 0, "no overrun");
+    check(cuts_seen > 0, "no cut");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "itc handoff test failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog: test hung");
+  end
+
+endmodule

@@ -1,0 +1,177 @@
+// One-port RAM wrapper
+
+module sol_ram_sp #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned NMACROS = 7;
+
+  // ASAP7 fakeram shapes, in the order of the generate case below
+  localparam int unsigned MACRO_DEPTH[NMACROS] = '{2048, 256, 256, 256, 64, 128, 256};
+  localparam int unsigned MACRO_WIDTH[NMACROS] = '{39, 256, 128, 64, 256, 64, 32};
+
+  // Only the low bits of m index the shape tables
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned macro_count(int unsigned m);
+    return ((DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m]) *
+        ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pick the shape with the fewest total bits, then the fewest instances
+  function automatic int unsigned pick_macro();
+    int unsigned best = 0;
+    longint unsigned best_bits = longint'(macro_count(0)) * MACRO_DEPTH[0] * MACRO_WIDTH[0];
+    for (int unsigned m = 1; m < NMACROS; m++) begin
+      longint unsigned bits = longint'(macro_count(m)) * MACRO_DEPTH[m] * MACRO_WIDTH[m];
+      if (bits < best_bits || (bits == best_bits && macro_count(m) < macro_count(best))) begin
+        best = m;
+        best_bits = bits;
+      end
+    end
+    return best;
+  endfunction
+
+  if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
+      end
+    end
+
+  end else begin : g_macros
+
+    localparam int unsigned CHOICE = pick_macro();
+    localparam int unsigned MD = MACRO_DEPTH[CHOICE];
+    localparam int unsigned MW = MACRO_WIDTH[CHOICE];
+    localparam int unsigned MAW = $clog2(MD);
+    localparam int unsigned ROWS = (DEPTH + MD - 1) / MD;
+    localparam int unsigned COLS = (WIDTH + MW - 1) / MW;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [COLS*MW-1:0] wdata_wide;
+    logic [ROWS-1:0][COLS*MW-1:0] rdata_row;
+    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] row_q;
+    logic [MAW-1:0] macro_addr;
+
+    // Split the address into row select and macro address
+    always_comb begin
+      wdata_wide = '0;
+      wdata_wide[WIDTH-1:0] = wdata;
+      macro_addr = MAW'(addr);
+      row = '0;
+      if (ROWS > 1) begin
+        row = ROW_W'(addr >> MAW);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        row_q <= row;
+      end
+    end
+
+    assign rdata = rdata_row[row_q][WIDTH-1:0];
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic ce;
+      assign ce = en && (row == ROW_W'(r));
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [MW-1:0] wd;
+        logic [MW-1:0] rd;
+        assign wd = wdata_wide[c*MW+:MW];
+        assign rdata_row[r][c*MW+:MW] = rd;
+        if (CHOICE == 0) begin : g_m
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (CHOICE == 1) begin : g_m
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (CHOICE == 2) begin : g_m
+          fakeram_256x128 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (CHOICE == 3) begin : g_m
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (CHOICE == 4) begin : g_m
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else if (CHOICE == 5) begin : g_m
+          fakeram7_128x64 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end else begin : g_m
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wd),
+              .rd_out (rd)
+          );
+        end
+      end
+    end
+
+  end
+
+`ifndef SYNTHESIS
+  // Address range
+  assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
+  else $error("sol_ram_sp: address %0d past depth %0d", addr, DEPTH);
+`endif
+
+endmodule
