@@ -1,13 +1,19 @@
 // Reader front end
 
 module sol_fe #(
+    // The unit does not depend on the build, but takes CFG like every other unit
+    // verilator lint_off UNUSEDPARAM
     parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
+    // verilator lint_on UNUSEDPARAM
     parameter type set_t = sol_pkg::sol_fe_set_t,
     parameter type err_t = sol_pkg::sol_loop_err_t,
     parameter type out_t = sol_pkg::sol_fe_out_t
 ) (
     input  logic                                          clk,
+    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input  logic                                          rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  logic [sol_pkg::LANES-1:0][sol_pkg::ADC_W-1:0] adc,
     input  logic                                          read_gate,
     input  logic                                          sector_pulse,
@@ -48,6 +54,7 @@ module sol_fe #(
   logic        bank_in;
   adc_t        raw1        [LANES];
   adc_t        raw_prev    [LANES];
+  adc_t        raw_prev2   [LANES];
   sol_marker_t mark1;
 
   assign bank_in = sector_pulse ? start_bank : active_bank;
@@ -59,6 +66,7 @@ module sol_fe #(
       mark1       <= '0;
       raw1        <= '{default: '0};
       raw_prev    <= '{default: '0};
+      raw_prev2   <= '{default: '0};
     end else begin
       gate_q      <= read_gate;
       active_bank <= bank_in;
@@ -66,28 +74,35 @@ module sol_fe #(
       mark1.fall  <= gate_q & ~read_gate;
       mark1.bank  <= bank_in;
       raw_prev    <= raw1;
+      raw_prev2   <= raw_prev;
       for (int k = 0; k < LANES; k++) raw1[k] <= adc_t'(adc[k]);
     end
   end
 
   // Square and window sums
-  logic        [    SQ_W-1:0] sq2    [LANES];
-  adc_t                       raw2   [LANES];
-  logic signed [TA_SUM_W-1:0] ta_sum2[LANES];
+  logic        [    SQ_W-1:0] sq2    [  LANES];
+  adc_t                       raw2   [  LANES];
+  logic signed [TA_SUM_W-1:0] ta_sum2[  LANES];
   sol_marker_t                mark2;
+  adc_t                       history[3*LANES];
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      history[k]         = raw_prev2[k];
+      history[LANES+k]   = raw_prev[k];
+      history[2*LANES+k] = raw1[k];
+    end
+  end
 
   always_ff @(posedge clk) begin
+    logic signed [TA_SUM_W-1:0] sum;
+    logic signed [SQ_W:0] wide;
     for (int k = 0; k < LANES; k++) begin
-      logic signed [TA_SUM_W-1:0] sum;
-      logic signed [SQ_W:0] wide;
       wide = (SQ_W + 1)'(raw1[k]);
       sq2[k]  <= SQ_W'(wide * wide);
       raw2[k] <= raw1[k];
       sum = '0;
-      for (int j = 0; j < TA_LEN; j++) begin
-        if (k - j >= 0) sum = sum + TA_SUM_W'(raw1[k-j]);
-        else sum = sum + TA_SUM_W'(raw_prev[k-j+LANES]);
-      end
+      for (int j = 0; j < TA_LEN; j++) sum = sum + TA_SUM_W'(history[2*LANES+k-j]);
       ta_sum2[k] <= sum;
     end
   end
@@ -103,7 +118,10 @@ module sol_fe #(
   logic        [ LANES-1:0] erase3;
   logic        [HANG_W-1:0] hang;
   sol_marker_t              mark3;
+  // Each stage reads only its own fields of a bank
+  // verilator lint_off UNUSEDSIGNAL
   set_t                     set2;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign set2 = set_bank[mark2.bank];
 
@@ -148,8 +166,8 @@ module sol_fe #(
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      logic signed [Q_W-1:0] rounded;
-      rounded = (q3[k] + Q_W'(1 << (ASYM_SHIFT - 1))) >>> ASYM_SHIFT;
+      logic signed [Q_W-ASYM_SHIFT-1:0] rounded;
+      rounded = (Q_W - ASYM_SHIFT)'((q3[k] + Q_W'(1 << (ASYM_SHIFT - 1))) >>> ASYM_SHIFT);
       u4[k] <= U_W'(signed'(raw3[k]) * 4) + U_W'(rounded);
     end
   end
@@ -194,7 +212,9 @@ module sol_fe #(
   end
 
   // Gain stage
+  // verilator lint_off UNUSEDSIGNAL
   set_t                     set4;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [   G_W-1:0] gain_acc;
   logic        [GAIN_W-1:0] gain_use;
   logic signed [   P_W-1:0] p5       [LANES];
@@ -237,7 +257,9 @@ module sol_fe #(
   end
 
   // Baseline stage
+  // verilator lint_off UNUSEDSIGNAL
   set_t                     set5;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [   B_W-1:0] base_acc;
   logic signed [BASE_W-1:0] base_use;
 
@@ -253,11 +275,11 @@ module sol_fe #(
         base_acc <= {set5.baseline, B_EXTRA'(0)};
       end else if (!set5.baseline_freeze && erase5 == '0) begin
         logic signed [STEP_W-1:0] delta;
-        logic signed [   B_W+1:0] next;
+        logic signed [  STEP_W:0] next;
         delta = (STEP_W'(base_sum) <<< B_EXTRA) >>> set5.baseline_shift;
-        next  = (B_W + 2)'(base_acc) + (B_W + 2)'(delta);
-        if (next < -(2 ** (B_W - 1))) base_acc <= B_W'(-(2 ** (B_W - 1)));
-        else if (next > 2 ** (B_W - 1) - 1) base_acc <= B_W'(2 ** (B_W - 1) - 1);
+        next  = (STEP_W + 1)'(base_acc) + (STEP_W + 1)'(delta);
+        if (next < -(STEP_W + 1)'(2 ** (B_W - 1))) base_acc <= B_W'(-(2 ** (B_W - 1)));
+        else if (next > (STEP_W + 1)'(2 ** (B_W - 1) - 1)) base_acc <= B_W'(2 ** (B_W - 1) - 1);
         else base_acc <= B_W'(next);
       end
       for (int k = 0; k < LANES; k++) begin

@@ -1,14 +1,20 @@
 // Reader timing recovery
 
 module sol_itr #(
+    // The unit does not depend on the build, but takes CFG like every other unit
+    // verilator lint_off UNUSEDPARAM
     parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
+    // verilator lint_on UNUSEDPARAM
     parameter type in_t = sol_pkg::sol_fe_out_t,
     parameter type set_t = sol_pkg::sol_itr_set_t,
     parameter type bits_t = sol_pkg::sol_bits_t,
     parameter type err_t = sol_pkg::sol_loop_err_t
 ) (
     input  logic  clk,
+    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use
+    // verilator lint_off SYNCASYNCNET
     input  logic  rst_n,
+    // verilator lint_on SYNCASYNCNET
     input  in_t   in,
     input  set_t  set_bank[2],
     output bits_t out,
@@ -30,15 +36,20 @@ module sol_itr #(
   localparam int unsigned IDX_W = 8;
   localparam int unsigned BIT_MAX = (1 << IDX_W) - 1;
   localparam int unsigned WIN_LEN = 16;
-  localparam int unsigned WIN2_END = 2 * WIN_LEN - 1;
-  localparam int unsigned MARK_BIT = 24;
+  localparam int unsigned SPACING_LOG2 = 5;
+  localparam int unsigned SPACING = 1 << SPACING_LOG2;
+  localparam int unsigned WIN2_START = SPACING;
+  localparam int unsigned WIN2_END = SPACING + WIN_LEN - 1;
+  localparam int unsigned MARK_BIT = SPACING + WIN_LEN / 2;
+  localparam int unsigned FREQ_SHIFT = SPACING_LOG2 + 2;
+  localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 10;
   localparam int unsigned JUMP_DELAY = 14;
   localparam int unsigned WINDOW = LANES + 3;
   localparam int unsigned LEVEL_W = Y_W + 3;
   localparam int unsigned Z_W = 2 * Y_W + 1;
   localparam int unsigned ZSUM_W = Z_W + 2;
   localparam int unsigned ZGAIN = 4;
-  localparam int unsigned ACC_W = 12;
+  localparam int unsigned ACC_W = 13;
   localparam int unsigned TH_W = 11;
   localparam int unsigned PHASE_W = 10;
   localparam int unsigned HALF_BIT = 1 << (PHASE_W - 1);
@@ -93,7 +104,10 @@ module sol_itr #(
   // Sample history
   in_t in_q;
   in_t in_q2;
+  // Only the last sample of the oldest block enters the window
+  // verilator lint_off UNUSEDSIGNAL
   in_t in_q3;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +161,11 @@ module sol_itr #(
     ph_t q;
     ph_t position[LANES+1];
     q = ph_t'({1'b0, phase}) + ph_t'(kick);
-    nco_slip = q < 0;
+
+    // Clamp a negative phase while tracking, so that no bit is dropped. Only the acquisition
+    // kick may move the first instant a whole bit, which the preamble seed accounts for.
+    nco_slip = q < 0 && acquiring_done;
+    if (q < 0 && !acquiring_done) q = '0;
     for (int j = 0; j <= LANES; j++) begin
       position[j] = q + ph_t'(step_mult[q<0?j+1 : j]);
     end
@@ -176,7 +194,7 @@ module sol_itr #(
       logic [IDX_W:0] bits_next;
       phase <= phase_next;
       bits_next = (IDX_W + 1)'(nco_base_bit) + (IDX_W + 1)'(nco_count);
-      bit_count <= bits_next > BIT_MAX ? IDX_W'(BIT_MAX) : IDX_W'(bits_next);
+      bit_count <= bits_next > (IDX_W + 1)'(BIT_MAX) ? IDX_W'(BIT_MAX) : IDX_W'(bits_next);
       block_count <= nco_block == IDX_W'(BIT_MAX) ? nco_block : nco_block + 1'b1;
       start_pending <= nco_count == '0 && (start_pending || in_q.marker.start);
       fall_pending <= nco_count == '0 && (fall_pending || in_q.marker.fall);
@@ -217,14 +235,14 @@ module sol_itr #(
           base1[i] <= BASE_W'(lane_pos[i] >>> PH_FRAC);
           mu1[i]   <= MU_W'(lane_pos[i] >>> (PH_FRAC - MU_W));
           side.quarter[i] = index[1:0];
-          side.win1[i] = index < WIN_LEN;
-          side.win2[i] = index >= WIN_LEN && index <= WIN2_END;
-          if (index == WIN_LEN - 1) side.end1 = 1'b1;
-          if (index == WIN2_END) begin
+          side.win1[i] = index < (IDX_W + 1)'(WIN_LEN);
+          side.win2[i] = index >= (IDX_W + 1)'(WIN2_START) && index <= (IDX_W + 1)'(WIN2_END);
+          if (index == (IDX_W + 1)'(WIN_LEN - 1)) side.end1 = 1'b1;
+          if (index == (IDX_W + 1)'(WIN2_END)) begin
             side.end2 = 1'b1;
             last_block <= nco_block;
           end
-          if (index == MARK_BIT) begin
+          if (index == (IDX_W + 1)'(MARK_BIT)) begin
             mark_block <= nco_block;
             mark_pos   <= PH_W'(lane_pos[i]);
           end
@@ -311,10 +329,16 @@ module sol_itr #(
 
   // Slicer
   logic [1:0] history;
+  // Each stage reads only its own fields of a bank
+  // verilator lint_off UNUSEDSIGNAL
   set_t       set5;
+  // verilator lint_on UNUSEDSIGNAL
   assign set5 = set_bank[side5.bank];
 
+  // The detector needs only the tracked flag of the side information
+  // verilator lint_off UNUSEDSIGNAL
   side_t side6;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,23 +408,23 @@ module sol_itr #(
       done2      <= 1'b0;
       done_epoch <= 1'b0;
     end else begin
-      logic signed [ACC_W-1:0] sum_i[2];
-      logic signed [ACC_W-1:0] sum_q[2];
+      logic signed [ACC_W-1:0] sum_i  [2];
+      logic signed [ACC_W-1:0] sum_q  [2];
       logic                    live;
+      logic                    second;
       live = side5.epoch == epoch;
       for (int w = 0; w < 2; w++) begin
         sum_i[w] = side5.first ? '0 : acc_i[w];
         sum_q[w] = side5.first ? '0 : acc_q[w];
       end
       for (int i = 0; i < LANES; i++) begin
-        int w;
-        w = side5.win2[i] ? 1 : 0;
+        second = side5.win2[i];
         if (live && (side5.win1[i] || side5.win2[i])) begin
           case (side5.quarter[i])
-            2'd0: sum_i[w] = sum_i[w] + ACC_W'(y5[i]);
-            2'd1: sum_q[w] = sum_q[w] - ACC_W'(y5[i]);
-            2'd2: sum_i[w] = sum_i[w] - ACC_W'(y5[i]);
-            default: sum_q[w] = sum_q[w] + ACC_W'(y5[i]);
+            2'd0: sum_i[second] = sum_i[second] + ACC_W'(y5[i]);
+            2'd1: sum_q[second] = sum_q[second] - ACC_W'(y5[i]);
+            2'd2: sum_i[second] = sum_i[second] - ACC_W'(y5[i]);
+            default: sum_q[second] = sum_q[second] + ACC_W'(y5[i]);
           endcase
         end
       end
@@ -530,11 +554,13 @@ module sol_itr #(
 
   // Loop filter and acquisition control
   logic signed [ZSUM_W-1:0] z_sum;
+  // verilator lint_off UNUSEDSIGNAL
   set_t                     set_loop;
+  // verilator lint_on UNUSEDSIGNAL
   assign set_loop = set_in;
 
   logic signed [F_W-1:0] freq_preset;
-  logic signed [KICK_W+1:0] jump_kick;
+  logic signed [KICK_W-1:0] jump_kick;
 
   always_comb begin
     logic signed [F_W+STEP_W:0] product;
@@ -543,13 +569,13 @@ module sol_itr #(
     logic signed [KICK_W+8:0] correction;
     logic signed [KICK_W+8:0] half;
     product = (F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'({1'b0, acq_step});
-    rounded = -((product + 32) >>> 6);
-    if (rounded > F_LIMIT) freq_preset = F_W'(F_LIMIT);
-    else if (rounded < -F_LIMIT) freq_preset = F_W'(-F_LIMIT);
+    rounded = -((product + (1 << (FREQ_SHIFT - 1))) >>> FREQ_SHIFT);
+    if (rounded > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset = F_W'(F_LIMIT);
+    else if (rounded < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset = F_W'(-F_LIMIT);
     else freq_preset = F_W'(rounded);
     extrapolated = (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist);
     correction = ((jump_phase + (1 << 9)) >>> 10)
-        + (KICK_W + 9)'((extrapolated + (1 << 13)) >>> 14);
+        + (KICK_W + 9)'((extrapolated + (1 << (EXTRA_SHIFT - 1))) >>> EXTRA_SHIFT);
     half = (KICK_W + 9)'({1'b0, acq_step}) >>> 1;
     jump_shift = 2'd0;
     if (correction > half) begin
@@ -561,7 +587,7 @@ module sol_itr #(
     end
     if (correction > (1 << PH_FRAC)) correction = (1 << PH_FRAC);
     else if (correction < -(1 << PH_FRAC)) correction = -(1 << PH_FRAC);
-    jump_kick = -(KICK_W + 2)'(correction);
+    jump_kick = -KICK_W'(correction);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -587,16 +613,16 @@ module sol_itr #(
         kick <= '0;
         if (solve_valid) freq <= freq_preset;
         if (jump_valid) begin
-          kick      <= KICK_W'(jump_kick);
+          kick      <= jump_kick;
           seed_turn <= data_turn + jump_shift;
           acquiring <= 1'b0;
         end
       end else if (!set_loop.loop_freeze) begin
-        if (kick_next > KICK_LIMIT) kick <= KICK_W'(KICK_LIMIT);
-        else if (kick_next < -KICK_LIMIT) kick <= KICK_W'(-KICK_LIMIT);
+        if (kick_next > (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(KICK_LIMIT);
+        else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(-KICK_LIMIT);
         else kick <= KICK_W'(kick_next);
-        if (freq_next > F_LIMIT) freq <= F_W'(F_LIMIT);
-        else if (freq_next < -F_LIMIT) freq <= F_W'(-F_LIMIT);
+        if (freq_next > (F_W + 1)'(F_LIMIT)) freq <= F_W'(F_LIMIT);
+        else if (freq_next < -(F_W + 1)'(F_LIMIT)) freq <= F_W'(-F_LIMIT);
         else freq <= F_W'(freq_next);
       end else begin
         kick <= '0;

@@ -123,9 +123,9 @@ module sol_itr_angle #(
     logic [BN_W+RECIP_W-1:0] product;
     logic [BN_W+RECIP_W-1:0] rounded;
     product = (BN_W + RECIP_W)'(norm_b) * (BN_W + RECIP_W)'(RECIP[norm_idx]);
-    rounded = (product + (1 << (BN_W - 1))) >> BN_W;
+    rounded = (product + (BN_W + RECIP_W)'(1 << (BN_W - 1))) >> BN_W;
     if (norm_zero) ratio <= '0;
-    else if (rounded > T_ONE) ratio <= T_W'(T_ONE);
+    else if (rounded > (BN_W + RECIP_W)'(T_ONE)) ratio <= T_W'(T_ONE);
     else ratio <= T_W'(rounded);
     ratio_neg <= norm_neg;
   end
@@ -138,7 +138,7 @@ module sol_itr_angle #(
   always_ff @(posedge clk) begin
     logic [2*T_W-1:0] product;
     product = (2 * T_W)'(ratio) * (2 * T_W)'(T_ONE - ratio);
-    curve     <= W_W'((product + (1 << (FRAC - 1))) >> FRAC);
+    curve     <= W_W'((product + (2 * T_W)'(1 << (FRAC - 1))) >> FRAC);
     ratio_w   <= ratio;
     curve_neg <= ratio_neg;
   end
@@ -147,8 +147,8 @@ module sol_itr_angle #(
   always_ff @(posedge clk) begin
     logic [T_W+FRAC:0] sum;
     logic [  TH_W-1:0] magnitude;
-    sum = (T_W + FRAC + 1)'(ratio_w) * (T_ONE / 2) + (T_W + FRAC + 1)'(curve) * ATAN_K
-        + (1 << (FRAC - 1));
+    sum = (T_W + FRAC + 1)'(ratio_w) * (T_W + FRAC + 1)'(T_ONE / 2)
+        + (T_W + FRAC + 1)'(curve) * (T_W + FRAC + 1)'(ATAN_K) + (T_W + FRAC + 1)'(1 << (FRAC - 1));
     magnitude = TH_W'(sum >> FRAC);
     theta <= curve_neg ? -$signed(magnitude) : $signed(magnitude);
   end

@@ -57,7 +57,7 @@ module sol_itr_farrow #(
   always_ff @(posedge clk) begin
     logic signed [V_W+MU_W:0] product;
     product = (V_W + MU_W + 1)'(v3) * (V_W + MU_W + 1)'({1'b0, mu_v});
-    t1    <= T1_W'(v2) + T1_W'((product + (1 << (MU_W - 1))) >>> MU_W);
+    t1    <= T1_W'(v2) + T1_W'((product + (V_W + MU_W + 1)'(1 << (MU_W - 1))) >>> MU_W);
     v1_h  <= v1;
     x0_h  <= x0_v;
     mu_h  <= mu_v;
@@ -72,7 +72,7 @@ module sol_itr_farrow #(
   always_ff @(posedge clk) begin
     logic signed [T1_W+MU_W:0] product;
     product = (T1_W + MU_W + 1)'(t1) * (T1_W + MU_W + 1)'({1'b0, mu_h});
-    t2    <= T2_W'(v1_h) + T2_W'((product + (1 << (MU_W - 1))) >>> MU_W);
+    t2    <= T2_W'(v1_h) + T2_W'((product + (T1_W + MU_W + 1)'(1 << (MU_W - 1))) >>> MU_W);
     x0_t  <= x0_h;
     mu6_t <= mu6_h;
   end

@@ -106,6 +106,10 @@ loops are updated at the end of the clock as follows, where block ``m - 3`` is
 the block whose ``p`` is computed in that clock and block ``m - 4`` the block
 whose ``x`` is computed.
 
+Every setting of an update (``gain_shift`` and ``gain_freeze`` for the gain,
+``baseline_shift`` and ``baseline_freeze`` for the baseline) is read from the
+bank of the block named in its rule.
+
 * If block ``m - 3`` carries a start marker, the gain used for it is ``gain``
   of its bank, and ``G`` becomes ``gain * 256``.
 * Otherwise, unless ``gain_freeze`` of block ``m - 3`` is set or any sample of
@@ -127,8 +131,10 @@ Thermal-asperity detector
 -------------------------
 
 For every sample the unit forms the sum ``s`` of the raw ADC samples over a
-window of eight samples that ends with the sample itself, using the previous
-block's four samples. After reset the previous block reads as zeros. The raw
+window of eight samples that ends with the sample itself. For lane ``k`` of
+block ``n`` the window holds lanes ``0 .. k`` of block ``n``, all four lanes of
+block ``n - 1`` and lanes ``k + 1 .. 3`` of block ``n - 2``. After reset the
+earlier blocks read as zeros. The raw
 flag of a sample is ``r = ta_enable and |s| > ta_threshold``.
 
 A hangover counter ``h`` (10 bits, 0 after reset) runs through the four lanes

@@ -53,11 +53,18 @@ the next bit relative to the start of the next block. For block ``c`` it uses
 a step ``s`` (signed Q3.16) and a kick ``K`` (signed Q3.16), both defined
 below, and computes:
 
-1. ``q = p + K``. If ``q < 0``, ``q = q + s``, and the block is said to slip.
+1. ``q = p + K``. If ``q < 0`` in the block that receives the acquisition kick
+   (block ``J`` below), ``q = q + s`` and the block is said to slip. If ``q < 0``
+   in any other block, ``q = 0``.
 2. ``p_i = q + i * s`` for ``i = 0 .. 4``.
 3. ``count`` is the number of ``i`` in ``0 .. 3`` with ``p_i < 4 * 2^16``.
 4. The new ``p`` is ``p_j - 4 * 2^16`` with ``p_j`` the first ``p_i`` at or
    above ``4 * 2^16`` (a step below one sample parks ``p`` at 0).
+
+Because the tracking kick is at most half a sample and the step at least 1.064
+samples, the clamp to 0 keeps every instant after the previous one, so a
+reader never loses or repeats a bit while it tracks. Only the acquisition kick
+can move the instants by a whole bit, and that happens on the preamble.
 
 Bit ``i < count`` of the block has base ``n_i = p_i >> 16`` (0 to 3) and
 fraction ``mu_i = (p_i >> 8) & 255``. Its instant lies at time
@@ -138,13 +145,15 @@ Acquisition
 When a block ``c0`` carries a start marker and its bank has ``acq_enable``
 set, acquisition starts. At the end of clock ``c0`` the unit clears ``F`` and
 ``K`` and enters the acquisition state, in which the loop filter does not
-update and no bit is tracked. A start marker with ``acq_enable`` clear only
+update and no bit is tracked. The bits of blocks ``c0`` to ``J - 1`` are
+therefore sent with ``loop_err.valid`` clear. A start marker with ``acq_enable`` clear only
 switches the bank.
 
 Bits are numbered from 0 at the first bit of block ``c0``, and the number
 saturates at 255. The preamble ``1100`` repeated gives a pure tone at a
 quarter of the bit rate, which the unit measures with a 4-point DFT over two
-windows of 16 bits: window 1 holds bits 0 to 15, window 2 bits 16 to 31. With
+windows of 16 bits: window 1 holds bits 0 to 15, window 2 bits 32 to 47. The
+sums are 13-bit signed values. With
 ``r`` the bit number modulo 4, each window sums
 
 * ``I = sum(y, r = 0) - sum(y, r = 2)``
@@ -156,18 +165,18 @@ modulo one bit, and are held as 10-bit two's complement values
 (``wrap``). With ``thR`` the target's angle and ``th1``, ``th2`` the windows':
 
 * ``m2 = wrap(th2 - thR + 512)``, the phase error of window 2, positive when late
-* ``dm = wrap(th2 - th1)``, the phase drift over 16 bits
+* ``dm = wrap(th2 - th1)``, the phase drift over 32 bits
 
-The unit records the block ``b24`` and the position ``p24`` (the ``p_i`` of
-the bit) of bit 24, and the block ``b31`` of bit 31, as block numbers counted
-from ``c0``. The correction then acts on block ``J = b31 + 14`` (counted from
+The unit records the block ``b40`` and the position ``p40`` (the ``p_i`` of
+the bit) of bit 40, and the block ``b47`` of bit 47, as block numbers counted
+from ``c0``. The correction then acts on block ``J = b47 + 14`` (counted from
 ``c0``) as follows.
 
-* ``F`` is set to ``sat(-rnd(dm * step, 6), -2^20, 2^20)`` at the end of clock
+* ``F`` is set to ``clamp(-rnd(dm * step, 7), -2^20, 2^20)`` at the end of clock
   ``c0 + J - 1``, so ``s`` of block ``J`` already contains it.
-* ``dist = 4 * (J - b24) * 2^16 + step - p24``, the time in Q16 samples from
+* ``dist = 4 * (J - b40) * 2^16 + step - p40``, the time in Q16 samples from
   the centre of window 2 to the middle of block ``J``'s first bit period.
-* ``C = rnd(m2 * step, 10) + rnd(dm * dist, 14)``. If ``C > step >> 1`` it is
+* ``C = rnd(m2 * step, 10) + rnd(dm * dist, 15)``. If ``C > step >> 1`` it is
   reduced by ``step`` (shift +1), and if ``C < -(step >> 1)`` it is increased by
   ``step`` (shift -1). ``C`` is then clamped to ``+-2^16`` and the kick of
   block ``J`` is ``K = -C``.
@@ -193,7 +202,7 @@ for ``x mod 4`` of 0 or 1 and -1 otherwise.
 Angle function
 --------------
 
-``ang(re, im)`` takes two 12-bit signed values and returns the angle of
+``ang(re, im)`` takes two 13-bit signed values and returns the angle of
 ``re + j*im`` in units of 1/1024 bit, modulo one bit (a quarter turn), in the
 range -512 to 512.
 
@@ -201,8 +210,8 @@ range -512 to 512.
    ``(-re, -im)`` otherwise. If ``|re| < |im|``, ``(a, b) = (im, -re)`` for
    ``im > 0`` and ``(-im, re)`` otherwise. Now ``|b| <= a``.
 2. If ``a = 0`` the result is 0. Otherwise shift ``a`` and ``|b|`` left by the
-   same amount so that ``A = a << L`` lies in ``[2048, 4095]``, and take
-   ``idx = (A >> 4) - 128`` and ``bn = (|b| << L) >> 4``.
+   same amount so that ``A = a << L`` lies in ``[4096, 8191]``, and take
+   ``idx = (A >> 5) - 128`` and ``bn = (|b| << L) >> 5``.
 3. ``t = min(rnd(bn * RECIP[idx], 8), 1024)``, with
    ``RECIP[i] = (2^18 + (128 + i) / 2) / (128 + i)`` in integer division,
    so ``t`` is ``|b| / a`` in Q0.10.
@@ -232,8 +241,22 @@ in bits. A run is acquired at the first bit after which every phase error
 stays within 0.05 bit, and this must happen within 100 bits of the start
 marker. The RMS phase error from bit 400 on must stay under 0.02 bit.
 
-The kick and frequency gains used by the test are ``kp_shift`` 3 and
-``ki_shift`` 1 at a ratio of 0.5, and 5 and 3 at 0.94. Most runs acquire at bit
-58 (ratio 0.5) or bit 83 (ratio 0.94). Some runs still miss one or both
-targets, mostly because the frequency measured over 16 bits is not accurate
-enough and the loop later slips a bit.
+The test uses ``kp_shift`` 4 with ``ki_shift`` 4 at a ratio of 0.5, and
+``kp_shift`` 4 with ``ki_shift`` 3 at 0.94, with a nominal target of
+(16, 32, 16). Its results over the 16 start phases are given below.
+
+=====  =======  ===============  =================  ==============
+Ratio  Offset   Runs late        Worst acquisition  Worst RMS
+=====  =======  ===============  =================  ==============
+0.5    -0.5 %   3 of 16          263 bits           0.0125 bit
+0.5    +0.5 %   5 of 16          363 bits           0.0123 bit
+0.94   -0.5 %   9 of 16          699 bits           0.0185 bit
+0.94   +0.5 %   6 of 16          173 bits           0.0167 bit
+=====  =======  ===============  =================  ==============
+
+The RMS target is met in every run. The acquisition target is missed in 23 of
+the 64 runs. The runs that meet it acquire at about bit 73 at a ratio of 0.5
+and bit 96 at 0.94. In the late runs the phase error leaves the 0.05 bit band
+for a short time while the loop removes the remaining frequency error. That error
+comes from the noise of the two 16-bit phase estimates, divided by their
+spacing of 32 bits.

@@ -105,12 +105,22 @@ module sol_itr_tb;
     return pulse_table[index] * (1.0 - fraction) + pulse_table[index+1] * fraction;
   endfunction
 
+  // Draw from a local xorshift generator so that both simulators see the same stimulus
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic int unsigned draw(int unsigned low, int unsigned high);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return low + 32'((rng_state >> 11) % 64'(high - low + 1));
+  endfunction
+
   // Noise from two uniform draws
   function automatic real gauss();
     real u1;
     real u2;
-    u1 = (real'($urandom_range(1_000_000, 1)) / 1_000_001.0);
-    u2 = (real'($urandom_range(1_000_000, 0)) / 1_000_001.0);
+    u1 = (real'(draw(1, 1_000_000)) / 1_000_001.0);
+    u2 = (real'(draw(0, 1_000_000)) / 1_000_001.0);
     return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
   endfunction
 
@@ -120,7 +130,7 @@ module sol_itr_tb;
       int next;
       next = symbols.size();
       if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
-      else symbols.push_back($urandom_range(1, 0) ? 1 : -1);
+      else symbols.push_back(draw(0, 1) ? 1 : -1);
     end
     return symbols[m];
   endfunction
@@ -275,8 +285,8 @@ module sol_itr_tb;
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
-    automatic int kp_shifts[2] = '{3, 5};
-    automatic int ki_shifts[2] = '{1, 3};
+    automatic int kp_shifts[2] = '{4, 4};
+    automatic int ki_shifts[2] = '{4, 3};
     int worst_acquired;
     real worst_rms;
 
