@@ -4,18 +4,22 @@ module sol_iti #(
     parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
     parameter type lane_rd_t = sol_pkg::sol_lane_rd_t,
     parameter type row_in_t = sol_pkg::sol_row_in_t,
-    parameter type iti_set_t = sol_pkg::sol_iti_set_t
+    parameter type iti_set_t = sol_pkg::sol_iti_set_t,
+    parameter type iti_taps_t = logic [sol_pkg::NEIGHBORS-1:0][sol_pkg::ITI_TAPS-1:0][sol_pkg::ITI_COEF_W-1:0]
 ) (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  lane_rd_t rd         [       CFG.WINDOWS],
-    input  lane_rd_t nbr_rd     [sol_pkg::NEIGHBORS][CFG.WINDOWS],
-    input  logic     nbr_present[sol_pkg::NEIGHBORS],
-    // The adaptation fields (load, shift, freeze) are read once LMS is built
-    // verilator lint_off UNUSEDSIGNAL
-    input  iti_set_t taps,
-    // verilator lint_on UNUSEDSIGNAL
-    output row_in_t  row_in     [       CFG.WINDOWS]
+    input logic clk,
+    input logic rst_n,
+    input lane_rd_t rd[CFG.WINDOWS],
+    input lane_rd_t nbr_rd[sol_pkg::NEIGHBORS][CFG.WINDOWS],
+    input logic nbr_present[sol_pkg::NEIGHBORS],
+    input iti_set_t taps,
+    input logic [CFG.ISI_MEM-1:0][sol_pkg::GPR_COEF_W-1:0] target = '0,
+    input iti_taps_t desc_taps = '0,
+    input logic desc_select = 1'b0,
+    output row_in_t row_in[CFG.WINDOWS],
+    output iti_set_t taps_used,
+    output iti_taps_t taps_next,
+    output logic taps_next_valid
 );
 
   localparam int unsigned WINDOWS = CFG.WINDOWS;
@@ -30,6 +34,17 @@ module sol_iti #(
   localparam int unsigned SUM_W = 18;
   localparam int unsigned FRAC = 6;
   localparam int unsigned STAGES = sol_pkg::ITI_LAT - 1;
+  localparam int unsigned MEM = CFG.ISI_MEM;
+  localparam int unsigned GPR_W = sol_pkg::GPR_COEF_W;
+  localparam int unsigned RESID_W = 12;
+  localparam int unsigned REF_W = GPR_W + 4;
+  localparam int unsigned DIFF_W = REF_W + 1;
+  localparam int unsigned ERR_W = 10;
+  localparam int unsigned LMS_PRODUCT_W = ERR_W + SOFT_W - 1;
+  localparam int unsigned SYMBOL_LINE = TAPS + 1;
+  localparam logic signed [REF_W-1:0] MAIN_TAP = REF_W'(32);
+  localparam logic signed [DIFF_W-1:0] ERR_MAX = DIFF_W'((1 <<< (ERR_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] ERR_MIN = DIFF_W'(-(1 <<< (ERR_W - 1)));
   localparam logic signed [SUM_W-1:0] EQ_MAX = SUM_W'((1 <<< (EQ_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] EQ_MIN = SUM_W'(-(1 <<< (EQ_W - 1)));
 
@@ -47,9 +62,51 @@ module sol_iti #(
     logic              void_pos;
     logic              first_pass;
     logic              erase;
+    logic              decision;
     logic [EQ_W-1:0]   z;
     logic [APRI_W-1:0] apriori;
   } entry_t;
+
+  iti_taps_t pass_taps;
+  logic [MEM-1:0][GPR_W-1:0] target_q;
+  logic [NEIGHBORS-1:0][TAPS-1:0][LMS_PRODUCT_W-1:0] product[WINDOWS];
+  logic tail_before;
+  logic tail_start;
+
+  // Hold the target for the pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+      tail_before <= 1'b0;
+    end else begin
+      if (g_lane[0].start_now) begin
+        target_q <= target;
+      end
+      tail_before <= rd[0].valid && rd[0].tail;
+    end
+  end
+
+  assign tail_start = rd[0].valid && rd[0].tail && !tail_before;
+
+  sol_iti_adapt #(
+      .CFG(CFG),
+      .iti_set_t(iti_set_t),
+      .iti_taps_t(iti_taps_t)
+  ) u_adapt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass_start(g_lane[0].start_now),
+      .first_pass(rd[0].first_pass),
+      .tail_start(tail_start),
+      .settings(taps),
+      .desc_taps(desc_taps),
+      .desc_select(desc_select),
+      .product(product),
+      .pass_taps(pass_taps),
+      .taps_used(taps_used),
+      .taps_next(taps_next),
+      .taps_next_valid(taps_next_valid)
+  );
 
   for (genvar w = 0; w < WINDOWS; w++) begin : g_lane
     logic signed [SOFT_W-1:0] symbol_now[NEIGHBORS];
@@ -67,7 +124,19 @@ module sol_iti #(
     logic start_qq;
     entry_t entry_now;
     entry_t entry_pipe[STAGES];
+    entry_t entry_last;
     row_in_t out_q;
+    logic [MEM-1:0] decision_history;
+    logic [MEM-1:0] good_history;
+    logic signed [REF_W-1:0] reference;
+    logic use_now;
+    logic signed [RESID_W-1:0] residual_q;
+    logic signed [REF_W-1:0] reference_q;
+    logic use_q;
+    logic signed [DIFF_W-1:0] difference;
+    logic signed [ERR_W-1:0] error_q;
+    logic use_qq;
+    logic signed [SOFT_W-1:0] symbol_line[NEIGHBORS][SYMBOL_LINE];
 
     // Look up neighbour symbols
     for (genvar n = 0; n < NEIGHBORS; n++) begin : g_neighbor
@@ -114,9 +183,9 @@ module sol_iti #(
     // Weight the newest symbols by every tap
     for (genvar k = 0; k < TAPS; k++) begin : g_term
       assign term[k] = $signed(
-          taps.taps[0][k]
+          pass_taps[0][k]
       ) * symbol_q[0] + $signed(
-          taps.taps[1][k]
+          pass_taps[1][k]
       ) * symbol_q[1];
     end
 
@@ -140,6 +209,7 @@ module sol_iti #(
       entry_now.void_pos = rd[w].void_pos;
       entry_now.first_pass = rd[w].first_pass;
       entry_now.erase = rd[w].erase;
+      entry_now.decision = !rd[w].l_out[LLR_W-1] && (|rd[w].l_out);
       entry_now.z = rd[w].z;
       entry_now.apriori = $signed({rd[w].le_col[LLR_W-1], rd[w].le_col}) +
           $signed({rd[w].le_dec[LLR_W-1], rd[w].le_dec});
@@ -160,7 +230,7 @@ module sol_iti #(
 
     // Subtract the estimate with its rounding folded in
     assign residual = (SUM_W'($signed(
-        entry_pipe[STAGES-1].z
+        entry_last.z
     )) <<< FRAC) + SUM_W'((1 << (FRAC - 1)) - 1) - chain4 -
         ((start_q || start_qq) ? '0 : SUM_W'(term[TAP_AFTER2]));
     assign z_clean = residual >>> FRAC;
@@ -169,17 +239,17 @@ module sol_iti #(
       if (!rst_n) begin
         out_q <= '0;
       end else begin
-        out_q.valid <= entry_pipe[STAGES-1].valid;
-        out_q.head <= entry_pipe[STAGES-1].head;
-        out_q.tail <= entry_pipe[STAGES-1].tail;
-        out_q.void_pos <= entry_pipe[STAGES-1].void_pos;
-        out_q.erase <= entry_pipe[STAGES-1].erase;
-        out_q.apriori <= entry_pipe[STAGES-1].apriori;
-        out_q.z <= entry_pipe[STAGES-1].z;
-        if (!entry_pipe[STAGES-1].valid || entry_pipe[STAGES-1].void_pos) begin
+        out_q.valid <= entry_last.valid;
+        out_q.head <= entry_last.head;
+        out_q.tail <= entry_last.tail;
+        out_q.void_pos <= entry_last.void_pos;
+        out_q.erase <= entry_last.erase;
+        out_q.apriori <= entry_last.apriori;
+        out_q.z <= entry_last.z;
+        if (!entry_last.valid || entry_last.void_pos) begin
           out_q.z <= '0;
           out_q.apriori <= '0;
-        end else if (!entry_pipe[STAGES-1].first_pass) begin
+        end else if (!entry_last.first_pass) begin
           if (z_clean > EQ_MAX) begin
             out_q.z <= EQ_MAX[EQ_W-1:0];
           end else if (z_clean < EQ_MIN) begin
@@ -191,7 +261,74 @@ module sol_iti #(
       end
     end
 
-    assign row_in[w] = out_q;
+    assign row_in[w]  = out_q;
+
+    // Compare the residual with the previous decisions
+    assign entry_last = entry_pipe[STAGES-1];
+
+    always_comb begin
+      reference = entry_last.decision ? MAIN_TAP : -MAIN_TAP;
+      for (int k = 0; k < MEM; k++) begin
+        if (decision_history[k]) begin
+          reference = reference + REF_W'($signed(target_q[k]));
+        end else begin
+          reference = reference - REF_W'($signed(target_q[k]));
+        end
+      end
+    end
+
+    assign use_now = entry_last.valid && !entry_last.head && !entry_last.tail &&
+        !entry_last.void_pos && !entry_last.erase && !entry_last.first_pass && (&good_history);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        good_history <= '0;
+        use_q <= 1'b0;
+        use_qq <= 1'b0;
+      end else begin
+        good_history <= {good_history[MEM-2:0], entry_last.valid && !entry_last.void_pos};
+        use_q <= use_now;
+        use_qq <= use_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      decision_history <= {decision_history[MEM-2:0], entry_last.decision};
+      residual_q <= RESID_W'(z_clean);
+      reference_q <= reference;
+    end
+
+    // Saturate the error
+    assign difference = DIFF_W'(residual_q) - DIFF_W'(reference_q);
+
+    always_ff @(posedge clk) begin
+      if (difference > ERR_MAX) begin
+        error_q <= ERR_MAX[ERR_W-1:0];
+      end else if (difference < ERR_MIN) begin
+        error_q <= ERR_MIN[ERR_W-1:0];
+      end else begin
+        error_q <= difference[ERR_W-1:0];
+      end
+    end
+
+    // Weight the error by every symbol
+    always_ff @(posedge clk) begin
+      for (int n = 0; n < NEIGHBORS; n++) begin
+        symbol_line[n][0] <= symbol_q[n];
+        for (int j = 1; j < SYMBOL_LINE; j++) begin
+          symbol_line[n][j] <= symbol_line[n][j-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int n = 0; n < NEIGHBORS; n++) begin
+        for (int k = 0; k < TAPS; k++) begin
+          product[w][n][k] <= use_qq ? LMS_PRODUCT_W'(LMS_PRODUCT_W'(error_q) *
+                                                      LMS_PRODUCT_W'(symbol_line[n][TAPS-k])) : '0;
+        end
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -219,6 +356,10 @@ module sol_iti #(
     a_stream_ends_in_tail :
     assert property (@(posedge clk) disable iff (!rst_n) !rd[w].valid && prev_valid |-> prev_tail)
     else $error("sol_iti: lane %0d stream ended outside its tail", w);
+
+    a_lanes_start_together :
+    assert property (@(posedge clk) disable iff (!rst_n) g_lane[w].start_now == g_lane[0].start_now)
+    else $error("sol_iti: lane %0d started its stream apart from lane 0", w);
 
     for (genvar n = 0; n < NEIGHBORS; n++) begin : g_lockstep
       a_neighbor_lockstep :

@@ -15,6 +15,9 @@ MAIN = 32
 NEIGHBORS = 2
 TAPS = 5
 CENTER = 2
+MAIN_TAP = 32
+ERR_W = 10
+SHIFT_BASE = 8
 
 
 def sat(x, width):
@@ -64,6 +67,11 @@ class Dump:
         self.scale = {}
         self.inputs = {}
         self.outputs = {}
+        self.settings = {}
+        self.set_taps = defaultdict(int)
+        self.desc_taps = defaultdict(int)
+        self.gpr = defaultdict(int)
+        self.next = {}
         with open(path) as handle:
             for line in handle:
                 word = line.split()
@@ -79,6 +87,19 @@ class Dump:
                 elif word[0] == "target":
                     run, track, k, value = map(int, word[1:])
                     self.target[run, track, k] = signed(value, GPR_W)
+                elif word[0] == "set":
+                    clock, track, load, shift, freeze, select = map(int, word[1:])
+                    self.settings[clock, track] = dict(load=load, shift=shift, freeze=freeze, select=select)
+                elif word[0] in ("stap", "dtap"):
+                    clock, track, neighbor, k, value = map(int, word[1:])
+                    store = self.set_taps if word[0] == "stap" else self.desc_taps
+                    store[clock, track, neighbor, k] = signed(value, COEF_W)
+                elif word[0] == "gpr":
+                    clock, track, k, value = map(int, word[1:])
+                    self.gpr[clock, track, k] = signed(value, GPR_W)
+                elif word[0] == "next":
+                    clock, track, neighbor, k, value = map(int, word[1:])
+                    self.next[clock, track, neighbor, k] = signed(value, COEF_W)
                 elif word[0] == "in":
                     clock, track, lane = map(int, word[1:4])
                     head, tail, void, first, z, erase, le_col, l_out, le_dec, le_row = map(int, word[4:])
@@ -126,7 +147,69 @@ def col_symbol(dump, clock, track, lane):
     return soft_symbol(sat(llr, dump.llr_w + 1), dump.llr_w)
 
 
-def expect_row_in(dump, run, clock, track, lane):
+def decision(dump, clock, track, lane):
+    return 1 if dump.entry(clock, track, lane)["l_out"] > 0 else -1
+
+
+def residual(dump, taps, clock, track, lane):
+    total = 0
+    for neighbor in range(NEIGHBORS):
+        other = track - 1 if neighbor == 0 else track + 1
+        for k in range(TAPS):
+            position = clock + k - CENTER
+            if same_stream(dump, clock, position, lane):
+                total += taps[neighbor, k] * iti_symbol(dump, position, other, lane)
+    return dump.entry(clock, track, lane)["z"] - rnd(total, 6)
+
+
+def adapt(dump):
+    """Pass taps of every stream start and the expected update of every pass."""
+    starts = sorted({clock for clock, _ in dump.settings})
+    latency = 9 + math.ceil(math.log2(dump.lanes))
+    running = {t: defaultdict(int) for t in range(dump.tracks)}
+    pass_taps, updates = {}, {}
+    for start in starts:
+        first = dump.entry(start, 0, 0)["first"]
+        tail = next(c for c in range(start, start + 100000) if dump.entry(c, 0, 0)["tail"])
+        for track in range(dump.tracks):
+            setting = dump.settings[start, track]
+            if first and setting["load"]:
+                taps = {(n, k): dump.set_taps[start, track, n, k] for n in range(NEIGHBORS) for k in range(TAPS)}
+            elif not first and setting["select"]:
+                taps = {(n, k): dump.desc_taps[start, track, n, k] for n in range(NEIGHBORS) for k in range(TAPS)}
+            else:
+                taps = dict(running[track])
+            taps = defaultdict(int, taps)
+            pass_taps[start, track] = taps
+            total = defaultdict(int)
+            for lane in range(dump.lanes):
+                for clock in range(start, tail):
+                    entry = dump.entry(clock, track, lane)
+                    if entry["head"] or entry["void"] or entry["erase"] or entry["first"]:
+                        continue
+                    history = [dump.entry(clock - k, track, lane) for k in range(1, dump.mem + 1)]
+                    if any(h is None or h["void"] for h in history):
+                        continue
+                    reference = MAIN_TAP * decision(dump, clock, track, lane)
+                    for k in range(1, dump.mem + 1):
+                        reference += dump.gpr[start, track, k - 1] * decision(dump, clock - k, track, lane)
+                    error = sat(residual(dump, taps, clock, track, lane) - reference, ERR_W)
+                    for neighbor in range(NEIGHBORS):
+                        other = track - 1 if neighbor == 0 else track + 1
+                        for k in range(TAPS):
+                            total[neighbor, k] += error * iti_symbol(dump, clock + k - CENTER, other, lane)
+            updated = defaultdict(int)
+            for key in taps.keys() | total.keys():
+                if first or setting["freeze"]:
+                    updated[key] = taps[key]
+                else:
+                    updated[key] = sat(taps[key] + rnd(total[key], SHIFT_BASE + setting["shift"]), COEF_W)
+            running[track] = updated
+            updates[tail + latency, track] = updated
+    return starts, pass_taps, updates
+
+
+def expect_row_in(dump, run, clock, track, lane, taps):
     entry = dump.entry(clock, track, lane)
     if entry["void"]:
         return [1, entry["head"], entry["tail"], 1, 0, entry["erase"], 0]
@@ -136,7 +219,7 @@ def expect_row_in(dump, run, clock, track, lane):
         for k in range(TAPS):
             position = clock + k - CENTER
             if same_stream(dump, clock, position, lane):
-                total += dump.taps[run, track, neighbor, k] * iti_symbol(dump, position, other, lane)
+                total += taps[neighbor, k] * iti_symbol(dump, position, other, lane)
     z = entry["z"]
     if not entry["first"] and dump.tracks > 1:
         z = sat(z - rnd(total, 6), EQ_W)
@@ -193,12 +276,16 @@ def check(path):
     expected = {}
     clocks = sorted({key[0] for key in dump.inputs})
     print(f"model: {dump.tracks} tracks, {dump.lanes} lanes, {len(clocks)} input clocks")
+    starts, pass_taps, updates = adapt(dump) if dump.tracks > 1 else ([], {}, {})
+    print(f"model: {len(starts)} passes, {len(updates)} tap updates")
     for clock in clocks:
         run = clock // dump.run_clocks
+        start = max((c for c in starts if c <= clock), default=None)
         for lane in range(dump.lanes):
             for track in range(dump.tracks):
                 if (clock, track, lane) in dump.inputs:
-                    row_in = expect_row_in(dump, run, clock, track, lane)
+                    taps = pass_taps.get((start, track), defaultdict(int))
+                    row_in = expect_row_in(dump, run, clock, track, lane, taps)
                     expected[clock + ITI_LAT, track, lane, "row_in"] = row_in
             entry = dump.entry(clock, 0, lane)
             if entry and not (entry["head"] or entry["tail"] or entry["void"]):
@@ -224,6 +311,15 @@ def check(path):
             else:
                 failed += 1
                 print(f"model: clock {clock} track {track} lane {lane} wb {got} expected {want}")
+    seen = {(clock, track) for clock, track, _, _ in dump.next}
+    for clock, track in sorted(seen | updates.keys()):
+        got = {(n, k): dump.next.get((clock, track, n, k)) for n in range(NEIGHBORS) for k in range(TAPS)}
+        want = updates.get((clock, track))
+        if want is not None and all(got[key] == want[key] for key in got):
+            passed += 1
+        else:
+            failed += 1
+            print(f"model: clock {clock} track {track} taps_next {got} expected {want and dict(want)}")
     for key in sorted(expected):
         failed += 1
         print(f"model: no output for {key}")

@@ -7,12 +7,21 @@ module sol_col_tb;
   localparam int SEG_LEN = 64;
   localparam int STREAM_LEN = LEN_HEAD + SEG_LEN + LEN_HEAD;
   localparam int SECTOR_BITS = SEG_LEN * NWINDOWS - LEN_HEAD;
-  localparam int RUNS = 4;
+  localparam int RUNS = 5;
   localparam int PASSES = 3;
+  localparam int CONVERGE_RUN = RUNS - 1;
+  localparam int CONVERGE_PASSES = 8;
   localparam int LEAD = 8;
   localparam int GAP = 5;
   localparam int DRAIN = 200;
-  localparam int RUN_CLOCKS = LEAD + PASSES * STREAM_LEN + GAP + DRAIN;
+  localparam int RUN_CLOCKS = LEAD + CONVERGE_PASSES * (STREAM_LEN + GAP) + DRAIN;
+  localparam int ADAPT_LAT = 9 + $clog2(NWINDOWS);
+  localparam int TAP_MAX = (1 << (ITI_COEF_W - 1)) - 1;
+  localparam int ERR_MAX = 511;
+  localparam int TRUE_TAP_MAX = 16;
+  localparam int TRUE_CENTER_MAX = 24;
+  localparam int NOISE_MAX = 2;
+  localparam int CONVERGE_TOLERANCE = 2;
   localparam int CLOCKS = RUNS * RUN_CLOCKS;
   localparam int RESET_CLOCKS = 4;
   localparam int WATCHDOG = CLOCKS + 1000;
@@ -46,6 +55,31 @@ module sol_col_tb;
   logic [MEM-1:0][GPR_COEF_W-1:0] run_target[RUNS][NTRACKS];
   logic [7:0] run_scale[RUNS];
 
+  // Canceller settings per run and the expected tap sets
+  typedef logic [NEIGHBORS-1:0][ITI_TAPS-1:0][ITI_COEF_W-1:0] taps_t;
+  sol_iti_set_t run_set[RUNS][NTRACKS];
+  taps_t run_desc[RUNS][NTRACKS];
+  bit run_select[RUNS];
+  int run_passes[RUNS];
+  int pass_first[RUNS][CONVERGE_PASSES];
+  taps_t true_taps[NTRACKS];
+  taps_t running_ref[NTRACKS];
+  taps_t pass_ref[CLOCKS][NTRACKS];
+  sol_iti_set_t used_ref[CLOCKS][NTRACKS];
+  bit used_check[CLOCKS];
+  bit is_start_clock[CLOCKS];
+  bit next_expected[CLOCKS];
+  taps_t next_ref[CLOCKS][NTRACKS];
+  taps_t converged[NTRACKS];
+
+  sol_iti_set_t iti_set[NTRACKS];
+  logic [MEM-1:0][GPR_COEF_W-1:0] iti_target[NTRACKS];
+  taps_t iti_desc[NTRACKS];
+  logic iti_select;
+  sol_iti_set_t taps_used[NTRACKS];
+  taps_t taps_next[NTRACKS];
+  logic taps_next_valid[NTRACKS];
+
   always #1.25 clk = ~clk;
 
   // Devices under test
@@ -62,13 +96,19 @@ module sol_col_tb;
       assign nbr_present[1] = (t < NTRACKS - 1);
 
       sol_iti u_iti (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .rd         (rd[t]),
-          .nbr_rd     (nbr_rd),
-          .nbr_present(nbr_present),
-          .taps       (taps[t]),
-          .row_in     (row_in[t])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .rd             (rd[t]),
+          .nbr_rd         (nbr_rd),
+          .nbr_present    (nbr_present),
+          .taps           (iti_set[t]),
+          .target         (iti_target[t]),
+          .desc_taps      (iti_desc[t]),
+          .desc_select    (iti_select),
+          .row_in         (row_in[t]),
+          .taps_used      (taps_used[t]),
+          .taps_next      (taps_next[t]),
+          .taps_next_valid(taps_next_valid[t])
       );
     end
 
@@ -83,6 +123,10 @@ module sol_col_tb;
         .wb       (wb)
     );
   end else begin : g_single
+    assign taps_used[0] = '0;
+    assign taps_next[0] = '0;
+    assign taps_next_valid[0] = 1'b0;
+
     sol_pass1d u_pass1d (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -154,7 +198,7 @@ module sol_col_tb;
     return soft_symbol(sat(llr, LLRW + 1));
   endfunction
 
-  function automatic void reference_iti(int run, int clock, int first, int track, int lane);
+  function automatic void reference_iti(int clock, int first, int track, int lane);
     sol_lane_rd_t entry = stim[clock][track][lane];
     sol_row_in_t result = '0;
     longint sum = 0;
@@ -167,7 +211,7 @@ module sol_col_tb;
     if (entry.valid && !entry.void_pos) begin
       for (int n = 0; n < NEIGHBORS; n++) begin
         for (int k = 0; k < ITI_TAPS; k++) begin
-          sum += sx(run_taps[run][track].taps[n][k], ITI_COEF_W) *
+          sum += sx(pass_ref[first][track][n][k], ITI_COEF_W) *
               iti_symbol(clock + k - 2, first, (n == 0) ? track - 1 : track + 1, lane);
         end
       end
@@ -283,12 +327,160 @@ module sol_col_tb;
     end
   endfunction
 
+  function automatic int decision(int clock, int track, int lane);
+    return (sx(stim[clock][track][lane].l_out, LLRW) > 0) ? 1 : -1;
+  endfunction
+
+  // Choose the pass taps at a stream start
+  function automatic void start_pass(int run, int first, bit first_pass);
+    is_start_clock[first] = 1'b1;
+    for (int t = 0; t < NTRACKS; t++) begin
+      taps_t chosen;
+      if (first_pass) chosen = run_set[run][t].load ? run_set[run][t].taps : running_ref[t];
+      else chosen = run_select[run] ? run_desc[run][t] : running_ref[t];
+      pass_ref[first][t] = chosen;
+      for (int c = first + 1; c <= first + STREAM_LEN; c++) begin
+        used_ref[c][t] = '0;
+        used_ref[c][t].taps = chosen;
+        used_ref[c][t].shift = run_set[run][t].shift;
+        used_ref[c][t].freeze = run_set[run][t].freeze;
+        used_check[c] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Sum the LMS products of a pass and update the taps
+  function automatic void adapt_pass(int run, int first, bit first_pass);
+    int tail_clock = first + LEN_HEAD + SEG_LEN;
+    for (int t = 0; t < NTRACKS; t++) begin
+      longint acc[NEIGHBORS][ITI_TAPS];
+      taps_t taps_now = pass_ref[first][t];
+      taps_t updated;
+      foreach (acc[n, k]) acc[n][k] = 0;
+      for (int w = 0; w < NWINDOWS; w++) begin
+        for (int j = LEN_HEAD; j < LEN_HEAD + SEG_LEN; j++) begin
+          int clock = first + j;
+          sol_lane_rd_t entry = stim[clock][t][w];
+          bit good = entry.valid && !entry.void_pos && !entry.erase && !entry.first_pass;
+          longint sum = 0;
+          longint reference;
+          longint error;
+          for (int k = 1; k <= MEM; k++) begin
+            if (!stim[clock-k][t][w].valid || stim[clock-k][t][w].void_pos) good = 1'b0;
+          end
+          if (!good) continue;
+          for (int n = 0; n < NEIGHBORS; n++) begin
+            for (int k = 0; k < ITI_TAPS; k++) begin
+              sum += sx(taps_now[n][k], ITI_COEF_W) *
+                  iti_symbol(clock + k - 2, first, (n == 0) ? t - 1 : t + 1, w);
+            end
+          end
+          reference = 32 * decision(clock, t, w);
+          for (int k = 1; k <= MEM; k++) begin
+            reference += sx(run_target[run][t][k-1], GPR_COEF_W) * decision(clock - k, t, w);
+          end
+          error = sat(sx(entry.z, EQ_W) - rnd(sum, 6) - reference, 10);
+          for (int n = 0; n < NEIGHBORS; n++) begin
+            for (int k = 0; k < ITI_TAPS; k++) begin
+              acc[n][k] += error * iti_symbol(clock + k - 2, first, (n == 0) ? t - 1 : t + 1, w);
+            end
+          end
+        end
+      end
+      for (int n = 0; n < NEIGHBORS; n++) begin
+        for (int k = 0; k < ITI_TAPS; k++) begin
+          if (first_pass || run_set[run][t].freeze) updated[n][k] = taps_now[n][k];
+          else
+            updated[n][k] = ITI_COEF_W'(sat(
+                sx(
+                    taps_now[n][k], ITI_COEF_W
+                ) + rnd(
+                    acc[n][k], 8 + run_set[run][t].shift
+                ),
+                ITI_COEF_W
+            ));
+        end
+      end
+      running_ref[t] = updated;
+      next_ref[tail_clock+ADAPT_LAT][t] = updated;
+    end
+    next_expected[tail_clock+ADAPT_LAT] = 1'b1;
+  endfunction
+
+  // Build a convergence pass from a channel with known ITI
+  function automatic void build_converge_pass(int first, bit first_pass, int bits[NTRACKS][]);
+    for (int t = 0; t < NTRACKS; t++) begin
+      for (int w = 0; w < NWINDOWS; w++) begin
+        for (int j = 0; j < STREAM_LEN; j++) begin
+          sol_lane_rd_t entry = '0;
+          int position = SEG_LEN * w - LEN_HEAD + j;
+          entry.valid = 1'b1;
+          entry.head = (j < LEN_HEAD);
+          entry.tail = (j >= LEN_HEAD + SEG_LEN);
+          entry.first_pass = first_pass;
+          if (position < 0 || position >= SECTOR_BITS) begin
+            entry.void_pos = 1'b1;
+          end else begin
+            entry.z = EQ_W'(bits[t][SECTOR_BITS+position]);
+            if (!first_pass)
+              entry.l_out = (bits[t][position] > 0) ? LLRW'(LLR_MAX) : LLRW'(-LLR_MAX);
+            if (!entry.head && !entry.tail) le_row_plane[first+j][t][w] = random_llr();
+          end
+          stim[first+j][t][w] = entry;
+        end
+      end
+    end
+  endfunction
+
+  // Draw channel bits and samples: bits[t][p] is the symbol, bits[t][N + p] the sample
+  function automatic void draw_channel(int run, ref int bits[NTRACKS][]);
+    for (int t = 0; t < NTRACKS; t++) begin
+      bits[t] = new[2 * SECTOR_BITS];
+      for (int p = 0; p < SECTOR_BITS; p++) bits[t][p] = $urandom_range(1) ? 1 : -1;
+    end
+    for (int t = 0; t < NTRACKS; t++) begin
+      for (int p = 0; p < SECTOR_BITS; p++) begin
+        longint quarter = 4 * 32 * bits[t][p];
+        for (int k = 1; k <= MEM; k++) begin
+          if (p - k >= 0) quarter += 4 * sx(run_target[run][t][k-1], GPR_COEF_W) * bits[t][p-k];
+        end
+        for (int n = 0; n < NEIGHBORS; n++) begin
+          int neighbor = (n == 0) ? t - 1 : t + 1;
+          if (neighbor < 0 || neighbor >= NTRACKS) continue;
+          for (int k = 0; k < ITI_TAPS; k++) begin
+            int q = p + k - 2;
+            if (q >= 0 && q < SECTOR_BITS)
+              quarter += sx(true_taps[t][n][k], ITI_COEF_W) * bits[neighbor][q];
+          end
+        end
+        quarter += 4 * (int'($urandom_range(2 * NOISE_MAX)) - NOISE_MAX);
+        bits[t][SECTOR_BITS+p] = int'(sat(rnd(quarter, 2), EQ_W));
+      end
+    end
+  endfunction
+
+  // Pick the shift that gives about 0.6 of the least-squares step
+  function automatic int converge_shift();
+    real used = real'(SECTOR_BITS - MEM);
+    real best_distance = 1.0e9;
+    int  best = 0;
+    for (int shift = 0; shift < 16; shift++) begin
+      real mu = 4.0 * used / (2.0 ** (8 + shift));
+      real distance = (mu > 0.6) ? mu - 0.6 : 0.6 - mu;
+      if (distance < best_distance) begin
+        best_distance = distance;
+        best = shift;
+      end
+    end
+    return best;
+  endfunction
+
   // Compute every expected output of a pass
   function automatic void expect_pass(int run, int first);
     for (int w = 0; w < NWINDOWS; w++) begin
       for (int j = 0; j < STREAM_LEN; j++) begin
         for (int t = 0; t < NTRACKS; t++) begin
-          reference_iti(run, first + j, first, t, w);
+          reference_iti(first + j, first, t, w);
         end
         if (is_segment(stim[first+j][0][w]) && !stim[first+j][0][w].void_pos) begin
           if (NTRACKS > 1) reference_col(run, first + j, w);
@@ -299,40 +491,76 @@ module sol_col_tb;
   endfunction
 
   initial begin
-    int first[PASSES];
     for (int c = 0; c < CLOCKS; c++) begin
+      is_start_clock[c] = 1'b0;
+      used_check[c] = 1'b0;
+      next_expected[c] = 1'b0;
       for (int t = 0; t < NTRACKS; t++) begin
         for (int w = 0; w < NWINDOWS; w++) begin
           stim[c][t][w] = '0;
+          pass_ref[c][t] = '0;
+          next_ref[c][t] = '0;
           le_row_plane[c][t][w] = '0;
           expect_row_in[c][t][w] = '0;
           expect_wb[c][t][w] = '0;
         end
       end
     end
+    foreach (running_ref[t]) running_ref[t] = '0;
     for (int r = 0; r < RUNS; r++) begin
-      run_scale[r] = (r == 0) ? 8'd128 : 8'($urandom_range(255));
+      int bits[NTRACKS][];
+      bit converge;
+      converge = (r == CONVERGE_RUN);
+      run_scale[r] = (r == 0 || converge) ? 8'd128 : 8'($urandom_range(255));
+      run_select[r] = (r == 3);
+      run_passes[r] = converge ? CONVERGE_PASSES : PASSES;
       for (int t = 0; t < NTRACKS; t++) begin
         run_taps[r][t] = '0;
         for (int n = 0; n < NEIGHBORS; n++) begin
           for (int k = 0; k < ITI_TAPS; k++) begin
-            run_taps[r][t].taps[n][k] = (r == 0) ? ITI_COEF_W'(int'($urandom_range(64)) - 32) :
-                ITI_COEF_W'($urandom_range(255));
+            int limit = (k == 2) ? TRUE_CENTER_MAX : TRUE_TAP_MAX;
+            if (converge)
+              run_taps[r][t].taps[n][k] = ITI_COEF_W'(int'($urandom_range(2 * limit)) - limit);
+            else
+              run_taps[r][t].taps[n][k] = (r == 0) ? ITI_COEF_W'(int'($urandom_range(
+                  64
+              )) - 32) : ITI_COEF_W'($urandom_range(
+                  255
+              ));
+            run_desc[r][t][n][k] = ITI_COEF_W'($urandom_range(255));
           end
         end
         for (int k = 0; k < MEM; k++) begin
-          run_target[r][t][k] = (r == 0) ? GPR_COEF_W'(int'($urandom_range(32)) - 16) :
-              GPR_COEF_W'($urandom_range(255));
+          if (converge) run_target[r][t][k] = (k == 0) ? 8'd16 : (k == 1) ? 8'd8 : 8'd0;
+          else
+            run_target[r][t][k] = (r == 0) ? GPR_COEF_W'(int'($urandom_range(
+                32
+            )) - 16) : GPR_COEF_W'($urandom_range(
+                255
+            ));
         end
+        run_set[r][t] = '0;
+        run_set[r][t].load = (r == 0 || r == 2 || converge);
+        run_set[r][t].taps = (r == 0 || r == 2) ? run_taps[r][t].taps :
+            converge ? '0 : taps_t'({3{$urandom()}});
+        run_set[r][t].shift = (r == 0) ? 4'd3 :
+            converge ? 4'(converge_shift()) : 4'($urandom_range(7));
+        run_set[r][t].freeze = (r == 2);
+        if (converge) true_taps[t] = run_taps[r][t].taps;
       end
-      first[0] = r * RUN_CLOCKS + LEAD;
-      first[1] = first[0] + STREAM_LEN + GAP;
-      first[2] = first[1] + STREAM_LEN;
-      for (int p = 0; p < PASSES; p++) begin
-        build_pass(first[p], p == 0);
+      if (converge) draw_channel(r, bits);
+      for (int p = 0; p < run_passes[r]; p++) begin
+        if (converge) pass_first[r][p] = r * RUN_CLOCKS + LEAD + p * (STREAM_LEN + GAP);
+        else if (p == 0) pass_first[r][p] = r * RUN_CLOCKS + LEAD;
+        else if (p == 1) pass_first[r][p] = pass_first[r][0] + STREAM_LEN + GAP;
+        else pass_first[r][p] = pass_first[r][p-1] + STREAM_LEN;
+        if (converge) build_converge_pass(pass_first[r][p], p == 0, bits);
+        else build_pass(pass_first[r][p], p == 0);
       end
-      for (int p = 0; p < PASSES; p++) begin
-        expect_pass(r, first[p]);
+      for (int p = 0; p < run_passes[r]; p++) begin
+        if (NTRACKS > 1) start_pass(r, pass_first[r][p], p == 0);
+        expect_pass(r, pass_first[r][p]);
+        if (NTRACKS > 1) adapt_pass(r, pass_first[r][p], p == 0);
       end
     end
     $display("sol_col_tb: %0d tracks, %0d lanes, ISI_MEM %0d, LLR_W %0d, %0d runs of %0d passes",
@@ -366,6 +594,26 @@ module sol_col_tb;
   always @(negedge clk) begin
     if (dump != 0 && cycle < CLOCKS) begin
       for (int t = 0; t < NTRACKS; t++) begin
+        if (is_start_clock[cycle]) begin
+          $fdisplay(dump, "set %0d %0d %0d %0d %0d %0d", cycle, t, iti_set[t].load,
+                    iti_set[t].shift, iti_set[t].freeze, iti_select);
+          for (int n = 0; n < NEIGHBORS; n++) begin
+            for (int k = 0; k < ITI_TAPS; k++) begin
+              $fdisplay(dump, "stap %0d %0d %0d %0d %0d", cycle, t, n, k, iti_set[t].taps[n][k]);
+              $fdisplay(dump, "dtap %0d %0d %0d %0d %0d", cycle, t, n, k, iti_desc[t][n][k]);
+            end
+          end
+          for (int k = 0; k < MEM; k++) begin
+            $fdisplay(dump, "gpr %0d %0d %0d %0d", cycle, t, k, iti_target[t][k]);
+          end
+        end
+        if (rst_n && taps_next_valid[t]) begin
+          for (int n = 0; n < NEIGHBORS; n++) begin
+            for (int k = 0; k < ITI_TAPS; k++) begin
+              $fdisplay(dump, "next %0d %0d %0d %0d %0d", cycle, t, n, k, taps_next[t][n][k]);
+            end
+          end
+        end
         for (int w = 0; w < NWINDOWS; w++) begin
           if (rd[t][w].valid) begin
             $fdisplay(dump, "in %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, t, w,
@@ -385,13 +633,75 @@ module sol_col_tb;
     end
   end
 
+  // Track the convergence run
+  int converge_updates = 0;
+
+  function automatic int tap_error(int t);
+    int worst = 0;
+    for (int n = 0; n < NEIGHBORS; n++) begin
+      int neighbor = (n == 0) ? t - 1 : t + 1;
+      if (neighbor < 0 || neighbor >= NTRACKS) continue;
+      for (int k = 0; k < ITI_TAPS; k++) begin
+        int distance = int'(sx(
+            taps_next[t][n][k], ITI_COEF_W
+        ) - sx(
+            true_taps[t][n][k], ITI_COEF_W
+        ));
+        if (distance < 0) distance = -distance;
+        if (distance > worst) worst = distance;
+      end
+    end
+    return worst;
+  endfunction
+
+  function automatic void report_convergence();
+    converge_updates++;
+    for (int t = 0; t < NTRACKS; t++) begin
+      converged[t] = taps_next[t];
+      $display("sol_col_tb: convergence pass %0d track %0d, largest tap error %0d",
+               converge_updates, t, tap_error(t));
+    end
+  endfunction
+
+  function automatic void check_convergence();
+    if (NTRACKS == 1) begin
+      $display("sol_col_tb: convergence not checked, the build has one track");
+      return;
+    end
+    if (converge_updates != CONVERGE_PASSES) begin
+      failed++;
+      $error("sol_col_tb: %0d convergence updates seen, expected %0d", converge_updates,
+             CONVERGE_PASSES);
+    end
+    for (int t = 0; t < NTRACKS; t++) begin
+      if (tap_error(t) <= CONVERGE_TOLERANCE) begin
+        passed++;
+      end else begin
+        failed++;
+        $error("sol_col_tb: track %0d taps did not converge, largest error %0d", t, tap_error(t));
+      end
+    end
+  endfunction
+
   // Drive the streams
+  // The canceller settings carry filler outside the stream starts, because the
+  // unit must sample them only there.
   always_comb begin
     int run;
     sol_lane_rd_t entry;
+    logic [127:0] filler;
+    bit start;
     run = cycle / RUN_CLOCKS;
     if (run >= RUNS) run = RUNS - 1;
     llr_scale = run_scale[run];
+    start = (cycle < CLOCKS) && is_start_clock[cycle];
+    filler = {4{cycle * 32'h9E3779B1}};
+    iti_select = start ? run_select[run] : filler[0];
+    for (int t = 0; t < NTRACKS; t++) begin
+      iti_set[t] = start ? run_set[run][t] : filler[$bits(sol_iti_set_t)-1:0];
+      iti_target[t] = start ? run_target[run][t] : filler[t+:$bits(iti_target[t])];
+      iti_desc[t] = start ? run_desc[run][t] : filler[2*t+:$bits(taps_t)];
+    end
     for (int t = 0; t < NTRACKS; t++) begin
       taps[t]   = run_taps[run][t];
       target[t] = run_target[run][t];
@@ -452,6 +762,40 @@ module sol_col_tb;
           end
         end
       end
+      for (int t = 0; t < NTRACKS; t++) begin
+        if (taps_next_valid[t] !== next_expected[cycle] ||
+            (next_expected[cycle] && taps_next[t] !== next_ref[cycle][t])) begin
+          failed++;
+          if (failed < 20)
+            $error(
+                "cycle %0d track %0d: taps_next %0b %h, expected %0b %h",
+                cycle,
+                t,
+                taps_next_valid[t],
+                taps_next[t],
+                next_expected[cycle],
+                next_ref[cycle][t]
+            );
+        end else if (next_expected[cycle]) begin
+          passed++;
+        end
+        if (used_check[cycle] && NTRACKS > 1) begin
+          if (taps_used[t] === used_ref[cycle][t]) begin
+            passed++;
+          end else begin
+            failed++;
+            if (failed < 20)
+              $error(
+                  "cycle %0d track %0d: taps_used %h, expected %h",
+                  cycle,
+                  t,
+                  taps_used[t],
+                  used_ref[cycle][t]
+              );
+          end
+        end
+      end
+      if (next_expected[cycle] && cycle / RUN_CLOCKS == CONVERGE_RUN) report_convergence();
       if (cycle % RUN_CLOCKS == RUN_CLOCKS - 1) begin
         $display("sol_col_tb: run %0d done at cycle %0d, %0d checks passed, %0d failed",
                  cycle / RUN_CLOCKS, cycle, passed, failed);
@@ -459,6 +803,7 @@ module sol_col_tb;
     end
     if (cycle == CLOCKS) begin
       if (dump != 0) $fclose(dump);
+      check_convergence();
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "sol_col_tb: mismatches");
       $finish;

@@ -1,5 +1,6 @@
 rtl/sol_pkg.sv
 rtl/sol_iti_soft.sv
+rtl/sol_iti_adapt.sv
 rtl/sol_iti.sv
 rtl/sol_col_level.sv
 rtl/sol_col_lane.sv
