@@ -63,6 +63,13 @@ package sol_itc_pkg;
     logic                        iti_valid;
   } sol_pass_desc_t;
 
+  // Flags of a one-beat sector
+  typedef struct packed {
+    logic aborted;
+    logic sync_fail;
+    logic overrun;
+  } sol_one_flags_t;
+
   typedef struct packed {
     logic       overrun;
     logic       sync_fail;

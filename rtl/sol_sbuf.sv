@@ -41,8 +41,6 @@ module sol_sbuf
   localparam int unsigned SMP_F = EQ_W + 1;
   localparam int unsigned WRK_F = 2 * LLR;
   localparam int unsigned DEC_F = LLR;
-  localparam int unsigned HALF_POS = WORD_POS / 2;
-  localparam int unsigned BEAT_IDX_W = POS_W - 3;
   localparam int unsigned COPIES = 2;
   localparam int unsigned EARLY = 0;
   localparam int unsigned LATE = 1;
@@ -107,93 +105,28 @@ module sol_sbuf
   // ---------------------------------------------------------------------------
   // Writer
 
-  wr_req_t wr_q;
-  logic wr_active;
-  logic [SLOT_W-1:0] wr_slot;
-  logic [1:0] wr_group;
-  logic [BANK_W-1:0] wr_bank;
-  logic [AW-1:0] wr_addr;
-  smp_word_t wr_gather;
-
-  logic wr_live, wr_take, wr_write;
+  logic wr_write;
   logic [SLOT_W-1:0] wr_slot_now;
-  logic [1:0] wr_group_now;
   logic [BANK_W-1:0] wr_bank_now;
   logic [AW-1:0] wr_addr_now;
   smp_word_t wr_word;
 
-  // Delay the stream by one clock to line up with the slot from the scheduler
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_q <= '0;
-    end else begin
-      wr_q <= wr;
-    end
-  end
-
-  always_comb begin
-    wr_live = wr_active;
-    wr_slot_now = wr_slot;
-    wr_group_now = wr_group;
-    wr_bank_now = wr_bank;
-    wr_addr_now = wr_addr;
-    if (wr_q.valid && wr_q.first) begin
-      wr_live = fill.valid;
-      wr_slot_now = fill.slot;
-      wr_group_now = '0;
-      wr_bank_now = '0;
-      wr_addr_now = '0;
-    end
-    wr_take  = wr_q.valid && wr_live && !wr_q.aborted;
-    wr_write = wr_take && (wr_group_now == 2'd3);
-
-    // Merge the last four positions into the gathered word
-    wr_word  = wr_gather;
-    for (int i = 0; i < LANES; i++) begin
-      wr_word[3*LANES+i] = {wr_q.erase[i], wr_q.z[i]};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_active <= 1'b0;
-      wr_slot   <= '0;
-      wr_group  <= '0;
-      wr_bank   <= '0;
-      wr_addr   <= '0;
-    end else begin
-      wr_slot <= wr_slot_now;
-      if (wr_q.aborted || (wr_q.valid && wr_q.last)) begin
-        wr_active <= 1'b0;
-      end else if (wr_q.valid && wr_q.first) begin
-        wr_active <= fill.valid;
-      end
-
-      if (wr_take) begin
-        wr_group <= wr_group_now + 1'b1;
-        wr_bank  <= wr_bank_now;
-        wr_addr  <= wr_addr_now;
-        if (wr_write) begin
-          if (32'(wr_addr_now) == 2 * 32'(fill.seg) - 1) begin
-            wr_addr <= '0;
-            if (32'(wr_bank_now) < NWIN - 1) begin
-              wr_bank <= wr_bank_now + 1'b1;
-            end
-          end else begin
-            wr_addr <= wr_addr_now + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_take) begin
-      for (int i = 0; i < LANES; i++) begin
-        wr_gather[LANES*wr_group_now+i] <= {wr_q.erase[i], wr_q.z[i]};
-      end
-    end
-  end
+  sol_sbuf_writer #(
+      .CFG     (CFG),
+      .wr_req_t(wr_req_t),
+      .AW      (AW),
+      .BANK_W  (BANK_W)
+  ) u_writer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wr   (wr),
+      .fill (fill),
+      .write(wr_write),
+      .slot (wr_slot_now),
+      .bank (wr_bank_now),
+      .addr (wr_addr_now),
+      .word (wr_word)
+  );
 
   // ---------------------------------------------------------------------------
   // Pass control
@@ -482,164 +415,56 @@ module sol_sbuf
   end
 
   // ---------------------------------------------------------------------------
-  // Output port
+  // Output and verdict ports
 
-  logic [SLOTS-1:0][NWIN-1:0][BEAT_IDX_W-1:0] seg_start;
-  logic out1_valid, out2_valid;
-  logic [SLOT_W-1:0] out1_slot, out2_slot;
-  logic [BANK_W-1:0] out1_bank, out2_bank;
-  logic [BEAT_IDX_W-1:0] out1_beat, out1_offset;
-  logic out2_half;
-  logic [BANK_W-1:0] out_bank;
+  logic out1_valid;
+  logic [SLOT_W-1:0] out1_slot;
+  logic [BANK_W-1:0] out1_bank;
+  logic [AW-1:0] out1_addr;
 
-  // Segment starts in beats, four beats per sub-block
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int w = 0; w < NWIN; w++) begin
-        seg_start[s][w] <= BEAT_IDX_W'(4 * w * 32'(geom[s].seg));
-      end
-    end
-  end
+  sol_sbuf_out #(
+      .CFG      (CFG),
+      .out_req_t(out_req_t),
+      .out_rsp_t(out_rsp_t),
+      .AW       (AW),
+      .BANK_W   (BANK_W)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .out_req(out_req),
+      .out_rsp(out_rsp),
+      .geom   (geom),
+      .read   (out1_valid),
+      .slot   (out1_slot),
+      .bank   (out1_bank),
+      .addr   (out1_addr),
+      .rdata  (wrk_rdata)
+  );
 
-  always_comb begin
-    out_bank = '0;
-    for (int w = 1; w < NWIN; w++) begin
-      if (out_req.beat >= seg_start[out_req.slot][w]) begin
-        out_bank = BANK_W'(w);
-      end
-    end
-    out1_offset = out1_beat - seg_start[out1_slot][out1_bank];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out1_valid <= 1'b0;
-      out2_valid <= 1'b0;
-      out1_slot  <= '0;
-      out1_bank  <= '0;
-      out1_beat  <= '0;
-      out2_slot  <= '0;
-      out2_bank  <= '0;
-      out2_half  <= 1'b0;
-    end else begin
-      out1_valid <= out_req.valid;
-      out2_valid <= out1_valid;
-      if (out_req.valid) begin
-        out1_slot <= out_req.slot;
-        out1_bank <= out_bank;
-        out1_beat <= out_req.beat;
-      end
-      if (out1_valid) begin
-        out2_slot <= out1_slot;
-        out2_bank <= out1_bank;
-        out2_half <= out1_offset[0];
-      end
-    end
-  end
-
-  wrk_word_t out_word;
-  logic [HALF_POS-1:0][WRK_F-1:0] out_half;
-
-  always_comb begin
-    out_word = wrk_rdata[out2_slot][out2_bank];
-    out_half = out2_half ? out_word[WORD_POS-1:HALF_POS] : out_word[HALF_POS-1:0];
-    out_rsp = '0;
-    out_rsp.valid = out2_valid;
-    for (int i = 0; i < BEAT_LLRS; i++) begin
-      out_rsp.data[LLR*i+:LLR] = out_half[i][LLR-1:0];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Verdict port
-
-  logic [BEAT_IDX_W-1:0] ext_beat;
-  logic [BANK_W-1:0] ext_bank;
-  logic [AW-1:0] ext_addr;
-  logic [HALF_POS-1:0][DEC_F-1:0] ext_gather;
   logic ext_pend;
   logic [SLOT_W-1:0] ext_slot;
   logic [BANK_W-1:0] ext_pend_bank;
   logic [AW-1:0] ext_pend_addr;
   dec_word_t ext_word;
-  logic [BEAT_IDX_W-1:0] ext_beats;
-  logic ext_keep;
-  logic [SLOTS-1:0] dec_set;
-  sol_slot_state_e [SLOTS-1:0] state_q;
 
-  assign ext_beats = BEAT_IDX_W'(geom[ext_wr.slot].bits >> 3);
-  assign ext_keep  = ext_wr.valid && (ext_beat < ext_beats);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ext_beat <= '0;
-      ext_bank <= '0;
-      ext_addr <= '0;
-      ext_pend <= 1'b0;
-      ext_slot <= '0;
-      ext_pend_bank <= '0;
-      ext_pend_addr <= '0;
-      dec_set <= '0;
-    end else begin
-      ext_pend <= 1'b0;
-      dec_set  <= '0;
-      if (ext_keep && ext_beat[0]) begin
-        ext_pend <= 1'b1;
-        ext_slot <= ext_wr.slot;
-        ext_pend_bank <= ext_bank;
-        ext_pend_addr <= ext_addr;
-        if (32'(ext_addr) == 2 * 32'(geom[ext_wr.slot].seg) - 1) begin
-          ext_addr <= '0;
-          if (32'(ext_bank) < NWIN - 1) begin
-            ext_bank <= ext_bank + 1'b1;
-          end
-        end else begin
-          ext_addr <= ext_addr + 1'b1;
-        end
-      end
-      if (ext_wr.valid) begin
-        if (ext_wr.last) begin
-          ext_beat <= '0;
-          ext_bank <= '0;
-          ext_addr <= '0;
-          if (ext_beat == ext_beats - 1'b1) begin
-            dec_set[ext_wr.slot] <= 1'b1;
-          end
-        end else begin
-          ext_beat <= ext_beat + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ext_keep) begin
-      if (!ext_beat[0]) begin
-        ext_gather <= ext_wr.data;
-      end else begin
-        ext_word <= {ext_wr.data, ext_gather};
-      end
-    end
-  end
-
-  // Decoder valid bits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_valid <= '0;
-      state_q   <= {SLOTS{SLOT_FREE}};
-    end else begin
-      state_q <= slot_state;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (dec_set[s]) begin
-          dec_valid[s] <= 1'b1;
-        end
-        if (slot_state[s] != state_q[s] &&
-            (slot_state[s] == SLOT_FILL || slot_state[s] == SLOT_SEND)) begin
-          dec_valid[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  sol_sbuf_ext #(
+      .CFG     (CFG),
+      .ext_wr_t(ext_wr_t),
+      .AW      (AW),
+      .BANK_W  (BANK_W)
+  ) u_ext (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ext_wr    (ext_wr),
+      .geom      (geom),
+      .slot_state(slot_state),
+      .write     (ext_pend),
+      .slot      (ext_slot),
+      .bank      (ext_pend_bank),
+      .addr      (ext_pend_addr),
+      .word      (ext_word),
+      .dec_valid (dec_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // RAM port selection
@@ -678,7 +503,7 @@ module sol_sbuf
           end
         end else if (out1_valid && out1_slot == SLOT_W'(s) && out1_bank == BANK_W'(b)) begin
           wrk_en[s][b]   = 1'b1;
-          wrk_addr[s][b] = AW'(out1_offset >> 1);
+          wrk_addr[s][b] = out1_addr;
         end
 
         // Decoder plane: pass reads or verdict writes
@@ -737,10 +562,6 @@ module sol_sbuf
   assert property (@(posedge clk) disable iff (!rst_n)
       out1_valid |-> slot_state[out1_slot] == SLOT_SEND)
   else $error("sol_sbuf: output read of slot %0d outside SEND", out1_slot);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ext_wr.valid |-> slot_state[ext_wr.slot] inside {SLOT_SEND, SLOT_WAIT})
-  else $error("sol_sbuf: verdict write to slot %0d outside SEND or WAIT", ext_wr.slot);
 
   assert property (@(posedge clk) disable iff (!rst_n) (wrk_out_en & wrk_pass_en) == '0)
   else $error("sol_sbuf: output port and pass on one working RAM");

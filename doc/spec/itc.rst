@@ -87,8 +87,11 @@ older and may still abort.
 ``wr.first`` takes the oldest entry with a good outcome. If a slot is
 ``FREE``, the lowest such slot goes to ``FILL`` with this tag, round 0,
 passes 0 and no flags, and ``fill`` names it from the next clock until the
-clock after ``wr.last``. If no slot is free, the sector becomes a one-beat
-``overrun`` sector and ``fill.valid`` stays low.
+clock after ``wr.last``. If no slot is free but a slot is in ``WAIT``, the
+oldest slot in ``WAIT`` is released and taken in the same way in that clock,
+because a sector that has been delivered must never cause an overrun. If no
+slot is ``FREE`` or in ``WAIT``, the sector becomes a one-beat ``overrun``
+sector and ``fill.valid`` stays low.
 
 The segment size ``S = ceil(N / 32 / WINDOWS)`` is counted from
 ``N = set.det.sector_bits`` as follows. In the ``wr.first`` clock ``S`` is set
@@ -129,25 +132,27 @@ When a pass ends, the slot's passes-used and round-pass counts grow by one
 and ``changed`` is the OR of every track's ``pass_rsp.changed``. The round
 ends when one of these holds.
 
-* The round has run its budget. Round 0 has ``B = det.otf_passes``, with 0
-  taken as 1.
+* The round has run its budget ``B``. Round 0 has ``B = det.otf_passes``,
+  with 0 taken as 1 and values above 8 taken as 8. Retry rounds have the
+  budget given under retry rounds below.
 * The round has run two or more passes and ``changed`` is clear (early stop).
 * The slot is cut.
 
 A finished round puts the slot in ``SEND`` and at the back of the send queue.
 An assertion checks at every pass start that the round's count is below its
-budget and that passes used is at most 8.
+budget, recomputed from the slot's settings, and that passes used is below 8.
 
 Pressure and cut
 ----------------
 
 There is pressure in every clock in which a slot is in ``FILL`` and no slot is
-``FREE``. Under pressure the oldest occupied slot is cut if it is ``READY``,
-``ITER`` or ``WAIT``, and nothing is cut if it is in ``SEND``. A cut slot gets
-the ``cut`` flag and the ``cut`` event pulse once. A ``READY`` slot that is
-cut still runs one pass. An ``ITER`` slot that is cut finishes the pass it is
-in, or ends its round at once when no pass of it is running. A ``WAIT`` slot
-that is cut is released at once.
+``FREE``. Under pressure the oldest slot in ``WAIT`` is released at once,
+whatever its age. When no slot is in ``WAIT``, the oldest occupied slot is cut
+if it is ``READY`` or ``ITER``, and nothing is cut if it is in ``SEND``. A cut
+slot gets the ``cut`` flag and the ``cut`` event pulse once. A ``READY`` slot
+that is cut still runs one pass. An ``ITER`` slot that is cut finishes the
+pass it is in, or ends its round at once when no pass of it is running. A cut
+slot never enters ``WAIT``.
 
 Messages
 --------
@@ -177,8 +182,9 @@ Each track has its own pointer into the ring. ``send[t]`` shows the ring entry
 at track ``t``'s pointer with ``valid`` set, and ``send_ready[t]`` moves the
 pointer on. A pulse on ``sent[t]`` says that track ``t`` has finished the
 oldest message it took and not yet reported, data or one-beat. A ring entry is
-retired once every track has reported it. Retiring a data message releases its
-slot to ``FREE`` (``WAIT`` when retry is built and enabled).
+retired once every track has reported it. Retiring a data message puts its
+slot in ``WAIT`` when the slot's ``det.retry_enable`` is set and the slot is
+not cut, and releases it to ``FREE`` otherwise.
 
 ====================  ===========================  ===========================
 ``send`` field        Data message                 One-beat message
@@ -211,24 +217,40 @@ the number of ``verdict[t].valid`` bits in the clock.
 Verdicts and retry rounds
 -------------------------
 
-Retry rounds are specified here but are not built in this version, so slots
-never enter ``WAIT`` and every verdict is consumed and counted only. The rules
-below are those that the retry build must follow.
+``verdict[t]`` is registered for one clock and then matched by its tag and
+round against the three slot descriptors, never against the head of a FIFO,
+because one unmatched FIFO entry would block every later verdict. A verdict
+matches slot ``s`` when the slot is in ``SEND`` or ``WAIT``, its tag and round
+are equal, and the slot has no verdict of track ``t`` yet for this round. The
+slot then records the track as seen and records a failure when ``pass`` is
+clear. A slot forgets its verdicts when it is allocated and when a round of it
+ends. A verdict that matches no slot is consumed, and it pulses ``mismatch``
+one clock later when ``set.det.retry_enable`` is set. ``evt.verdicts`` counts
+every verdict, matched or not, whatever the retry setting.
 
-* With ``det.retry_enable`` set, a finished round goes to ``WAIT`` instead of
-  ``FREE`` when its message retires.
-* A verdict is matched by its tag and round against the three slot
-  descriptors, never against the head of a FIFO, because one unmatched FIFO
-  entry would block every later verdict. A verdict that matches no slot in
-  ``SEND`` or ``WAIT`` is consumed, counted and pulses ``mismatch``.
-* A slot in ``WAIT`` leaves when every track has a matched verdict. If all of
-  them passed, or the slot has used ``det.retry_passes`` passes, or it is cut,
-  it is released. Otherwise it becomes ``READY`` with its round increased by one,
-  and that round runs ``min(det.retry_round, det.retry_passes - passes used)``
-  passes. An assertion checks this count at every pass start.
-* Under pressure the oldest slot in ``WAIT`` is released at once, whatever its
-  age, and no new retry round starts while no slot is ``FREE``, because a new
-  sector would otherwise overrun while a delivered sector waits.
+A slot in ``WAIT`` acts in the first clock in which every track has a matched
+verdict.
+
+* It is released when every verdict passed, or when its passes used have
+  reached ``Bt = min(det.retry_passes, 8)``.
+* Otherwise, if a slot is ``FREE``, it becomes ``READY`` with its round
+  increased by one. That round has the budget
+  ``B = min(R, Bt - passes used)``, with ``R = det.retry_round`` and an ``R``
+  of 0 taken as 1. The round reads the decoder plane as extra a-priori input
+  (see the sector buffer) and is sent again with the new round in TUSER.
+* Otherwise it stays in ``WAIT``, because no new retry round starts while no
+  slot is ``FREE``. A new sector would otherwise overrun while a delivered
+  sector waits. When every slot is in ``WAIT``, the oldest slot with all of
+  its verdicts is released so that the others can go on.
+
+For example, with ``det.otf_passes`` 2, ``R`` 4 and ``Bt`` 7 and every verdict
+failing, the rounds run 2, 4 and 1 passes and the slot is released after the
+verdicts of round 2. Retry rounds push no statistics record, so ``passes`` in
+the record counts round 0 only.
+
+The assertion at every pass start of a retry round checks that the round's
+count is below ``min(R, Bt - u)``, with ``u`` the passes used when the round
+began, and that passes used is below ``Bt``.
 
 Reset
 -----
@@ -242,7 +264,9 @@ Assertions
 ----------
 
 * Every slot is in exactly one state, and the writer, the pass and the send
-  ring each use only a slot in their own state.
+  ring each use only a slot in their own state. No retry round starts while
+  no slot is ``FREE``.
+* A verdict matches at most one slot.
 * The acquisition queue, the one-beat queue, the send queue and the ring never
   overflow.
 * A pass never starts while one runs, and never exceeds its round budget.

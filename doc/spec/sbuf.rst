@@ -113,7 +113,7 @@ position. ``le_col`` and ``l_out`` are the working-plane values that the
 previous pass of this slot wrote at that position, and they are zero when
 ``first_pass`` is set. ``le_dec`` is the decoder-plane value at the position,
 and it is zero when ``first_pass`` is set or the slot's decoder valid bit is
-clear. Head entries read the neighbour's bank before the neighbour writes it.
+clear in the clock of ``pass_cmd.start``. Head entries read the neighbour's bank before the neighbour writes it.
 The working-plane values of tail entries come from a boundary copy of words 0
 and 1 of every bank, read in clocks 2 and 3 of the pass, before any
 write-back of the pass can reach them. Note that this copy is the only reason
@@ -162,8 +162,16 @@ Beats past beat ``N/8 - 1`` are dropped.
 
 Each slot has one decoder valid bit. It is cleared when the slot enters
 ``FILL`` and when it enters ``SEND``. It is set by a beat with ``last`` that is
-beat ``N/8 - 1`` of its verdict, so only a full-length verdict sets it. A
-verdict is accepted only while the slot is in ``SEND`` or ``WAIT``.
+beat ``N/8 - 1`` of its verdict, so only a full-length verdict sets it. A beat
+with ``last`` in clock ``c`` shows in ``dec_valid`` from clock ``c + 2``, and
+its word is written in clock ``c + 1``. When the bit is set and cleared in the
+same clock, clearing wins.
+
+Beats are taken only while their slot is in ``SEND`` or ``WAIT``. A beat for a
+slot in any other state still counts toward the beat number but writes
+nothing and sets no valid bit, and a pending word is dropped when its slot has
+left ``SEND`` and ``WAIT`` by the clock of its write. This keeps a late
+verdict from writing into a slot that has been given to a new sector.
 
 Reset
 -----
@@ -180,7 +188,7 @@ The unit checks the following in simulation.
 
 * Each RAM sees at most one access in a clock.
 * The writer writes only the slot in ``FILL``, a pass reads and writes only the
-  slot in ``ITER``, the output port reads only a slot in ``SEND`` and verdicts
-  write only a slot in ``SEND`` or ``WAIT``.
+  slot in ``ITER``, the output port reads only a slot in ``SEND`` and the
+  decoder plane is written only for a slot in ``SEND`` or ``WAIT``.
 * A write-back never arrives outside a pass or past the expected count.
 * ``pass_cmd.start`` never arrives while a pass is running.

@@ -134,6 +134,10 @@ module sol_itc_tb;
     return LLRW'(mix({8'(tag), 4'(t), 16'(pos), 4'(pass)} ^ 32'h1b873593));
   endfunction
 
+  function automatic logic [LLRW-1:0] le_dec_of(int tag, int t, int pos, int round);
+    return LLRW'(mix({8'(tag), 4'(t), 16'(pos), 4'(round)} ^ 32'hcc9e2d51));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Scoreboard state
 
@@ -152,6 +156,44 @@ module sol_itc_tb;
   int stats_seen = 0;
   int passes_run = 0;
   int ready_percent = 90;
+
+  // Retry reference: rounds and passes that the rules give for each tag
+  localparam int unsigned MAX_ROUNDS = 8;
+  bit retry_on = 1'b0;
+  bit abort_source = 1'b0;
+  int otf_set = 3, round_set = 0, retry_set = 0;
+  int fail_until[MAX_TAGS][NTRK];
+  int exp_rounds[MAX_TAGS];
+  int exp_passes[MAX_TAGS][MAX_ROUNDS];
+  int passes_in[MAX_TAGS][MAX_ROUNDS];
+  int rounds_sent[NTRK][MAX_TAGS];
+  bit dec_full[MAX_TAGS][NTRK][MAX_ROUNDS];
+  int data_expected = 0;
+  int data_seen = 0;
+  int mismatches = 0;
+  int retry_rounds_seen = 0;
+
+  function automatic void plan_rounds(int tag, bit early);
+    int used, budget, round;
+    bit any_fail;
+    used = (otf_set == 0) ? 1 : (otf_set > 8 ? 8 : otf_set);
+    if (early && used > 2) used = 2;
+    exp_rounds[tag] = 1;
+    exp_passes[tag][0] = used;
+    round = 0;
+    while (retry_on) begin
+      any_fail = 0;
+      for (int t = 0; t < NTRK; t++) any_fail |= (round < fail_until[tag][t]);
+      if (!any_fail || used >= (retry_set > 8 ? 8 : retry_set)) break;
+      budget = (round_set == 0) ? 1 : round_set;
+      if (budget > (retry_set > 8 ? 8 : retry_set) - used)
+        budget = (retry_set > 8 ? 8 : retry_set) - used;
+      used += budget;
+      round++;
+      exp_passes[tag][round] = budget;
+      exp_rounds[tag]++;
+    end
+  endfunction
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -205,14 +247,19 @@ module sol_itc_tb;
     begin
       int unsigned smp = sample_of(tag, t, pos);
       logic [LLRW-1:0] col_exp, out_exp;
+      logic [LLRW-1:0] dec_exp;
+      int round;
+      round = int'(pass_desc.round);
       col_exp = (pi == 0) ? '0 : le_col_of(tag, t, pos, pi - 1);
+      dec_exp = (round > 0 && pi > 0 && dec_full[tag][t][round-1]) ?
+          le_dec_of(tag, t, pos, round - 1) : '0;
       out_exp = (pi == 0) ? '0 : l_out_of(tag, t, pos, pi - 1);
       if (e.z != EQ_W'(smp) || e.erase != smp[EQ_W] || e.le_col != col_exp ||
-          e.l_out != out_exp || e.le_dec != 0) begin
+          e.l_out != out_exp || e.le_dec != dec_exp) begin
         lane_errors++;
         if (lane_errors < 10)
           $error(
-              "copy %0d track %0d lane %0d pos %0d pass %0d: z %0h/%0h col %0h/%0h out %0h/%0h",
+              "copy %0d track %0d lane %0d pos %0d pass %0d: z %0h/%0h col %0h/%0h out %0h/%0h dec %0h/%0h",
               copy,
               t,
               w,
@@ -223,18 +270,30 @@ module sol_itc_tb;
               e.le_col,
               col_exp,
               e.l_out,
-              out_exp
+              out_exp,
+              e.le_dec,
+              dec_exp
           );
       end
     end
   endtask
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NTRK; t++)
+      for (int w = 0; w < NWIN; w++) for (int d = 0; d < WB_DELAY; d++) wb_pipe[t][w][d] <= '0;
+    end else begin
+      lane_step();
+    end
+  end
+
+  task automatic lane_step();
     if (pass_cmd.start) begin
       for (int c = 0; c < 2; c++)
       for (int t = 0; t < NTRK; t++) for (int w = 0; w < NWIN; w++) stream_entry[c][t][w] = 0;
       passes_run++;
       last_pass[pass_desc.tag] = int'(pass_desc.pass_index);
+      if (pass_desc.round < MAX_ROUNDS) passes_in[pass_desc.tag][pass_desc.round]++;
     end
     for (int t = 0; t < NTRK; t++) begin
       for (int w = 0; w < NWIN; w++) begin
@@ -262,7 +321,7 @@ module sol_itc_tb;
         wb_pipe[t][w][0] <= next;
       end
     end
-  end
+  endtask
 
   always_comb begin
     for (int t = 0; t < NTRK; t++)
@@ -286,10 +345,34 @@ module sol_itc_tb;
     int count = int'(c.user.count);
     bit exp_abort = 0, exp_fail = 0, has_good = 0;
     messages[t]++;
+    if (!c.one_beat && c.user.round != 0) begin
+      int round = int'(c.user.round);
+      check(round == rounds_sent[t][tag] && round < exp_rounds[tag], $sformatf(
+            "track %0d: tag %0d round %0d after %0d rounds, %0d expected",
+            t,
+            tag,
+            round,
+            rounds_sent[t][tag],
+            exp_rounds[tag]
+            ));
+      check(c.beats == BEATS && !c.user.cut, $sformatf("track %0d: retry message of tag %0d", t, tag
+            ));
+      check(passes_in[tag][round] == exp_passes[tag][round], $sformatf(
+            "tag %0d round %0d ran %0d passes, expected %0d",
+            tag,
+            round,
+            passes_in[tag][round],
+            exp_passes[tag][round]
+            ));
+      rounds_sent[t][tag]++;
+      data_seen++;
+      if (t == 0) retry_rounds_seen++;
+      queue_verdict(t, tag, round);
+      return;
+    end
     check(tag == next_expected[t] % MAX_TAGS, $sformatf(
           "track %0d: message tag %0d, expected %0d", t, tag, next_expected[t] % MAX_TAGS));
     check(count >= 1, $sformatf("track %0d: message with count 0", t));
-    check(c.user.round == 0, "round above 0 without retry");
     for (int i = 0; i < count; i++) begin
       kind_e k = kind_of[(tag+i)%MAX_TAGS];
       exp_abort |= (k == KIND_ACQ_ABORT || k == KIND_FILL_ABORT);
@@ -318,6 +401,17 @@ module sol_itc_tb;
             !c.user.overrun,
           $sformatf("track %0d: data message for tag %0d", t, tag));
       check(c.beats == BEATS, $sformatf("track %0d: %0d beats", t, c.beats));
+      check(rounds_sent[t][tag] == 0, $sformatf("track %0d: tag %0d round 0 sent twice", t, tag));
+      if (!stress)
+        check(passes_in[tag][0] == exp_passes[tag][0], $sformatf(
+              "tag %0d round 0 ran %0d passes, expected %0d",
+              tag,
+              passes_in[tag][0],
+              exp_passes[tag][0]
+              ));
+      rounds_sent[t][tag]++;
+      data_seen++;
+      queue_verdict(t, tag, 0);
       check(stress || !c.user.cut, $sformatf("track %0d: cut of tag %0d outside stress", t, tag));
       if (t == 0 && c.user.cut) cuts_seen++;
     end
@@ -403,24 +497,142 @@ module sol_itc_tb;
   end
 
   always_comb begin
-    verdict = '0;
-    ext_wr = '0;
     iti_taps = '0;
     iti_taps_valid = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && evt.mismatch) mismatches++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoder stub: one verdict per message and track, full-length when it fails
+
+  localparam int unsigned VERDICT_DELAY = 40;
+
+  typedef struct {
+    int tag;
+    int round;
+    bit fail;
+  } verdict_job_t;
+
+  verdict_job_t verdict_jobs[NTRK][$];
+  bit verdict_busy[NTRK];
+  verdict_job_t verdict_now[NTRK];
+  int verdict_wait[NTRK];
+  int verdict_beat[NTRK];
+  int verdict_slot[NTRK];
+
+  function automatic void queue_verdict(int t, int tag, int round);
+    verdict_job_t job;
+    if (!retry_on) return;
+    job.tag   = tag;
+    job.round = round;
+    job.fail  = (round < fail_until[tag][t]);
+    verdict_jobs[t].push_back(job);
+  endfunction
+
+  // Find the slot that a verdict belongs to, as the stream does, or -1
+  function automatic int slot_of(int tag, int round);
+    for (int s = 0; s < SLOTS; s++)
+    if ((slot_state[s] == SLOT_SEND || slot_state[s] == SLOT_WAIT) &&
+        int'(slot_tag[s]) == tag && int'(slot_round[s]) == round)
+      return s;
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict <= '0;
+      ext_wr  <= '0;
+      for (int t = 0; t < NTRK; t++) begin
+        verdict_jobs[t].delete();
+        verdict_busy[t] = 1'b0;
+        verdict_wait[t] = 0;
+      end
+    end else begin
+      for (int t = 0; t < NTRK; t++) begin
+        verdict[t] <= '0;
+        ext_wr[t]  <= '0;
+        if (!verdict_busy[t] && verdict_jobs[t].size() > 0) begin
+          if (verdict_wait[t] < int'(VERDICT_DELAY) + 7 * t) begin
+            verdict_wait[t]++;
+          end else begin
+            verdict_wait[t] = 0;
+            verdict_now[t]  = verdict_jobs[t].pop_front();
+            verdict_busy[t] = 1'b1;
+            verdict_beat[t] = 0;
+            verdict_slot[t] = slot_of(verdict_now[t].tag, verdict_now[t].round);
+          end
+        end
+        if (verdict_busy[t]) begin
+          int beats;
+          bit last;
+          beats = verdict_now[t].fail ? int'(BEATS) : 1;
+          last  = (verdict_beat[t] == beats - 1);
+          if (verdict_now[t].fail && verdict_slot[t] >= 0) begin
+            logic [BEAT_LLRS-1:0][LLRW-1:0] data;
+            for (int i = 0; i < BEAT_LLRS; i++)
+            data[i] = le_dec_of(verdict_now[t].tag, t, BEAT_LLRS * verdict_beat[t] + i,
+                                verdict_now[t].round);
+            ext_wr[t].valid <= 1'b1;
+            ext_wr[t].data  <= data;
+            ext_wr[t].last  <= last;
+            ext_wr[t].slot  <= SLOT_W'(verdict_slot[t]);
+          end
+          if (last) begin
+            verdict[t].valid <= 1'b1;
+            verdict[t].tag   <= TAG_W'(verdict_now[t].tag);
+            verdict[t].round <= ROUND_W'(verdict_now[t].round);
+            verdict[t].pass  <= !verdict_now[t].fail;
+            verdict[t].full  <= verdict_now[t].fail;
+            if (verdict_now[t].fail && verdict_slot[t] >= 0)
+              dec_full[verdict_now[t].tag][t][verdict_now[t].round] = 1'b1;
+            verdict_busy[t] = 1'b0;
+          end
+          verdict_beat[t]++;
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Sector source: formatter, sync outcome and equalizer writer
 
+  int next_fail[NTRK];
+
   task automatic idle(int clocks);
-    repeat (clocks) @(posedge clk);
+    repeat (clocks) begin
+      if (abort_source) return;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic set_budget(int otf, bit retry, int round, int total);
+    otf_set = otf;
+    retry_on = retry;
+    round_set = round;
+    retry_set = total;
+    set.det.otf_passes = PASS_W'(otf);
+    set.det.retry_enable = retry;
+    set.det.retry_round = PASS_W'(round);
+    set.det.retry_passes = PASS_W'(total);
   endtask
 
   task automatic sector(kind_e kind, int gap, bit early);
     int tag = sectors_made % MAX_TAGS;
+    if (abort_source) return;
     kind_of[tag] = kind;
     stop_early[tag] = early;
     last_pass[tag] = 0;
+    for (int t = 0; t < NTRK; t++) begin
+      fail_until[tag][t]  = next_fail[t];
+      rounds_sent[t][tag] = 0;
+      for (int r = 0; r < MAX_ROUNDS; r++) dec_full[tag][t][r] = 1'b0;
+    end
+    for (int r = 0; r < MAX_ROUNDS; r++) passes_in[tag][r] = 0;
+    plan_rounds(tag, early);
+    if (kind == KIND_GOOD) data_expected += exp_rounds[tag] * NTRK;
     sectors_made++;
     sector_pulse <= 1'b1;
     @(posedge clk);
@@ -436,6 +648,7 @@ module sol_itc_tb;
     if (kind == KIND_GOOD || kind == KIND_FILL_ABORT) begin
       idle(20);
       for (int c = 0; c < int'(N / LANES); c++) begin
+        if (abort_source) break;
         if (kind == KIND_FILL_ABORT && c == int'(N / LANES) / 2) begin
           for (int t = 0; t < NTRK; t++) begin
             wr[t] <= '0;
@@ -485,6 +698,8 @@ module sol_itc_tb;
     while (waited < limit) begin
       bit done = 1;
       for (int t = 0; t < NTRK; t++) if (next_expected[t] != sectors_made) done = 0;
+      if (retry_on && data_seen != data_expected) done = 0;
+      for (int s = 0; s < SLOTS; s++) if (retry_on && slot_state[s] != SLOT_FREE) done = 0;
       if (done) break;
       @(posedge clk);
       waited++;
@@ -496,6 +711,9 @@ module sol_itc_tb;
             "%s: track %0d accounted for %0d of %0d tags", name, t, next_expected[t], sectors_made
             ));
     check(lane_errors == 0, $sformatf("%s: %0d data errors", name, lane_errors));
+    if (retry_on)
+      check(data_seen == data_expected, $sformatf(
+            "%s: %0d data messages of %0d expected", name, data_seen, data_expected));
     for (int s = 0; s < SLOTS; s++)
       check(slot_state[s] == SLOT_FREE, $sformatf("%s: slot %0d not released", name, s));
     $display("[%0t] %s: %0d sectors, %0d passes, %0d cuts, %0d overruns, %0d merged, %0d records",
@@ -514,7 +732,8 @@ module sol_itc_tb;
     eq_desc = '0;
     set = '0;
     set.det.sector_bits = POS_W'(N);
-    set.det.otf_passes = PASS_W'(3);
+    set_budget(3, 0, 0, 0);
+    for (int t = 0; t < NTRK; t++) next_fail[t] = 0;
     set.sync.pattern = 16'h069D;
     for (int t = 0; t < NTRK; t++) next_expected[t] = 0;
     $display("itc handoff test: TRACKS %0d WINDOWS %0d LLR_W %0d, sector of %0d bits", NTRK, NWIN,
@@ -528,7 +747,7 @@ module sol_itc_tb;
     drain("spaced", 30000);
     check(cuts_seen == 0 && overruns_seen == 0, "cut or overrun with a ready sink");
     check(passes_run == 14, $sformatf("%0d passes, expected 14 with one early stop", passes_run));
-    set.det.otf_passes = PASS_W'(2);
+    set_budget(2, 0, 0, 0);
     check(stats_seen == sectors_made, $sformatf(
           "%0d records for %0d sectors", stats_seen, sectors_made));
 
@@ -560,6 +779,89 @@ module sol_itc_tb;
     drain("overrun", 100000);
     check(overruns_seen > 0, "no overrun");
     check(cuts_seen > 0, "no cut");
+
+    check(mismatches == 0, $sformatf("%0d mismatches with retry off", mismatches));
+
+    $display("[%0t] retry: older sector fails, younger passes", $time);
+    stress = 1'b0;
+    ready_percent = 90;
+    merged_seen = 0;
+    set_budget(2, 1, 2, 6);
+    data_expected = 0;
+    data_seen = 0;
+    for (int t = 0; t < NTRK; t++) next_fail[t] = 1;
+    sector(KIND_GOOD, 50, 0);
+    for (int t = 0; t < NTRK; t++) next_fail[t] = 0;
+    sector(KIND_GOOD, 50, 0);
+    drain("retry older", 60000);
+    check(retry_rounds_seen == 1, $sformatf("%0d retry rounds, expected 1", retry_rounds_seen));
+
+    $display("[%0t] retry: track 0 fails in full, the others pass in one beat", $time);
+    retry_rounds_seen = 0;
+    next_fail[0] = 1;
+    sector(KIND_GOOD, 50, 0);
+    next_fail[0] = 0;
+    drain("retry mixed", 60000);
+    check(retry_rounds_seen == 1, $sformatf("%0d retry rounds, expected 1", retry_rounds_seen));
+
+    $display("[%0t] retry: every verdict fails, R 4 against 5 passes left", $time);
+    retry_rounds_seen = 0;
+    set_budget(2, 1, 4, 7);
+    for (int t = 0; t < NTRK; t++) next_fail[t] = MAX_ROUNDS;
+    sector(KIND_GOOD, 50, 0);
+    for (int t = 0; t < NTRK; t++) next_fail[t] = 0;
+    drain("retry budget", 80000);
+    check(retry_rounds_seen == 2, $sformatf("%0d retry rounds, expected 2", retry_rounds_seen));
+    check(mismatches == 0, $sformatf("%0d mismatches on matched verdicts", mismatches));
+
+    $display("[%0t] verdict that matches no slot", $time);
+    begin
+      verdict_job_t job;
+      job.tag   = (sectors_made + 100) % MAX_TAGS;
+      job.round = 5;
+      job.fail  = 1'b1;
+      verdict_jobs[0].push_back(job);
+    end
+    idle(int'(VERDICT_DELAY) + int'(BEATS) + 50);
+    check(mismatches == 1, $sformatf("%0d mismatches, expected 1", mismatches));
+    for (int s = 0; s < SLOTS; s++)
+    check(slot_state[s] == SLOT_FREE, $sformatf("slot %0d taken by a stray verdict", s));
+
+    $display("[%0t] reset in mid-traffic, sector pulse right after it", $time);
+    ready_percent = 30;
+    fork
+      begin
+        for (int i = 0; i < 4; i++) sector(KIND_GOOD, 10, 0);
+      end
+      begin
+        idle(int'(N / LANES) * 2 + 300);
+        abort_source = 1'b1;
+      end
+    join
+    begin
+      int busy_slots = 0;
+      for (int s = 0; s < SLOTS; s++) busy_slots += int'(slot_state[s] != SLOT_FREE);
+      check(busy_slots > 0, "reset came with every slot free");
+      $display("[%0t] reset with %0d slots in use", $time, busy_slots);
+    end
+    rst_n <= 1'b0;
+    sector_pulse <= 1'b0;
+    sync_evt <= '0;
+    wr <= '0;
+    eq_desc <= '0;
+    repeat (3) @(posedge clk);
+    sectors_made = 0;
+    data_expected = 0;
+    data_seen = 0;
+    for (int t = 0; t < NTRK; t++) next_expected[t] = 0;
+    abort_source  = 1'b0;
+    ready_percent = 90;
+    rst_n <= 1'b1;
+    // The task raises the pulse for the first clock edge after reset
+    sector(KIND_GOOD, 50, 0);
+    sector(KIND_SYNC_FAIL, 50, 0);
+    sector(KIND_GOOD, 50, 0);
+    drain("after reset", 60000);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "itc handoff test failed");
