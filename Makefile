@@ -13,40 +13,41 @@ BUILDS := default READERS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
   WINDOWS=2 WINDOWS=3 WINDOWS=4 WINDOWS=5 WINDOWS=6 WINDOWS=7 LLR_W=5 LLR_W=7
 
 # Unit testbenches run by make test
-UNITS ?= sync row itc regs itr
+UNITS ?= sync row itc col regs itr
 
-build_defines = $(if $(filter default,$(1)),,+define+SOL_$(1))
+vdefs = $(if $(filter default,$(1)),,+define+SOL_$(1))
+sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
+
+$(shell mkdir -p $(BUILD))
 
 .PHONY: all lint elab test test-units test-top test-long unit-% vunit-% mutants clean
 
 all: lint elab test
 
 # Lint every build with Verilator and slang
-lint:
-	@mkdir -p $(BUILD)/lint
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: $$b"; \
-	  verilator --lint-only -Wall --top-module sol_top -f rtl/verilator.vlt -f rtl/sol.f \
-	    $(call build_defines,$$b) ; \
-	  slang -q --top sol_top -f rtl/sol.f $(if $(filter default,$$b),,) \
-	    $$(echo "$(call build_defines,$$b)" | sed 's/+define+/-D /') ; \
-	done
+lint: $(addprefix lint-,$(BUILDS))
 	@echo "lint: all builds clean"
 
+lint-%:
+	@echo "lint: $*"
+	@verilator --lint-only -Wall --top-module sol_top rtl/verilator.vlt \
+	  -f rtl/sol.f -f rtl/sol_sim.f $(call vdefs,$*) > $(BUILD)/lint-$*.log 2>&1 \
+	  || { cat $(BUILD)/lint-$*.log; exit 1; }
+	@slang -q --top sol_top -f rtl/sol.f -f rtl/sol_sim.f $(call sdefs,$*)
+
 # Elaborate every build in synthesis and refuse latches, loops and bad drivers
-elab:
-	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab: $$b"; \
-	  $(ELAB_CMD) $$(echo "$(call build_defines,$$b)" | sed 's/+define+/-D /') \
-	    > $(BUILD)/elab/$$b.log 2>&1 || { cat $(BUILD)/elab/$$b.log; exit 1; }; \
-	done
+elab: $(addprefix elab-,$(BUILDS))
 	@echo "elab: all builds clean"
+
+elab-%:
+	@echo "elab: $*"
+	@$(ELAB_CMD) $(call sdefs,$*) > $(BUILD)/elab-$*.log 2>&1 \
+	  || { cat $(BUILD)/elab-$*.log; exit 1; }
 
 test: test-units test-top
 
 test-units:
-	@set -e; for u in $(UNITS); do $(MAKE) --no-print-directory unit-$$u vunit-$$u; done
+	$(PYTHON) dv/run_units.py --build $(BUILD)/units $(UNITS)
 
 test-top:
 	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/run_tests.py --suite default --build $(BUILD)/top
@@ -64,7 +65,7 @@ unit-%:
 vunit-%:
 	@mkdir -p $(BUILD)/vunit-$*
 	@echo "unit $*: Verilator"
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $(CFG_DEFINES) \
+	verilator --binary -j 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style $(CFG_DEFINES) \
 	  -f dv/unit/$*/tb.f --top-module sol_$*_tb -Mdir $(BUILD)/vunit-$* -o sim >/dev/null
 	$(BUILD)/vunit-$*/sim +verilator+seed+$(SEED)
 
