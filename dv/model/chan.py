@@ -1,0 +1,327 @@
+"""Two-dimensional read channel stimulus"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .eq2d import CENTRE, EQ_TAPS
+
+LANES = 4
+ADC_W = 6
+ADC_MIN = -(1 << (ADC_W - 1))
+ADC_MAX = (1 << (ADC_W - 1)) - 1
+SYNC_W = 16
+DEFAULT_SYNC = 0x069D
+
+
+@dataclass
+class Channel:
+    readers: int = 3
+    tracks: int = 3
+
+    # Timing, in bits and bits per sample
+    rate: float = 0.9375
+    offset: float = 0.0
+    phase: float = 0.0
+    skew: list | None = None
+    jitter: float = 0.0
+
+    # Pulse and head geometry, in bits and track pitches
+    pw50: float = 2.0
+    reader_pos: list | None = None
+    reader_width: float = 0.35
+    interferers: bool = True
+
+    # Levels, in ADC steps
+    amplitude: float = 22.0
+    snr_db: float | None = 30.0
+    asym: float = 0.0
+
+    # Wander is a list of (amplitude, period in bits). An asperity is
+    # (sector, reader, first bit counted from the first data bit, length in bits, amplitude).
+    wander: list = field(default_factory=list)
+    asperities: list = field(default_factory=list)
+
+    # Formatter, in bits at the latest reader and in clocks for the gate lead
+    lead: int = 96
+    tail: int = 320
+    pulse_lead: int = 208
+    gate_lead: int = 4
+    gate_tail: int = 16
+
+
+@dataclass
+class Sector:
+    # gate_fall drops the gate when the latest reader reaches that data bit
+    n: int = 2048
+    data: np.ndarray | None = None
+    preamble: int = 256
+    postamble: int = 96
+    gap: int = 0
+    sync: int = DEFAULT_SYNC
+    gate_gap: bool = False
+    gate_fall: int | None = None
+    pulse: bool = True
+
+
+def erf(x):
+    # Abramowitz and Stegun 7.1.26, good to 1.5e-7
+    sign = np.sign(x)
+    x = np.abs(x)
+    t = 1.0 / (1.0 + 0.3275911 * x)
+    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 + t * 1.061405429))))
+    return sign * (1.0 - poly * np.exp(-x * x))
+
+
+def two_t(length):
+    return ((np.arange(length) % 4) < 2).astype(np.int8)
+
+
+def sync_bits(pattern):
+    return np.array([(pattern >> (SYNC_W - 1 - i)) & 1 for i in range(SYNC_W)], dtype=np.int8)
+
+
+def cross_track_weights(chan):
+    # Spread the readers evenly from the first detected track to the last
+    span = chan.tracks - 1
+    if chan.reader_pos is not None:
+        pos = np.asarray(chan.reader_pos, dtype=float)
+    elif span == 0:
+        pos = np.linspace(-0.15, 0.15, chan.readers)
+    else:
+        pos = np.linspace(-0.5 * span, 0.5 * span, chan.readers)
+    centres = np.arange(-1, chan.tracks + 1) - 0.5 * span
+    dist = pos[:, None] - centres[None, :]
+    weights = np.exp(-0.5 * (dist / chan.reader_width) ** 2)
+    if not chan.interferers:
+        weights[:, 0] = 0.0
+        weights[:, -1] = 0.0
+    return weights, pos
+
+
+def layout(chan, sectors, rng):
+    """Write every track, two outer interferers included, as one bit string."""
+    rows = chan.tracks + 2
+    pieces = [np.tile(two_t(chan.lead), (rows, 1))]
+    marks = []
+    pos = chan.lead
+
+    for sector in sectors:
+        if sector.n % 32:
+            raise ValueError("sector length must be a multiple of 32")
+        data = rng.integers(0, 2, size=(rows, sector.n), dtype=np.int8)
+        if sector.data is not None:
+            given = np.asarray(sector.data, dtype=np.int8).reshape(-1, sector.n)
+            data[1:1 + given.shape[0]] = given
+        pre = np.tile(two_t(sector.preamble), (rows, 1))
+        mark = np.tile(sync_bits(sector.sync), (rows, 1))
+        post = np.tile(two_t(sector.postamble + sector.gap), (rows, 1))
+        pieces += [pre, mark, data, post]
+        marks.append(dict(preamble=pos, sync=pos + sector.preamble,
+                          data=pos + sector.preamble + SYNC_W,
+                          end=pos + sector.preamble + SYNC_W + sector.n,
+                          bits=data))
+        pos += sector.preamble + SYNC_W + sector.n + sector.postamble + sector.gap
+
+    pieces.append(np.tile(two_t(chan.tail), (rows, 1)))
+    return np.concatenate(pieces, axis=1), marks
+
+
+def readback(bits, jitter_pos, u, pw50):
+    """Noise-free erf transition response of one track at bit positions u."""
+    symbols = 2.0 * bits - 1.0
+    step = np.diff(symbols, prepend=symbols[0]) * 0.5
+    scale = 2.0 * np.sqrt(np.log(2.0)) / pw50
+    half = int(np.ceil(2.5 * pw50)) + 2
+    base = np.floor(u).astype(np.int64)
+    last = len(bits) - 1
+    k0 = np.clip(base - half, 0, last)
+    k1 = np.clip(base + half, 0, last)
+    out = 0.5 * (symbols[np.clip(k0 - 1, 0, last)] + symbols[k1])
+    for offset in range(-half, half + 1):
+        k = np.clip(base + offset, 0, last)
+        inside = (base + offset >= k0) & (base + offset <= k1) & (base + offset > 0)
+        edge = k - 0.5 + jitter_pos[k]
+        out += np.where(inside, step[k] * erf(scale * (u - edge)), 0.0)
+    return out
+
+
+def asperity_shape(x, length, amplitude):
+    inside = (x >= 0) & (x < length)
+    rise = 1.0 - np.exp(-np.maximum(x, 0.0) / 2.0)
+    decay = 1.0 - np.maximum(x, 0.0) / length
+    return np.where(inside, amplitude * rise * decay, 0.0)
+
+
+def generate(chan, sectors, seed=1, keep_analog=False):
+    """Return per-clock ADC samples, read gate, sector pulse and the truth."""
+    rng = np.random.default_rng(seed)
+    if isinstance(sectors, Sector):
+        sectors = [sectors]
+    readers = chan.readers
+    skew = np.zeros(readers) if chan.skew is None else np.asarray(chan.skew, dtype=float)
+    skew = skew - skew.min()
+    spread = skew.max()
+    if spread > 64:
+        raise ValueError("skew spread exceeds 64 bits")
+    for sector in sectors:
+        if sector.postamble < chan.gate_tail + spread:
+            raise ValueError("postamble shorter than the gate tail plus skew spread")
+        if sector.preamble < chan.pulse_lead:
+            raise ValueError("preamble shorter than the pulse lead")
+
+    # Write the tracks
+    track_bits, marks = layout(chan, sectors, rng)
+    weights, reader_pos = cross_track_weights(chan)
+    jitter_pos = rng.normal(0.0, chan.jitter, size=track_bits.shape) if chan.jitter else np.zeros(track_bits.shape)
+
+    # Pick sample instants
+    bits_per_sample = chan.rate * (1.0 + chan.offset)
+    total_bits = track_bits.shape[1] - 8
+    samples = int(np.floor((total_bits - spread - chan.phase) / bits_per_sample))
+    samples -= samples % LANES
+    clocks = samples // LANES
+    n = np.arange(samples)
+    position = chan.phase + n * bits_per_sample
+
+    # Read every reader
+    analog = np.zeros((readers, samples))
+    for r in range(readers):
+        u = position - skew[r]
+        signal = np.zeros(samples)
+        for row in range(track_bits.shape[0]):
+            if weights[r, row] > 1e-6:
+                signal += weights[r, row] * readback(track_bits[row], jitter_pos[row], u, chan.pw50)
+        signal = signal + chan.asym * signal * signal
+        level = chan.amplitude * signal
+        for amplitude, period in chan.wander:
+            level += amplitude * np.sin(2.0 * np.pi * u / period + rng.uniform(0, 2 * np.pi))
+        for index, reader, first, length, amplitude in chan.asperities:
+            if reader == r:
+                start = marks[index]["data"] + first
+                level += asperity_shape(u - start, length, amplitude)
+        analog[r] = level
+
+    # Add noise and quantize
+    if chan.snr_db is not None:
+        sigma = chan.amplitude / 10.0 ** (chan.snr_db / 20.0)
+        analog_noisy = analog + rng.normal(0.0, sigma, size=analog.shape)
+    else:
+        sigma = 0.0
+        analog_noisy = analog
+    adc = np.clip(np.floor(analog_noisy + 0.5), ADC_MIN, ADC_MAX).astype(np.int8)
+    adc = adc.reshape(readers, clocks, LANES).transpose(1, 0, 2).copy()
+
+    # Time the formatter against the latest reader
+    latest = spread
+
+    # Find the first clock wholly at or past a bit, and the last clock wholly before one
+    def clock_at(bit):
+        sample = int(np.ceil((bit + latest - chan.phase) / bits_per_sample))
+        return -(-max(0, sample) // LANES)
+
+    def last_clock_before(bit):
+        sample = int(np.floor((bit + latest - chan.phase) / bits_per_sample))
+        return (sample + 1) // LANES - 1
+
+    gate = np.zeros(clocks, dtype=bool)
+    pulse = np.zeros(clocks, dtype=bool)
+    truth = []
+    rise = None
+    for i, (sector, mark) in enumerate(zip(sectors, marks)):
+        pulse_clock = last_clock_before(mark["sync"] - chan.pulse_lead)
+        if sector.pulse:
+            pulse[pulse_clock] = True
+        if rise is None:
+            rise = max(0, pulse_clock - chan.gate_lead)
+        if sector.gate_fall is not None:
+            fall = clock_at(mark["data"] + sector.gate_fall)
+        elif sector.gate_gap or i == len(sectors) - 1:
+            fall = clock_at(mark["end"] - 1 + chan.gate_tail)
+        else:
+            fall = None
+        if fall is not None:
+            gate[rise:min(fall, clocks)] = True
+            rise = None
+        bit_time = (mark["data"] + np.arange(sector.n)[None, :] + skew[:, None] - chan.phase) / bits_per_sample
+        truth.append(dict(
+            n=sector.n,
+            data=mark["bits"][1:1 + chan.tracks].copy(),
+            interferers=mark["bits"][[0, -1]].copy(),
+            sync=sector.sync,
+            preamble=sector.preamble,
+            pulse_clock=pulse_clock if sector.pulse else None,
+            fall_clock=fall,
+            gate_fall=sector.gate_fall,
+            data_start=mark["data"],
+            bit_time=bit_time,
+        ))
+    if rise is not None:
+        gate[rise:] = True
+
+    result = dict(
+        adc=adc,
+        gate=gate,
+        pulse=pulse,
+        sectors=truth,
+        skew=skew - skew[0],
+        weights=weights,
+        reader_pos=reader_pos,
+        sigma=sigma,
+        bits_per_sample=bits_per_sample,
+        track_bits=track_bits,
+    )
+    if keep_analog:
+        result["analog"] = analog
+        result["analog_noisy"] = analog_noisy
+    return result
+
+
+def bit_response(pw50, taps=3):
+    """Samples of the isolated bit response at bit centres 0, 1, 2, ..."""
+    scale = 2.0 * np.sqrt(np.log(2.0)) / pw50
+    k = np.arange(taps)
+    return 0.5 * (erf(scale * (k + 0.5)) - erf(scale * (k - 0.5)))
+
+
+def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
+    """Register values that suit the channel as a partial shadow set: the
+    front-end gain, NCO step, nominal target and a least-squares equalizer
+    start point toward a monic target."""
+    pulse = bit_response(chan.pw50)
+    weights, _ = cross_track_weights(chan)
+    main = weights[:, 1:1 + chan.tracks].max(axis=1)
+    peak = chan.amplitude * main.max() * (pulse[0] + 2 * pulse[1])
+    gain = int(round(1024 * level / (4.0 * peak)))
+    nominal = [level // 4, level // 2, level // 4]
+
+    # Model each reader as its timing loop delivers it, one bit late
+    rng = np.random.default_rng(seed)
+    length = 4000
+    symbols = 2.0 * rng.integers(0, 2, size=(chan.tracks + 2, length)) - 1.0
+    span = np.concatenate([pulse[:0:-1], pulse])
+    reader_y = np.zeros((chan.readers, length))
+    for r in range(chan.readers):
+        scale = level / (main[r] * (pulse[0] + 2 * pulse[1]))
+        for row in range(chan.tracks + 2):
+            response = np.convolve(symbols[row], span, mode="same")
+            reader_y[r] += scale * weights[r, row] * np.roll(response, 1)
+
+    # Solve every track's FIR over all readers toward the target
+    coefs = np.zeros(mem)
+    coefs[:len(target)] = target[:mem]
+    eq = []
+    rows = np.arange(16, length - 16)
+    columns = np.stack([reader_y[r, rows + CENTRE - k] for r in range(chan.readers) for k in range(EQ_TAPS)], axis=1)
+    for t in range(chan.tracks):
+        a = symbols[1 + t]
+        wanted = 32.0 * (a[rows] + sum(coefs[i] * a[rows - 1 - i] for i in range(mem)))
+        solution = np.linalg.lstsq(columns, wanted, rcond=None)[0]
+        taps = np.clip(np.round(256 * solution), -512, 511).astype(np.int64).reshape(chan.readers, EQ_TAPS)
+        eq.append(dict(taps=taps, target=np.round(32 * coefs).astype(np.int64)))
+    return dict(
+        fe=dict(gain=min(gain, 4095)),
+        itr=dict(step=int(round(65536.0 / chan.rate)), nominal=nominal, kp_shift=4,
+                 ki_shift=3 if chan.rate > 0.7 else 4),
+        eq=eq,
+    )

@@ -1,0 +1,84 @@
+"""Reader front end model"""
+
+from . import rnd
+
+FE_W = 8
+FE_LAT = 6
+GAIN_ACC_MAX = (1 << 20) - 1
+BASE_ACC_W = 16
+GAIN_START = 1 << 18
+TA_WINDOW = 8
+LANES = 4
+
+
+def sat_int(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return low if value < low else high if value > high else value
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+class FrontEnd:
+    """One reader's front end, one block of four samples per call."""
+
+    def __init__(self):
+        self.gain_acc = GAIN_START
+        self.base_acc = 0
+        self.hangover = 0
+        self.previous = [0] * (2 * LANES)
+
+    def block(self, samples, start, settings, gain_sums, base_sums):
+        """Return the corrected samples and erasure flags of one block.
+
+        gain_sums and base_sums are the registered loop-error sums that the
+        gain and baseline updates of this block use (Sg, Sb).
+        """
+        asym = to_signed(int(settings["asym"]), 8)
+
+        # Correct asymmetry
+        corrected = []
+        for a in samples:
+            a = int(a)
+            corrected.append(4 * a + rnd(asym * a * a, 10))
+
+        # Flag thermal asperities from eight-sample sums that reach back into block n - 2
+        window = self.previous + [int(a) for a in samples]
+        erase = [False] * LANES
+        if settings["ta_enable"]:
+            threshold = int(settings["ta_threshold"])
+            hangover = int(settings["ta_hangover"])
+            count = self.hangover
+            for lane in range(LANES):
+                total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
+                raw = abs(total) > threshold
+                erase[lane] = raw or count > 0
+                count = hangover if raw else count - 1 if count > 0 else 0
+            self.hangover = count
+        else:
+            self.hangover = 0
+        self.previous = window[LANES:]
+        erased = any(erase)
+
+        # Apply gain, then update the gain loop
+        gain = int(settings["gain"]) if start else self.gain_acc >> 8
+        products = [u * gain for u in corrected]
+        if start:
+            self.gain_acc = int(settings["gain"]) * 256
+        elif not settings["gain_freeze"] and not erased:
+            update = (gain_sums * 256) >> int(settings["gain_shift"])
+            self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
+
+        # Subtract baseline, then update the baseline loop
+        base = to_signed(int(settings["baseline"]), 8) if start else self.base_acc >> 8
+        x = [sat_int(rnd(p, 10) - base, FE_W) for p in products]
+        if start:
+            self.base_acc = to_signed(int(settings["baseline"]), 8) * 256
+        elif not settings["baseline_freeze"] and not erased:
+            update = (base_sums * 256) >> int(settings["baseline_shift"])
+            self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
+
+        return x, erase

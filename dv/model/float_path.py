@@ -1,0 +1,370 @@
+"""Double-precision sample path model"""
+
+import math
+from collections import deque
+
+import numpy as np
+
+from . import signed
+from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY
+from .fe import GAIN_START, LANES, TA_WINDOW
+from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_BITS,
+                  WINDOW_SPACING, preamble_symbol, to_signed)
+from .sample_path import run_sample_path
+
+Q16 = float(1 << 16)
+Q24 = float(1 << 24)
+GAIN_MAX = 4.0
+BASE_LIMIT = 128.0
+KICK_LIMIT = 0.5
+ACQ_KICK_LIMIT = 1.0
+F_LIMIT = 1.0 / 16.0
+TAP_LIMIT = 2.0
+TARGET_LIMIT = 4.0
+
+
+class FloatFrontEnd:
+    def __init__(self):
+        self.gain = GAIN_START / float(1 << 18)
+        self.base = 0.0
+        self.hangover = 0
+        self.previous = [0] * (2 * LANES)
+
+    def block(self, samples, start, settings, gain_sums, base_sums):
+        asym = to_signed(int(settings["asym"]), 8)
+        corrected = [4.0 * a + asym * a * a / 1024.0 for a in (float(v) for v in samples)]
+
+        # Flag thermal asperities as the fixed-point unit does
+        window = self.previous + [float(a) for a in samples]
+        erase = [False] * LANES
+        if settings["ta_enable"]:
+            threshold = int(settings["ta_threshold"])
+            count = self.hangover
+            for lane in range(LANES):
+                total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
+                raw = abs(total) > threshold
+                erase[lane] = raw or count > 0
+                count = int(settings["ta_hangover"]) if raw else count - 1 if count > 0 else 0
+            self.hangover = count
+        else:
+            self.hangover = 0
+        self.previous = window[LANES:]
+        erased = any(erase)
+
+        # Gain
+        gain = int(settings["gain"]) / 1024.0 if start else self.gain
+        products = [u * gain for u in corrected]
+        if start:
+            self.gain = int(settings["gain"]) / 1024.0
+        elif not settings["gain_freeze"] and not erased:
+            step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
+            self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
+
+        # Baseline
+        start_base = float(to_signed(int(settings["baseline"]), 8))
+        base = start_base if start else self.base
+        x = [p - base for p in products]
+        if start:
+            self.base = start_base
+        elif not settings["baseline_freeze"] and not erased:
+            self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
+                            BASE_LIMIT)
+        return x, erase
+
+
+def lagrange(x, mu):
+    xm, x0, x1, x2 = x
+    return (x0 + mu * ((-2 * xm - 3 * x0 + 6 * x1 - x2) / 6.0
+                       + mu * ((3 * xm - 6 * x0 + 3 * x1) / 6.0
+                               + mu * (-xm + 3 * x0 - 3 * x1 + x2) / 6.0)))
+
+
+def float_angle(re, im):
+    """Angle in bits folded to [-0.5, 0.5], and the quarter turn the fold removed."""
+    if abs(re) >= abs(im):
+        a, b, turn = (re, im, 0) if re >= 0 else (-re, -im, 2)
+    else:
+        a, b, turn = (im, -re, 1) if im > 0 else (-im, re, 3)
+    if a == 0:
+        return 0.0, turn
+    return math.atan2(b, a) / (math.pi / 2.0), turn
+
+
+def wrap_bit(value):
+    return value - math.floor(value + 0.5)
+
+
+class FloatTimingRecovery:
+    def __init__(self):
+        self.phase = 0.0
+        self.freq = 0.0
+        self.a1 = -1
+        self.a2 = -1
+        self.tracking = True
+        self.ted_sums = {}
+        self.previous = None
+        self.pending_start = False
+        self.pending_fall = False
+        self.acq = None
+        self.seed = None
+
+    def _filter(self, block, start_acq, settings):
+        ted = self.ted_sums.pop(block - KICK_DELAY, 0.0)
+        if start_acq:
+            self.freq = 0.0
+            return 0.0
+        acq = self.acq
+        if acq is not None:
+            rel = block - acq["c0"]
+            if acq.get("J") is not None and rel == acq["J"] - 1:
+                self.freq = acq["F"]
+                return 0.0
+            if acq.get("J") is not None and rel == acq["J"]:
+                self.acq = None
+                self.tracking = True
+                self.seed = (acq["bit"] % 4, acq["k"])
+                return -acq["C"]
+            return 0.0
+        if not self.tracking or settings["loop_freeze"]:
+            return 0.0
+        kick = min(max(-ted * 16.0 / 2.0 ** int(settings["kp_shift"]) / Q16, -KICK_LIMIT), KICK_LIMIT)
+        self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(settings["ki_shift"]) / Q24, -F_LIMIT), F_LIMIT)
+        return kick
+
+    def block(self, block, window, erase_window, start, fall, settings):
+        step = int(settings["step"]) / Q16
+        start_acq = bool(start and settings["acq_enable"])
+        h0, h1, h2 = [to_signed(int(h), 8) for h in settings["nominal"]]
+
+        s = step if start_acq else step + self.freq
+        kick = self._filter(block, start_acq, settings)
+        if start_acq:
+            self.tracking = False
+            self.acq = dict(c0=block, bit=0, I=[0.0, 0.0], Q=[0.0, 0.0], step=step)
+
+        # Advance the NCO
+        q = self.phase + kick
+        slipped = q < 0 and self.seed is not None
+        if slipped:
+            q += s
+        elif q < 0:
+            q = 0.0
+        instants = [q + i * s for i in range(5)]
+        count = sum(1 for i in range(4) if instants[i] < 4.0)
+        beyond = [p for p in instants if p >= 4.0]
+        self.phase = beyond[0] - 4.0 if beyond else 0.0
+
+        if self.seed is not None:
+            r, k = self.seed
+            self.a1 = preamble_symbol(r - 1 + k + slipped)
+            self.a2 = preamble_symbol(r - 2 + k + slipped)
+            self.seed = None
+
+        tracked = self.tracking
+        out = []
+        ted = 0.0
+        for i in range(count):
+            position = instants[i]
+            base = int(math.floor(position))
+            mu = position - base
+            y = lagrange([float(v) for v in window[base:base + 4]], mu)
+            erased = bool(erase_window[base + 1] or erase_window[base + 2])
+
+            # Slice against the nominal target
+            v = y - h1 * self.a1 - h2 * self.a2
+            dec = 1 if v >= 0 else 0
+            a = 2 * dec - 1
+            level = float(h0 * a + h1 * self.a1 + h2 * self.a2)
+            err = y - level
+            self.a2, self.a1 = self.a1, a
+
+            usable = tracked and not erased
+            if usable and self.previous is not None and self.previous[2]:
+                py, plevel, _ = self.previous
+                ted += py * level - y * plevel
+            self.previous = (y, level, usable)
+
+            acq = self.acq
+            if acq is not None:
+                number = acq["bit"]
+                half = None
+                if number < WINDOW_BITS:
+                    half = 0
+                elif WINDOW_SPACING <= number < WINDOW_SPACING + WINDOW_BITS:
+                    half = 1
+                if half is not None:
+                    r = number % 4
+                    if r == 0:
+                        acq["I"][half] += y
+                    elif r == 2:
+                        acq["I"][half] -= y
+                    elif r == 3:
+                        acq["Q"][half] += y
+                    else:
+                        acq["Q"][half] -= y
+                if number == ACQ_BIT_A:
+                    acq["b40"] = block - acq["c0"]
+                    acq["p40"] = position
+                if number == ACQ_BIT_B:
+                    self._resolve_acquisition(block - acq["c0"], h0, h1, h2)
+                acq["bit"] = min(number + 1, BIT_COUNT_MAX)
+
+            out.append(dict(y=y, dec=dec, erase=erased, level=level, err=err, valid=usable,
+                            instant=(4 * block + position) * Q16, slipped=slipped))
+        self.ted_sums[block] = ted
+
+        self.pending_start |= bool(start)
+        self.pending_fall |= bool(fall)
+        marks = (False, False)
+        if count:
+            marks = (self.pending_start, self.pending_fall)
+            self.pending_start = self.pending_fall = False
+        return out, marks
+
+    def _resolve_acquisition(self, b47, h0, h1, h2):
+        acq = self.acq
+        step = acq["step"]
+        th1, _ = float_angle(acq["I"][0], acq["Q"][0])
+        th2, turn2 = float_angle(acq["I"][1], acq["Q"][1])
+        th_ref, turn_ref = float_angle(h0 - h2, -h1)
+        m2 = wrap_bit(th2 - th_ref + 0.5)
+        dm = wrap_bit(th2 - th1)
+        j = b47 + ACQ_BLOCKS
+        dist = 4.0 * (j - acq["b40"]) + step - acq["p40"]
+        acq["J"] = j
+        acq["F"] = min(max(-dm * step / WINDOW_SPACING, -F_LIMIT), F_LIMIT)
+        correction = m2 * step + dm * dist / WINDOW_SPACING
+        shift = 0
+        if correction > step / 2.0:
+            correction -= step
+            shift = 1
+        elif correction < -step / 2.0:
+            correction += step
+            shift = -1
+        acq["C"] = min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT)
+        upper = 1 if th2 - th_ref >= 0 else 0
+        acq["k"] = (turn2 - turn_ref + upper + shift) % 4
+
+
+class FloatEqualizer:
+    def __init__(self, tracks, readers, mem):
+        self.tracks = tracks
+        self.readers = readers
+        self.mem = mem
+        self.loaded = False
+        self.bank = 0
+        self.taps = np.zeros((tracks, readers, EQ_TAPS))
+        self.target = np.zeros((tracks, mem))
+        codes = np.arange(1 << mem)
+        self.symbols = 2 * ((codes[:, None] >> np.arange(mem)[None, :]) & 1) - 1
+
+    def load(self, bank, settings):
+        self.bank = bank
+        self.loaded = True
+        for t in range(self.tracks):
+            taps = np.asarray(settings[t]["taps"], dtype=np.int64).reshape(self.readers, EQ_TAPS)
+            self.taps[t] = signed(taps, EQ_COEF_W) / 256.0
+            self.target[t] = signed(np.asarray(settings[t]["target"], dtype=np.int64), GPR_COEF_W) / 32.0
+
+    def sector(self, y, erase, n_bits, bank, settings, words_seen=None):
+        if not self.loaded or bank != self.bank:
+            self.load(bank, settings)
+        tracks, readers, mem = self.tracks, self.readers, self.mem
+        total_words = (n_bits + 16) // 4
+        received = total_words if words_seen is None else words_seen
+        launched = max(0, received - 2)
+
+        pad = LEAD + CENTRE + 1
+        x = np.zeros((readers, pad - LEAD + 4 * total_words + CENTRE))
+        flat = np.asarray(y, dtype=float)[:received].transpose(1, 0, 2).reshape(readers, -1)
+        x[:, pad - LEAD:pad - LEAD + flat.shape[1]] = flat
+        erased = np.zeros(4 * total_words, dtype=bool)
+        erased[:4 * received] = np.asarray(erase, dtype=bool)[:received].any(axis=1).reshape(-1)
+        positions = 4 * total_words
+        index = pad - LEAD + np.arange(positions)[:, None] + CENTRE - np.arange(EQ_TAPS)[None, :]
+        windows = x[:, index].transpose(1, 0, 2)
+        signs = np.where(windows >= 0, 1.0, -1.0)
+        mask = np.zeros(positions, dtype=bool)
+        mask[LEAD:LEAD + n_bits] = True
+        mask &= ~erased
+
+        tap_step = np.array([2.0 ** -int(settings[t]["tap_shift"]) for t in range(tracks)])[:, None, None] / 2.0 ** 18
+        target_step = np.array([2.0 ** -int(settings[t]["target_shift"]) for t in range(tracks)])[:, None] / 2.0 ** 15
+        tap_freeze = np.array([bool(settings[t]["tap_freeze"]) for t in range(tracks)])
+        target_freeze = np.array([bool(settings[t]["target_freeze"]) for t in range(tracks)])
+
+        z_out = np.zeros((tracks, n_bits))
+        decisions = np.zeros((tracks, positions), dtype=np.int64)
+        err_energy = np.zeros(tracks)
+        sig_energy = np.zeros(tracks)
+        tap_history = deque([self.taps.copy()], maxlen=TAP_DELAY)
+        target_history = deque([self.target.copy()], maxlen=TARGET_DELAY)
+        history = [0] * tracks
+        code_mask = (1 << mem) - 1
+
+        for v in range(launched):
+            taps = tap_history[0]
+            isi_table = 32.0 * (target_history[0] @ self.symbols.T)
+            lanes = slice(4 * v, 4 * v + 4)
+            z_word = np.einsum("trk,lrk->tl", taps, windows[lanes])
+            errors = np.zeros((tracks, 4))
+            past = np.zeros((tracks, 4, mem))
+            for t in range(tracks):
+                code = history[t]
+                for lane in range(4):
+                    z = z_word[t, lane]
+                    isi = isi_table[t, code]
+                    bit = 1 if z >= isi else 0
+                    level = 32.0 * (2 * bit - 1) + isi
+                    n = 4 * v + lane
+                    decisions[t, n] = bit
+                    if mask[n]:
+                        errors[t, lane] = z - level
+                        past[t, lane] = self.symbols[code]
+                        err_energy[t] += (z - level) ** 2
+                        sig_energy[t] += level ** 2
+                    code = ((code << 1) | bit) & code_mask
+                history[t] = code
+            first = 4 * v - LEAD
+            low, high = max(first, 0), min(first + 4, n_bits)
+            if low < high:
+                z_out[:, low:high] = z_word[:, low - first:high - first]
+
+            grad_taps = np.einsum("tl,lrk->trk", errors, signs[lanes])
+            grad_target = np.einsum("tl,tli->ti", errors, past)
+            new_taps = np.clip(self.taps - grad_taps * tap_step, -TAP_LIMIT, TAP_LIMIT)
+            new_target = np.clip(self.target + grad_target * target_step, -TARGET_LIMIT, TARGET_LIMIT)
+            self.taps = np.where(tap_freeze[:, None, None], self.taps, new_taps)
+            self.target = np.where(target_freeze[:, None], self.target, new_target)
+            tap_history.append(self.taps)
+            target_history.append(self.target)
+
+        erase_out = np.tile(erased[LEAD:LEAD + n_bits], (tracks, 1))
+        return dict(
+            z=z_out,
+            erase=erase_out,
+            target=self.target * 32.0,
+            err_energy=err_energy,
+            sig_energy=sig_energy,
+            erasures=erase_out.sum(axis=1),
+            decisions=decisions[:, LEAD:LEAD + n_bits].copy(),
+            launched=launched,
+        )
+
+
+FLOAT_UNITS = dict(front_end=FloatFrontEnd, timing=FloatTimingRecovery, equalizer=FloatEqualizer,
+                   dtype=np.float64)
+
+
+def run_float_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False):
+    """Same interface and records as run_sample_path, in double precision
+    (z, target and energies are floats in the units of the fixed-point model).
+    adc may also hold unquantized samples, see analog_blocks."""
+    return run_sample_path(cfg, adc, gate, pulse, settings_sequence, trace=trace, units=FLOAT_UNITS)
+
+
+def analog_blocks(stimulus):
+    """Noisy samples before the ADC, laid out like stimulus["adc"]."""
+    analog = stimulus["analog_noisy"]
+    readers, samples = analog.shape
+    return analog.reshape(readers, samples // LANES, LANES).transpose(1, 0, 2).copy()

@@ -1,0 +1,243 @@
+"""Interpolated timing recovery model"""
+
+from . import rnd
+
+Y_W = 8
+ERR_W = 8
+FRAC = 16
+BLOCK = 4 << FRAC
+ITR_LAT = 7
+KICK_DELAY = 9
+F_LIMIT = 1 << 20
+PHASE_W = 10
+TARGET_OFFSET = 512
+KICK_LIMIT = 1 << 15
+ACQ_KICK_LIMIT = 1 << 16
+WINDOW_BITS = 16
+WINDOW_SPACING = 32
+ACQ_BIT_A = 40
+ACQ_BIT_B = 47
+ACQ_BLOCKS = 14
+BIT_COUNT_MAX = 255
+
+RECIP = [((1 << 18) + (128 + i) // 2) // (128 + i) for i in range(128)]
+
+
+def sat_int(value, width):
+    low = -(1 << (width - 1))
+    high = (1 << (width - 1)) - 1
+    return low if value < low else high if value > high else value
+
+
+def to_signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def wrap(value):
+    return to_signed(value, PHASE_W)
+
+
+def angle(re, im):
+    """Angle of re + j*im in 1/1024 bit folded to a quarter turn, and the
+    quarter turn that the fold removed."""
+    if abs(re) >= abs(im):
+        a, b, turn = (re, im, 0) if re >= 0 else (-re, -im, 2)
+    else:
+        a, b, turn = (im, -re, 1) if im > 0 else (-im, re, 3)
+    if a == 0:
+        return 0, turn
+    shift = 0
+    while (a << shift) < 4096:
+        shift += 1
+    index = ((a << shift) >> 5) - 128
+    scaled = (abs(b) << shift) >> 5
+    t = min(rnd(scaled * RECIP[index], 8), 1024)
+    w = rnd(t * (1024 - t), 10)
+    th = rnd(512 * t + 178 * w, 10)
+    return (-th if b < 0 else th), turn
+
+
+def preamble_symbol(x):
+    return 1 if x % 4 < 2 else -1
+
+
+def interpolate(x, mu):
+    xm, x0, x1, x2 = x
+    v3 = -xm + 3 * x0 - 3 * x1 + x2
+    v2 = 3 * xm - 6 * x0 + 3 * x1
+    v1 = -2 * xm - 3 * x0 + 6 * x1 - x2
+    mu6 = rnd(mu * 2731, 6)
+    t1 = v2 + rnd(v3 * mu, 8)
+    t2 = v1 + rnd(t1 * mu, 8)
+    return sat_int(x0 + rnd(t2 * mu6, 16), Y_W)
+
+
+class TimingRecovery:
+    """One reader's timing recovery, one block per call."""
+
+    def __init__(self):
+        self.phase = 0
+        self.freq = 0
+        self.a1 = -1
+        self.a2 = -1
+        self.tracking = True
+        self.ted_sums = {}
+        self.previous = None
+        self.pending_start = False
+        self.pending_fall = False
+        self.acq = None
+        self.seed = None
+
+    def _filter(self, block, start_acq, settings):
+        """Kick for this block, and the frequency the next block will use."""
+        ted = self.ted_sums.pop(block - KICK_DELAY, 0)
+        if start_acq:
+            self.freq = 0
+            return 0
+        acq = self.acq
+        if acq is not None:
+            rel = block - acq["c0"]
+            if acq.get("J") is not None and rel == acq["J"] - 1:
+                self.freq = acq["F"]
+                return 0
+            if acq.get("J") is not None and rel == acq["J"]:
+                self.acq = None
+                self.tracking = True
+                self.seed = (acq["bit"] % 4, acq["k"])
+                return -acq["C"]
+            return 0
+        if not self.tracking or settings["loop_freeze"]:
+            return 0
+        kick = min(max(-((ted * 16) >> int(settings["kp_shift"])), -KICK_LIMIT), KICK_LIMIT)
+        self.freq = min(max(self.freq - ((ted * 16) >> int(settings["ki_shift"])), -F_LIMIT), F_LIMIT)
+        return kick
+
+    def block(self, block, window, erase_window, start, fall, settings):
+        """Resample one block.
+
+        window holds the seven samples at times 4c-1 .. 4c+5 and
+        erase_window their erasure flags.
+        """
+        step = int(settings["step"])
+        start_acq = bool(start and settings["acq_enable"])
+        nominal = [to_signed(int(h), 8) for h in settings["nominal"]]
+        h0, h1, h2 = nominal
+
+        # Pick the step before this clock's loop update
+        s = step if start_acq else step + (self.freq >> 8)
+        kick = self._filter(block, start_acq, settings)
+        if start_acq:
+            self.tracking = False
+            self.acq = dict(c0=block, bit=0, I=[0, 0], Q=[0, 0], step=step)
+
+        # Advance the NCO, letting only the acquisition kick skip a bit
+        q = self.phase + kick
+        slipped = q < 0 and self.seed is not None
+        if slipped:
+            q += s
+        elif q < 0:
+            q = 0
+        instants = [q + i * s for i in range(5)]
+        count = sum(1 for i in range(4) if instants[i] < BLOCK)
+        beyond = [p for p in instants if p >= BLOCK]
+        self.phase = beyond[0] - BLOCK if beyond else 0
+
+        # Seed the slicer with preamble symbols at the first tracked block
+        if self.seed is not None:
+            r, k = self.seed
+            self.a1 = preamble_symbol(r - 1 + k + slipped)
+            self.a2 = preamble_symbol(r - 2 + k + slipped)
+            self.seed = None
+
+        tracked = self.tracking
+        out = []
+        ted = 0
+        for i in range(count):
+            position = instants[i]
+            base = position >> FRAC
+            mu = (position >> 8) & 255
+            x = [int(v) for v in window[base:base + 4]]
+            y = interpolate(x, mu)
+            erased = bool(erase_window[base + 1] or erase_window[base + 2])
+
+            # Slice against the nominal target
+            v = y - h1 * self.a1 - h2 * self.a2
+            dec = 1 if v >= 0 else 0
+            a = 2 * dec - 1
+            level = sat_int(h0 * a + h1 * self.a1 + h2 * self.a2, Y_W)
+            err = sat_int(y - level, ERR_W)
+            self.a2, self.a1 = self.a1, a
+
+            # Mueller-Muller timing error
+            usable = tracked and not erased
+            if usable and self.previous is not None and self.previous[2]:
+                py, plevel, _ = self.previous
+                ted += py * level - y * plevel
+            self.previous = (y, level, usable)
+
+            # Preamble phase measurement
+            acq = self.acq
+            if acq is not None:
+                number = acq["bit"]
+                half = None
+                if number < WINDOW_BITS:
+                    half = 0
+                elif WINDOW_SPACING <= number < WINDOW_SPACING + WINDOW_BITS:
+                    half = 1
+                if half is not None:
+                    r = number % 4
+                    if r == 0:
+                        acq["I"][half] += y
+                    elif r == 2:
+                        acq["I"][half] -= y
+                    elif r == 3:
+                        acq["Q"][half] += y
+                    else:
+                        acq["Q"][half] -= y
+                if number == ACQ_BIT_A:
+                    acq["b40"] = block - acq["c0"]
+                    acq["p40"] = position
+                if number == ACQ_BIT_B:
+                    self._resolve_acquisition(block - acq["c0"], h0, h1, h2)
+                acq["bit"] = min(number + 1, BIT_COUNT_MAX)
+
+            out.append(dict(y=y, dec=dec, erase=erased, level=level, err=err,
+                            valid=usable, instant=(block << FRAC) * 4 + position, slipped=slipped))
+        self.ted_sums[block] = ted
+
+        # Carry markers to the first block that has a bit
+        self.pending_start |= bool(start)
+        self.pending_fall |= bool(fall)
+        marks = (False, False)
+        if count:
+            marks = (self.pending_start, self.pending_fall)
+            self.pending_start = self.pending_fall = False
+        return out, marks
+
+    def _resolve_acquisition(self, b47, h0, h1, h2):
+        acq = self.acq
+        step = acq["step"]
+        th1, _ = angle(acq["I"][0], acq["Q"][0])
+        th2, turn2 = angle(acq["I"][1], acq["Q"][1])
+        th_ref, turn_ref = angle(h0 - h2, -h1)
+        m2 = wrap(th2 - th_ref + TARGET_OFFSET)
+        dm = wrap(th2 - th1)
+        j = b47 + ACQ_BLOCKS
+        dist = 4 * (j - acq["b40"]) * (1 << FRAC) + step - acq["p40"]
+        acq["J"] = j
+        acq["F"] = min(max(-rnd(dm * step, 7), -F_LIMIT), F_LIMIT)
+
+        # Bring the phase kick within half a bit, counting the bit it moves
+        correction = rnd(m2 * step, 10) + rnd(dm * dist, 15)
+        shift = 0
+        if correction > step >> 1:
+            correction -= step
+            shift = 1
+        elif correction < -(step >> 1):
+            correction += step
+            shift = -1
+        acq["C"] = min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT)
+        upper = 1 if th2 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
+        acq["k"] = (turn2 - turn_ref + upper + shift) % 4
+        acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)

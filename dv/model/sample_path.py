@@ -1,0 +1,244 @@
+"""Sample path model from the ADC ports to the sector buffer writer"""
+
+import copy
+
+import numpy as np
+
+from .eq2d import EQ_TAPS, Equalizer
+from .fe import FE_LAT, FrontEnd
+from .itr import ITR_LAT, TimingRecovery
+from .sync import LANES, Sync
+
+GAIN_SUM_DELAY = 10
+BASE_SUM_DELAY = 9
+
+CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTOR_BITS=36864)
+
+
+def make_cfg(**fields):
+    cfg = dict(CFG_DEFAULT)
+    cfg.update({key.upper(): value for key, value in fields.items()})
+    return cfg
+
+
+def default_settings(cfg):
+    """Reset values of the shadow set, in sol_set_t field names."""
+    readers, tracks, mem = cfg["READERS"], cfg["TRACKS"], cfg["ISI_MEM"]
+    eq = []
+    for t in range(tracks):
+        taps = np.zeros((readers, EQ_TAPS), dtype=np.int64)
+        taps[min(t, readers - 1), 4] = 0x080
+        eq.append(dict(taps=taps, target=np.zeros(mem, dtype=np.int64), tap_shift=8,
+                       target_shift=8, tap_freeze=0, target_freeze=0))
+    iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
+    return dict(
+        fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+                baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
+        itr=dict(step=0x11111, nominal=[0x20, 0x40, 0x20], kp_shift=4, ki_shift=6,
+                 loop_freeze=0, acq_enable=1),
+        sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
+        eq=eq,
+        iti=iti,
+        det=dict(sector_bits=2048, llr_scale=16, otf_passes=2, retry_passes=8, retry_round=2,
+                 retry_enable=0),
+    )
+
+
+def merge(base, update):
+    """Apply the registers written since the last arm to the shadow set."""
+    result = copy.deepcopy(base)
+    for key, value in update.items():
+        if key in ("eq", "iti") and key in result:
+            for t, entry in enumerate(value):
+                if entry:
+                    result[key][t].update(copy.deepcopy(entry))
+        elif isinstance(value, dict) and key in result:
+            result[key].update(copy.deepcopy(value))
+        else:
+            result[key] = copy.deepcopy(value)
+    return result
+
+
+def step_for_rate(rate):
+    """NCO step (samples per bit, Q2.16) for a bit rate in units of the sample rate."""
+    return int(round(65536.0 / rate))
+
+
+FIXED_UNITS = dict(front_end=FrontEnd, timing=TimingRecovery, equalizer=Equalizer, dtype=np.int64)
+
+
+def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None):
+    """Run the sample path over a whole stimulus.
+
+    settings_sequence holds one entry per sector pulse: None leaves the
+    shadow set disarmed, and a dict (possibly empty) writes those fields into
+    the shadow set and arms it. units swaps in other unit models, such as the
+    double-precision ones.
+    """
+    units = FIXED_UNITS if units is None else units
+    value = units["dtype"]
+    adc = np.asarray(adc, dtype=value)
+    gate = np.asarray(gate, dtype=bool)
+    pulse = np.asarray(pulse, dtype=bool)
+    clocks, readers, _ = adc.shape
+    tracks = cfg["TRACKS"]
+    if readers != cfg["READERS"]:
+        raise ValueError("adc reader count does not match the build")
+
+    # Banks as the registers hold them
+    shadow = default_settings(cfg)
+    banks = [copy.deepcopy(shadow), copy.deepcopy(shadow)]
+    active = 0
+    pulse_index = 0
+    block_bank = np.zeros(clocks, dtype=np.int64)
+    block_settings = [None] * clocks
+    bank_pairs = [None] * clocks
+    starts = []
+
+    fronts = [units["front_end"]() for _ in range(readers)]
+    timers = [units["timing"]() for _ in range(readers)]
+    fe_x = np.zeros((clocks, readers, LANES), dtype=value)
+    fe_erase = np.zeros((clocks, readers, LANES), dtype=bool)
+    gain_sums = np.zeros((clocks + 1, readers), dtype=value)
+    base_sums = np.zeros((clocks + 1, readers), dtype=value)
+    itr_blocks = [[None] * readers for _ in range(clocks)]
+    flat_x = [[0] for _ in range(readers)]
+    flat_e = [[False] for _ in range(readers)]
+    fall = np.zeros(clocks, dtype=bool)
+    previous_gate = False
+
+    for n in range(clocks):
+        # Form the block's markers and bank
+        fall[n] = previous_gate and not gate[n]
+        previous_gate = bool(gate[n])
+        if pulse[n]:
+            entry = settings_sequence[pulse_index] if pulse_index < len(settings_sequence) else None
+            if entry is not None:
+                shadow = merge(shadow, entry)
+                active = 1 - active
+                banks[active] = copy.deepcopy(shadow)
+            starts.append(dict(clock=n, bank=active, settings=banks[active]))
+            pulse_index += 1
+        block_bank[n] = active
+        settings = banks[active]
+        block_settings[n] = settings
+        bank_pairs[n] = (banks[0], banks[1])
+
+        # Front end of block n
+        for r in range(readers):
+            g_index = n - GAIN_SUM_DELAY
+            b_index = n - BASE_SUM_DELAY
+            sg = gain_sums[g_index, r].item() if g_index >= 0 else 0
+            sb = base_sums[b_index, r].item() if b_index >= 0 else 0
+            x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], sg, sb)
+            fe_x[n, r] = x
+            fe_erase[n, r] = erase
+            flat_x[r] += x
+            flat_e[r] += erase
+
+        # Timing recovery of block n - 1, whose window reaches into block n
+        c = n - 1
+        if c >= 0:
+            _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings,
+                       itr_blocks, gain_sums, base_sums, int(block_bank[c]))
+
+    # Align the readers
+    sync = Sync(readers)
+    for c in range(clocks + 64):
+        if c < clocks - 1:
+            per_reader = [(itr_blocks[c][r]["bits"], int(block_bank[c])) for r in range(readers)]
+            pair = bank_pairs[c]
+        else:
+            per_reader = [([], 0) for _ in range(readers)]
+        sync_banks = [pair[0]["sync"], pair[1]["sync"]]
+        sector_bits = [pair[0]["det"]["sector_bits"], pair[1]["det"]["sector_bits"]]
+        sync.clock(c, per_reader, sync_banks, sector_bits)
+
+    # Equalize every sector that reached the equalizer
+    equalizer = units["equalizer"](tracks, readers, cfg["ISI_MEM"])
+    records = []
+    for index, start in enumerate(starts):
+        sector = sync.history[index] if index < len(sync.history) else None
+        records.append(_record(cfg, start, sector, equalizer, value))
+
+    if not trace:
+        return records
+
+    # Count every trace clock from the clock in which sol_fe takes the block
+    offset = FE_LAT + ITR_LAT
+    aligned = [dict(entry, clock=entry["clock"] + offset) for entry in sync.out]
+    events = [(clock + offset, index, outcome) for clock, index, outcome in sync.events]
+    return records, dict(
+        fe_x=fe_x, fe_erase=fe_erase, fall=fall, bank=block_bank,
+        itr=itr_blocks, aligned=aligned, events=events,
+        latency=dict(fe=FE_LAT, itr=offset),
+    )
+
+
+def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, itr_blocks,
+               gain_sums, base_sums, bank):
+    settings = block_settings[c]["itr"]
+    for r in range(readers):
+        # Take the window from the last sample of block c - 1 to the second of block c + 1
+        window = flat_x[r][4 * c:4 * c + 7]
+        erase_window = flat_e[r][4 * c:4 * c + 7]
+        bits, (start, fall_mark) = timers[r].block(c, window, erase_window, bool(pulse[c]), bool(fall[c]), settings)
+        for i, bit in enumerate(bits):
+            bit["start"] = start and i == 0
+            bit["fall"] = fall_mark and i == 0
+        itr_blocks[c][r] = dict(bits=bits, bank=bank)
+        sg = 0
+        sb = 0
+        for bit in bits:
+            if bit["valid"]:
+                sign = (bit["level"] > 0) - (bit["level"] < 0)
+                sg += sign * bit["err"]
+                sb += bit["err"]
+        gain_sums[c, r] = sg
+        base_sums[c, r] = sb
+
+
+def _record(cfg, start, sector, equalizer, value):
+    settings = start["settings"]
+    tracks = cfg["TRACKS"]
+    readers = cfg["READERS"]
+    n_bits = int(settings["det"]["sector_bits"])
+    record = dict(
+        kind="sync_fail",
+        missing=[False] * readers,
+        skew=[0] * readers,
+        n=n_bits,
+        z=None,
+        erase=None,
+        target=None,
+        err_energy=None,
+        sig_energy=None,
+        erasures=None,
+        det=copy.deepcopy(settings["det"]),
+        iti=copy.deepcopy(settings["iti"]),
+        sync_pattern=int(settings["sync"]["pattern"]),
+        bank=start["bank"],
+        pulse_clock=start["clock"],
+    )
+    if sector is None:
+        record["kind"] = "abort"
+        return record
+    if sector.start is not None:
+        record["missing"] = list(sector.missing)
+        record["skew"] = list(sector.skew)
+        record["start"] = list(sector.start)
+    record["words_delivered"] = sector.popped
+    record["found_reported"] = sector.found_reported
+    if sector.outcome == "sync_fail":
+        return record
+    if sector.popped:
+        y = np.array([[[w[r][i][0] for i in range(LANES)] for r in range(readers)] for w in sector.words],
+                     dtype=value)
+        erase = np.array([[[w[r][i][1] for i in range(LANES)] for r in range(readers)] for w in sector.words],
+                         dtype=bool)
+        words_seen = None if sector.outcome == "ok" else sector.popped
+        result = equalizer.sector(y, erase, sector.n, sector.bank, settings["eq"], words_seen)
+        if sector.outcome == "ok":
+            record.update(result)
+    record["kind"] = "ok" if sector.outcome == "ok" else "abort"
+    return record

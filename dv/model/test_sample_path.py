@@ -1,0 +1,717 @@
+"""Sample path model self-tests"""
+
+import os
+import sys
+import traceback
+
+import numpy as np
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    __package__ = "model"
+
+from model import chan, float_path, sample_path  # noqa: E402
+from model.eq2d import Equalizer  # noqa: E402
+from model.fe import FrontEnd  # noqa: E402
+from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
+from model.sync import Sync  # noqa: E402
+
+FE_SET = dict(asym=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+              baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
+PATTERN = 0x069D
+
+
+# Angle function
+def test_angle_axes_and_diagonals():
+    assert angle(100, 0) == (0, 0)
+    assert angle(0, 100) == (0, 1)
+    assert angle(-100, 0) == (0, 2)
+    assert angle(0, -100) == (0, 3)
+    assert angle(100, 100) == (512, 0)
+    assert angle(100, -100) == (-512, 0)
+    assert angle(0, 0) == (0, 0)
+
+
+def test_angle_hand_computed():
+    # a = 100 shifts by 6 to 6400, idx 72, RECIP 1311, t 512, w 256
+    assert angle(100, 50) == (301, 0)
+    assert angle(100, -50) == (-301, 0)
+    # A quarter turn maps onto itself
+    assert angle(-50, 100) == (301, 1)
+
+
+def test_angle_close_to_atan():
+    for re, im in [(2047, 300), (700, 650), (1200, -5), (33, 31), (-900, 400)]:
+        exact = np.degrees(np.arctan2(im, re)) % 90.0
+        exact = exact - 90.0 if exact > 45.0 else exact
+        assert abs(angle(re, im)[0] - exact / 90.0 * 1024) <= 4
+
+
+def test_wrap():
+    assert wrap(511) == 511
+    assert wrap(512) == -512
+    assert wrap(768) == -256
+    assert wrap(-513) == 511
+
+
+# Farrow interpolator
+def test_interpolator_hand_computed():
+    assert interpolate([0, 10, 20, 30], 0) == 10
+    assert interpolate([0, 10, 20, 30], 128) == 15
+    assert interpolate([-1, 0, 1, 8], 128) == 0
+    assert interpolate([100, 120, 127, 127], 255) == 127
+
+
+def test_interpolator_saturates():
+    assert interpolate([-128, 127, 127, -128], 128) == 127
+
+
+# NCO
+ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, loop_freeze=0, acq_enable=0)
+
+
+def nco_run(settings, blocks, ted=None):
+    # A zero input keeps every timing error at zero unless one is planted
+    timer = TimingRecovery()
+    result = []
+    for c in range(blocks):
+        bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
+        if ted and c in ted:
+            timer.ted_sums[c] = ted[c]
+        result.append(([b["instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
+    return result
+
+
+def test_nco_step_and_count():
+    # Step 1.5 samples: three bits, then three, then two
+    result = nco_run(ITR_SET, 3)
+    assert result[0][0] == [0, 0x18000, 0x30000] and result[0][1] == 0x8000
+    assert result[1][0] == [0x8000, 0x20000, 0x38000] and result[1][1] == 0x10000
+    assert result[2][0] == [0x10000, 0x28000] and result[2][1] == 0
+
+
+def test_nco_interpolates_ramp():
+    # The window holds 0 .. 6, so a bit at time p reads p + 1
+    timer = TimingRecovery()
+    bits, _ = timer.block(0, list(range(7)), [False] * 7, False, False, dict(ITR_SET, step=0x10000))
+    assert [b["y"] for b in bits] == [1, 2, 3, 4]
+
+
+def test_nco_tracking_kick_clamps_at_zero():
+    # Z = 20000 from block 0 gives K = -20000 at block 9, which would cross the block start
+    result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: 20000})
+    before = result[8][1]
+    assert before - 20000 < 0
+    assert result[9][0][0] == 0
+    assert not any(result[9][2])
+
+
+def test_nco_acquisition_kick_slips_and_seeds():
+    timer = TimingRecovery()
+    settings = dict(ITR_SET, step=0x14000)
+    for c in range(8):
+        timer.block(c, [0] * 7, [False] * 7, False, False, settings)
+
+    # Make block 9 the acquisition block and give it a kick 100 past the block start
+    timer.tracking = False
+    timer.acq = dict(c0=0, bit=30, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
+    previous, _ = timer.block(8, [0] * 7, [False] * 7, False, False, settings)
+    timer.acq["C"] = timer.phase + 100
+    bits, _ = timer.block(9, [0] * 7, [False] * 7, False, False, settings)
+    assert bits[0]["slipped"]
+    assert bits[0]["instant"] - (9 << 18) == 0x14000 - 100
+    assert timer.tracking and timer.acq is None
+
+    # A zero sample shows the seeded symbols through the first decision
+    r = (30 + len(previous)) % 4
+    a1 = 1 if (r - 1 + 1 + 1) % 4 < 2 else -1
+    a2 = 1 if (r - 2 + 1 + 1) % 4 < 2 else -1
+    a = 1 if -(40 * a1 + 20 * a2) >= 0 else -1
+    assert bits[0]["level"] == 20 * a + 40 * a1 + 20 * a2
+
+
+def test_nco_kick_clamp():
+    result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: -100000})
+    assert result[9][0][0] == result[8][1] + (1 << 15)
+
+
+def test_nco_parks_below_one_sample():
+    result = nco_run(dict(ITR_SET, step=0x8000), 1)
+    assert len(result[0][0]) == 4 and result[0][1] == 0
+
+
+def test_acquisition_hand_computed():
+    # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
+    timer = TimingRecovery()
+    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b40=10, p40=0x8000)
+    timer._resolve_acquisition(12, 20, 40, 20)
+    acq = timer.acq
+    assert (acq["th1"], acq["th2"], acq["th_ref"]) == (0, 0, 0)
+    assert acq["m2"] == -512 and acq["dm"] == 0
+    assert acq["J"] == 26 and acq["F"] == 0
+    assert acq["C"] == -34952 and acq["shift"] == 0
+    assert acq["k"] == 2
+
+
+def test_acquisition_drift_and_wrap():
+    timer = TimingRecovery()
+    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b40=10, p40=0x8000)
+    timer._resolve_acquisition(12, 20, 40, 20)
+    acq = timer.acq
+    dm = acq["dm"]
+    assert dm == acq["th2"] > 0
+    assert acq["F"] == -((dm * 0x11111 + 64) >> 7)
+    dist = 4 * (26 - 10) * 65536 + 0x11111 - 0x8000
+    raw = ((acq["m2"] * 0x11111 + 512) >> 10) + ((dm * dist + 16384) >> 15)
+    assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
+
+
+# Front end
+def test_fe_unity_gain():
+    front = FrontEnd()
+    x, erase = front.block([1, -2, 31, -32], True, FE_SET, 0, 0)
+    assert x == [4, -8, 124, -128]
+    assert erase == [False] * 4
+
+
+def test_fe_asymmetry_and_saturation():
+    front = FrontEnd()
+    settings = dict(FE_SET, asym=64)
+    x, _ = front.block([16, -16, 0, 1], True, settings, 0, 0)
+    # 4a + rnd(64 a^2, 10)
+    assert x == [80, -48, 0, 4]
+    settings = dict(FE_SET, gain=4095)
+    x, _ = FrontEnd().block([31, -32, 2, -2], True, settings, 0, 0)
+    assert x == [127, -128, 32, -32]
+
+
+def test_fe_gain_loop_step():
+    front = FrontEnd()
+    front.block([0] * 4, True, FE_SET, 0, 0)
+    assert front.gain_acc == 1024 * 256
+    front.block([0] * 4, False, FE_SET, 40, 0)
+    assert front.gain_acc == 1024 * 256 - 40
+    frozen = dict(FE_SET, gain_freeze=1)
+    front.block([0] * 4, False, frozen, 40, 0)
+    assert front.gain_acc == 1024 * 256 - 40
+
+
+def test_fe_baseline_loop_step():
+    front = FrontEnd()
+    front.block([0] * 4, True, dict(FE_SET, baseline=-3), 0, 0)
+    assert front.base_acc == -3 * 256
+    x, _ = front.block([0] * 4, False, FE_SET, 0, 512)
+    assert x == [3] * 4
+    assert front.base_acc == -3 * 256 + 512
+    x, _ = front.block([0] * 4, False, FE_SET, 0, 0)
+    assert x == [1] * 4
+
+
+def test_fe_thermal_asperity_flags():
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
+    front = FrontEnd()
+    flags = []
+    for block in ([30] * 4, [30] * 4, [0] * 4, [0] * 4, [0] * 4):
+        _, erase = front.block(block, False, settings, 0, 0)
+        flags += erase
+    # Window sums reach 240 at the eighth sample, fall below 200 at the twelfth
+    sums = np.convolve(np.r_[[30] * 8, [0] * 12], np.ones(8))[:20]
+    raw = np.abs(sums) > 200
+    expected = []
+    count = 0
+    for r in raw:
+        expected.append(bool(r or count > 0))
+        count = 3 if r else max(count - 1, 0)
+    assert flags == expected
+    assert flags[6] and not flags[5]
+
+
+def test_fe_erasure_freezes_loops():
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
+    front = FrontEnd()
+    front.block([0] * 4, True, settings, 0, 0)
+    front.block([31] * 4, False, settings, 500, 500)
+    assert front.gain_acc == 1024 * 256
+    assert front.base_acc == 0
+
+
+# Sync
+def sync_stream(length, mark_end, errors=()):
+    """Decisions of a preamble, the pattern ending at mark_end, then random data."""
+    rng = np.random.default_rng(mark_end)
+    bits = list(((np.arange(length) % 4) < 2).astype(int))
+    pattern = [(PATTERN >> (15 - i)) & 1 for i in range(16)]
+    bits[mark_end - 16:mark_end] = pattern
+    bits[mark_end:] = list(rng.integers(0, 2, length - mark_end))
+    for e in errors:
+        bits[mark_end - 16 + e] ^= 1
+    return bits
+
+
+def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0):
+    readers = len(streams)
+    sync = Sync(readers)
+    if stored is not None:
+        sync.stored = list(stored)
+    settings = dict(open=open_bits, window=window, pattern=PATTERN, threshold=2)
+    longest = max(len(s) for s in streams)
+    clocks = (longest + 3) // 4 + 80
+    for t in range(clocks):
+        per_reader = []
+        for r, stream in enumerate(streams):
+            lanes = []
+            for i in range(4):
+                j = 4 * (t - start_clock) + i
+                if t < start_clock or j >= len(stream):
+                    continue
+                lanes.append(dict(y=j, dec=stream[j], erase=False, start=j == 0,
+                                  fall=fall_at is not None and j == fall_at))
+            per_reader.append((lanes, 0))
+        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits])
+    return sync
+
+
+def test_sync_marks_and_skew():
+    # Stream bit j carries y = j, so delivered positions are easy to check
+    a = sync_stream(200, 40)
+    b = sync_stream(200, 57)
+    sync = run_sync([a, b])
+    sector = sync.history[0]
+    assert sector.outcome == "ok"
+    assert sector.mark == [36, 53]
+    assert sector.skew == [0, 17]
+    assert sync.stored == [0, 17]
+    first = sector.words[0]
+    assert [bit[0] for bit in first[0]] == [4 + 36 - 8 + i for i in range(4)]
+    assert [bit[0] for bit in first[1]] == [4 + 53 - 8 + i for i in range(4)]
+    assert len(sector.words) == (64 + 16) // 4
+    flags = [w for w in sync.out if w["sector"] == 0 and w["word"] is not None]
+    assert flags[0]["first"] and not flags[0]["data"]
+    assert flags[2]["data"] and flags[64 // 4 + 1]["last"] and not flags[-1]["data"]
+
+
+def test_sync_threshold():
+    two = sync_stream(200, 40, errors=(3, 9))
+    assert run_sync([two, two], window=60).history[0].outcome == "ok"
+    three = sync_stream(200, 40, errors=(3, 9, 12))
+    assert run_sync([three, three], window=60).history[0].outcome == "sync_fail"
+
+
+def test_sync_missing_reader_uses_stored_skew():
+    a = sync_stream(200, 40)
+    lost = sync_stream(200, 60, errors=(0, 1, 2, 5))
+    sync = run_sync([a, lost], stored=[0, 12])
+    sector = sync.history[0]
+    assert sector.outcome == "ok"
+    assert sector.missing == [False, True]
+    assert sector.start == [36, 48]
+    assert sector.skew == [0, 12]
+    assert sync.stored == [0, 12]
+
+
+def test_sync_late_mark_is_missing():
+    a = sync_stream(260, 30)
+    late = sync_stream(260, 30 + 65)
+    sector = run_sync([a, late], window=200).history[0]
+    assert sector.missing == [False, True]
+    assert sector.skew == [0, 0]
+
+
+def test_sync_gate_fall():
+    a = sync_stream(200, 40)
+    # Needed positions end at m + N + 8 = 36 + 64 + 8, stream index + 4
+    aborted = run_sync([a, a], fall_at=4 + 36 + 64 + 7).history[0]
+    assert aborted.outcome == "abort"
+    kept = run_sync([a, a], fall_at=4 + 36 + 64 + 8).history[0]
+    assert kept.outcome == "ok"
+
+
+# Equalizer
+def eq_settings(readers, mem, gain=256, freeze=0, target=None, shift=8):
+    taps = np.zeros((readers, 10), dtype=np.int64)
+    taps[0, 4] = gain
+    return [dict(taps=taps, target=np.zeros(mem, dtype=np.int64) if target is None else np.asarray(target),
+                 tap_shift=shift, target_shift=shift, tap_freeze=freeze, target_freeze=freeze)]
+
+
+def eq_words(symbols, scale, readers=2):
+    n_bits = len(symbols) - 16
+    y = np.zeros((len(symbols) // 4, readers, 4), dtype=np.int64)
+    y[:, 0, :] = (scale * symbols).reshape(-1, 4)
+    return y, np.zeros_like(y, dtype=bool), n_bits
+
+
+def test_eq_identity():
+    rng = np.random.default_rng(5)
+    bits = rng.integers(0, 2, 64 + 16)
+    y, erase, n_bits = eq_words(2 * bits - 1, 32)
+    equalizer = Equalizer(1, 2, 2)
+    result = equalizer.sector(y, erase, n_bits, 0, eq_settings(2, 2))
+    assert np.array_equal(result["z"][0], 32 * (2 * bits[8:8 + n_bits] - 1))
+    assert np.array_equal(result["decisions"][0], bits[8:8 + n_bits])
+    assert result["err_energy"][0] == 0
+    assert result["sig_energy"][0] == 1024 * n_bits
+    assert result["erasures"][0] == 0
+    assert np.array_equal(result["target"][0], [0, 0])
+
+
+def test_eq_gain_adapts_and_freeze_holds():
+    rng = np.random.default_rng(6)
+    bits = rng.integers(0, 2, 1024 + 16)
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    adapting = Equalizer(1, 2, 2)
+    first = adapting.sector(y, erase, n_bits, 0, eq_settings(2, 2, shift=0))
+    second = adapting.sector(y, erase, n_bits, 0, eq_settings(2, 2, shift=0))
+    assert second["err_energy"][0] < first["err_energy"][0]
+    assert (adapting.taps[0, 0, 4] >> 10) > 256
+    frozen = Equalizer(1, 2, 2)
+    frozen.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1, shift=0))
+    assert (frozen.taps[0, 0, 4] >> 10) == 256
+
+
+def test_eq_slicer_uses_target():
+    rng = np.random.default_rng(7)
+    bits = rng.integers(0, 2, 256 + 16)
+    a = 2 * bits - 1
+    response = 32 * a + 16 * np.r_[-1, a[:-1]]
+    y, erase, n_bits = eq_words(response, 1)
+    equalizer = Equalizer(1, 2, 2)
+    result = equalizer.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1, target=[16, 0]))
+    assert np.array_equal(result["decisions"][0], bits[8:8 + n_bits])
+    assert result["err_energy"][0] == 0
+
+
+def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
+    """Straight per-position equalizer for one track and one reader."""
+    mem = len(target)
+    acc_taps = [t << 10 for t in taps]
+    acc_target = [g << 10 for g in target]
+    states = [(list(acc_taps), list(acc_target))]
+    bits = []
+    z_out = []
+    words = (n_bits + 16) // 4
+    for v in range(words - 2):
+        use_taps = [a >> 10 for a in states[max(0, v - 7)][0]]
+        use_target = [b >> 10 for b in states[max(0, v - 5)][1]]
+        grad_taps = [0] * 10
+        grad_target = [0] * mem
+        for lane in range(4):
+            n = 4 * v - 8 + lane
+            window = [x[n + 4 - k] if n + 4 - k >= -8 else 0 for k in range(10)]
+            acc = sum(c * w for c, w in zip(use_taps, window))
+            z = max(-128, min(127, (acc + 128) >> 8))
+            past = [2 * (bits[-i] if len(bits) >= i else 0) - 1 for i in range(1, mem + 1)]
+            isi = sum(g * a for g, a in zip(use_target, past))
+            bit = 1 if z >= isi else 0
+            bits.append(bit)
+            error = z - (32 * (2 * bit - 1) + isi)
+            if 0 <= n < n_bits:
+                z_out.append(z)
+                for k in range(10):
+                    grad_taps[k] += error * (1 if window[k] >= 0 else -1)
+                for i in range(mem):
+                    grad_target[i] += error * past[i]
+        acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - (g >> tap_shift))) for a, g in zip(acc_taps, grad_taps)]
+        acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + (g >> target_shift)))
+                      for b, g in zip(acc_target, grad_target)]
+        states.append((list(acc_taps), list(acc_target)))
+    return z_out, [b >> 10 for b in acc_target]
+
+
+def test_eq_matches_reference_with_fast_adaptation():
+    rng = np.random.default_rng(8)
+    n_bits = 256
+    bits = rng.integers(0, 2, n_bits + 16)
+    a = 2 * bits - 1
+    signal = 30 * a + 14 * np.r_[-1, a[:-1]] + rng.integers(-3, 4, len(a))
+    x = {n - 8: int(v) for n, v in enumerate(signal)}
+    taps = [0, 0, 0, 3, 200, -6, 0, 0, 0, 0]
+    expected_z, expected_target = reference_equalizer(x, n_bits, taps, [10, 0], 1, 2)
+    y, erase, _ = eq_words(signal, 1)
+    settings = eq_settings(2, 2, target=[10, 0], shift=1)
+    settings[0]["taps"][0] = taps
+    settings[0]["target_shift"] = 2
+    result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, settings)
+    assert list(result["z"][0]) == expected_z
+    assert list(result["target"][0]) == expected_target
+
+
+def test_eq_erasure_or_and_mask():
+    bits = np.ones(64 + 16, dtype=np.int64)
+    y, erase, n_bits = eq_words(2 * bits - 1, 20)
+    erase[5, 1, 2] = True
+    equalizer = Equalizer(1, 2, 2)
+    result = equalizer.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1))
+    assert result["erasures"][0] == 1
+    assert result["erase"][0][4 * 5 + 2 - 8]
+
+
+# Channel generator
+def test_chan_deterministic_and_in_range():
+    c = chan.Channel(skew=[0, 12, 40], snr_db=20)
+    first = chan.generate(c, [chan.Sector(n=1024)], seed=11)
+    second = chan.generate(c, [chan.Sector(n=1024)], seed=11)
+    assert np.array_equal(first["adc"], second["adc"])
+    assert first["adc"].min() >= -32 and first["adc"].max() <= 31
+    assert first["adc"].shape[1:] == (3, 4)
+
+
+def test_chan_formatter_timing():
+    c = chan.Channel(skew=[0, 30, 64], rate=0.75)
+    sectors = [chan.Sector(n=1024), chan.Sector(n=1024, gate_gap=True), chan.Sector(n=1024)]
+    result = chan.generate(c, sectors, seed=2)
+    pulses = np.nonzero(result["pulse"])[0]
+    assert len(pulses) == 3
+    bps = result["bits_per_sample"]
+    for truth, clock in zip(result["sectors"], pulses):
+        sync_start = truth["data_start"] - 16
+        latest = c.phase + (4 * clock + 3) * bps - 64
+        assert sync_start - latest >= c.pulse_lead
+        assert sync_start - latest >= 208
+        assert result["gate"][clock]
+    fall = result["sectors"][1]["fall_clock"]
+    last_bit = result["sectors"][1]["data_start"] + 1023
+    assert c.phase + 4 * fall * bps - 64 >= last_bit + 16
+    assert not result["gate"][fall]
+    assert result["gate"][pulses[2] - 1]
+
+
+def test_chan_bit_times():
+    c = chan.Channel(readers=2, tracks=1, skew=[0, 10], rate=0.6, offset=0.004, phase=0.25)
+    result = chan.generate(c, [chan.Sector(n=512)], seed=4)
+    times = result["sectors"][0]["bit_time"]
+    assert times.shape == (2, 512)
+    assert np.allclose(np.diff(times[0]), 1.0 / result["bits_per_sample"])
+    assert np.allclose(times[1] - times[0], 10.0 / result["bits_per_sample"])
+
+
+# Whole sample path
+def path_case(rate=0.9375, offset=0.0, skew=(0, 20, 40), n_bits=1024, snr=30.0, seed=3):
+    c = chan.Channel(readers=len(skew), tracks=3, skew=list(skew), snr_db=snr, rate=rate,
+                     offset=offset, phase=0.3)
+    stimulus = chan.generate(c, [chan.Sector(n=n_bits)], seed=seed)
+    cfg = sample_path.make_cfg(READERS=len(skew))
+    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+    settings["det"] = dict(sector_bits=n_bits)
+    records = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
+    return stimulus, records
+
+
+def test_path_record_contract():
+    _, records = path_case()
+    assert len(records) == 1
+    record = records[0]
+    for key in ("kind", "missing", "skew", "n", "z", "erase", "target", "err_energy", "sig_energy",
+                "erasures", "det", "iti", "sync_pattern", "bank"):
+        assert key in record
+    assert record["kind"] == "ok"
+    assert record["bank"] == 1
+    assert record["z"].shape == (3, 1024)
+    assert record["erase"].shape == (3, 1024)
+    assert record["target"].shape == (3, 4)
+    assert record["z"].min() >= -128 and record["z"].max() <= 127
+
+
+def test_path_repeatable():
+    _, first = path_case(seed=9)
+    _, second = path_case(seed=9)
+    assert np.array_equal(first[0]["z"], second[0]["z"])
+
+
+def test_path_skew_measured():
+    _, records = path_case(skew=(0, 20, 40))
+    record = records[0]
+    assert record["missing"] == [False, False, False]
+    assert all(abs(s - e) <= 1 for s, e in zip(record["skew"], (0, 20, 40)))
+
+
+def test_path_tentative_decisions_follow_data():
+    stimulus, records = path_case(n_bits=2048)
+    record = records[0]
+    truth = stimulus["sectors"][0]["data"]
+    for t in range(3):
+        errors = np.mean(record["decisions"][t][8:-8] != truth[t][8:-8])
+        assert errors < 0.01, f"track {t} tentative error rate {errors:.3f}"
+
+
+def test_path_front_end_loop_delays():
+    # Rebuild the front end from the traced loop errors with the stated delays
+    c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=0.9375, phase=0.3)
+    stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=5)
+    cfg = sample_path.make_cfg()
+    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+    settings["det"] = dict(sector_bits=1024)
+    settings["fe"].update(gain_shift=4, baseline_shift=5)
+    _, trace = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings],
+                                           trace=True)
+    adc = stimulus["adc"].astype(np.int64)
+    clocks = adc.shape[0]
+    pulse = stimulus["pulse"]
+    for r in range(3):
+        sg = np.zeros(clocks, dtype=np.int64)
+        sb = np.zeros(clocks, dtype=np.int64)
+        for n in range(clocks - 1):
+            for bit in trace["itr"][n][r]["bits"]:
+                if bit["valid"]:
+                    sg[n] += int(np.sign(bit["level"])) * bit["err"]
+                    sb[n] += bit["err"]
+        gain_acc, base_acc = 1 << 18, 0
+        for n in range(clocks):
+            bank = settings if n >= np.argmax(pulse) else sample_path.default_settings(cfg)
+            fe = bank["fe"]
+            if pulse[n]:
+                g, bl = fe["gain"], 0
+            else:
+                g, bl = gain_acc >> 8, base_acc >> 8
+            u = 4 * adc[n, r]
+            expected = np.clip(((u * g + 512) >> 10) - bl, -128, 127)
+            assert np.array_equal(trace["fe_x"][n, r], expected), (r, n)
+            if pulse[n]:
+                gain_acc, base_acc = fe["gain"] * 256, 0
+            else:
+                if n >= 10:
+                    gain_acc = min(max(gain_acc - ((sg[n - 10] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
+                if n >= 9:
+                    base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
+
+
+def test_path_timing_targets():
+    # Acquisition within 100 bits of the start marker and RMS phase error under 0.02 bit from bit 400
+    misses = []
+    for rate in (0.5, 0.94):
+        for offset in (-0.005, 0.005):
+            for phase in (0.0, 0.25, 0.5, 0.75):
+                c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=rate, offset=offset, phase=phase)
+                stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=3)
+                cfg = sample_path.make_cfg()
+                settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+                settings["det"] = dict(sector_bits=1024)
+                _, trace = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
+                                                       [settings], trace=True)
+                first = stimulus["sectors"][0]["pulse_clock"]
+                last = stimulus["sectors"][0]["fall_clock"]
+                for r in range(3):
+                    instants = np.array([bit["instant"] for block in trace["itr"][first:last]
+                                         for bit in block[r]["bits"]]) / 65536.0
+                    position = phase + instants * stimulus["bits_per_sample"] - stimulus["skew"][r]
+                    error = position - np.round(position)
+                    late = np.nonzero(np.abs(error) > 0.05)[0]
+                    acquired = late.max() + 1 if len(late) else 0
+                    rms = np.sqrt(np.mean(error[400:] ** 2))
+                    if acquired > 100 or rms >= 0.02:
+                        misses.append(f"ratio {rate} offset {offset} phase {phase} reader {r}: "
+                                      f"acquired at bit {acquired}, rms {rms:.3f}")
+    assert not misses, f"{len(misses)} of 48 runs miss: " + "; ".join(misses[:4])
+
+
+def multi_sector_case(sectors, sequence, snr=40.0, asperities=(), seed=3):
+    c = chan.Channel(skew=[0, 20, 40], snr_db=snr, rate=0.9375, phase=0.3, asperities=list(asperities))
+    stimulus = chan.generate(c, sectors, seed=seed)
+    cfg = sample_path.make_cfg()
+    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+    sequence = [None if entry is None else dict(entry) for entry in sequence]
+    sequence[0] = sample_path.merge(settings, sequence[0])
+    return stimulus, sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], sequence)
+
+
+def test_path_back_to_back_banks():
+    sectors = [chan.Sector(n=1024), chan.Sector(n=2048), chan.Sector(n=1024), chan.Sector(n=1024)]
+    sequence = [dict(det=dict(sector_bits=1024)), dict(det=dict(sector_bits=2048)),
+                dict(det=dict(sector_bits=1024)), None]
+    _, records = multi_sector_case(sectors, sequence)
+    assert [r["kind"] for r in records] == ["ok"] * 4
+    assert [r["bank"] for r in records] == [1, 0, 1, 1]
+    assert [r["n"] for r in records] == [1024, 2048, 1024, 1024]
+    assert [r["z"].shape[1] for r in records] == [1024, 2048, 1024, 1024]
+
+
+def test_path_gate_fall_mid_sector_aborts():
+    sectors = [chan.Sector(n=1024, gate_fall=512), chan.Sector(n=1024)]
+    sequence = [dict(det=dict(sector_bits=1024)), None]
+    _, records = multi_sector_case(sectors, sequence)
+    assert [r["kind"] for r in records] == ["abort", "ok"]
+    assert records[0]["z"] is None
+
+
+def test_path_gate_fall_after_last_bit_completes():
+    # The formatter rule lets the gate fall once the latest reader is 16 bits past the last data bit
+    sectors = [chan.Sector(n=1024, gate_fall=1024 - 1 + 16), chan.Sector(n=1024)]
+    sequence = [dict(det=dict(sector_bits=1024)), None]
+    _, records = multi_sector_case(sectors, sequence)
+    assert [r["kind"] for r in records] == ["ok", "ok"]
+
+
+def test_path_thermal_asperity_erases():
+    sectors = [chan.Sector(n=2048)]
+    sequence = [dict(det=dict(sector_bits=2048), fe=dict(ta_enable=1))]
+    _, records = multi_sector_case(sectors, sequence, asperities=[(0, 1, 900, 200, 40.0)])
+    record = records[0]
+    assert record["kind"] == "ok"
+    erased = np.nonzero(record["erase"][0])[0]
+    assert 100 <= len(erased) <= 240
+    assert erased.min() >= 880 and erased.max() <= 1120
+    assert all(record["erasures"] == len(erased))
+
+
+def test_path_missing_reader_realigned():
+    # Erase reader 2's mark in the second sector, which then reads from the first sector's skew
+    sectors = [chan.Sector(n=1024), chan.Sector(n=1024)]
+    sequence = [dict(det=dict(sector_bits=1024), fe=dict(ta_enable=1)), None]
+    stimulus, records = multi_sector_case(sectors, sequence, snr=30.0, asperities=[(1, 2, -24, 40, 45.0)])
+    assert records[0]["missing"] == [False, False, False]
+    assert records[1]["missing"] == [False, False, True]
+    assert records[1]["skew"] == records[0]["skew"]
+    truth = stimulus["sectors"][1]["data"][2]
+    assert np.mean(records[1]["decisions"][2][8:-8] != truth[8:-8]) < 0.01
+
+
+# Double-precision model
+def test_float_equalizer_identity():
+    rng = np.random.default_rng(5)
+    bits = rng.integers(0, 2, 64 + 16)
+    y, erase, n_bits = eq_words(2 * bits - 1, 32)
+    equalizer = float_path.FloatEqualizer(1, 2, 2)
+    result = equalizer.sector(y.astype(float), erase, n_bits, 0, eq_settings(2, 2))
+    assert np.allclose(result["z"][0], 32 * (2 * bits[8:8 + n_bits] - 1))
+    assert result["err_energy"][0] == 0
+
+
+def test_float_angle_and_interpolator():
+    assert abs(float_path.float_angle(100, 50)[0] * 1024 - 302.2) < 0.1
+    assert float_path.float_angle(-50, 100)[1] == 1
+    assert abs(float_path.lagrange([-1.0, 0.0, 1.0, 8.0], 0.5) - 0.125) < 1e-12
+
+
+def test_float_path_records():
+    c = chan.Channel(skew=[0, 20, 40], snr_db=40, rate=0.9375, phase=0.3)
+    stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=3)
+    cfg = sample_path.make_cfg()
+    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+    settings["det"] = dict(sector_bits=1024)
+    records = float_path.run_float_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
+                                               [settings])
+    assert records[0]["kind"] == "ok"
+    assert records[0]["z"].dtype == np.float64
+    assert records[0]["z"].shape == (3, 1024)
+
+
+def run_all():
+    tests = [(name, func) for name, func in list(globals().items()) if name.startswith("test_") and callable(func)]
+    passed = failed = 0
+    for name, func in tests:
+        print(f"running {name}", flush=True)
+        try:
+            func()
+        except Exception:
+            failed += 1
+            print(f"FAIL {name}")
+            traceback.print_exc(limit=2)
+        else:
+            passed += 1
+            print(f"ok   {name}")
+    print(f"{passed} passed, {failed} failed")
+    return failed
+
+
+if __name__ == "__main__":
+    sys.exit(1 if run_all() else 0)
