@@ -105,9 +105,11 @@ Because readers lag each other by up to 64 bits, the formatter times both for
 the whole head, as follows.
 
 * The sector pulse is a single clock. It is asserted when the latest reader is
-  inside the preamble, at least 128 preamble bits before that reader's sync
-  mark. The earliest reader is then at most 64 bits further on. The default
-  preamble is 256 bits.
+  inside the preamble, at least 208 preamble bits before that reader's sync
+  mark. The earliest reader is then at most 64 bits further on, so its mark
+  comes at least 144 bits after the pulse, which is after acquisition and after
+  the sync search opens (128 bits by default). The default preamble is 256
+  bits.
 * The read gate rises before or with the sector pulse. It must not fall before
   the latest reader has passed the last data bit by 16 bits, so the postamble
   is at least 80 bits when measured at the earliest reader.
