@@ -1,0 +1,700 @@
+// Scheduler and sector buffer handoff proofs
+
+module sol_handoff_formal
+  import sol_pkg::*;
+  import sol_itc_pkg::*;
+#(
+    parameter sol_cfg_t CFG = SOL_CFG,
+    parameter bit BUFFER = 1'b0,
+    parameter int unsigned SECTOR_BITS = 64,
+    parameter int unsigned FILL_CLOCKS = 2,
+    parameter int unsigned PASS_MAX = 6,
+    parameter int unsigned SEND_MAX = 4,
+    parameter int unsigned VERDICT_MAX = 4,
+    parameter int unsigned DESC_MAX = 3,
+    parameter int unsigned SLOT_BOUND = 120,
+    parameter int unsigned TAG_BOUND = 200
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pulse_pick,
+    input logic                       gate_pick,
+    input logic                       sync_pick,
+    input logic         [        1:0] outcome_pick,
+    input logic                       missing_pick,
+    input logic                       first_pick,
+    input logic                       valid_pick,
+    input logic                       abort_pick,
+    input logic                       desc_pick,
+    input sol_det_set_t               det_pick,
+    input logic                       done_pick,
+    input logic                       changed_pick,
+    input logic                       ready_pick,
+    input logic                       sent_pick,
+    input logic                       out_pick,
+    input logic         [  POS_W-4:0] beat_pick,
+    input logic                       ext_pick,
+    input logic                       ext_last_pick,
+    input logic         [ SLOT_W-1:0] ext_slot_pick,
+    input logic                       verdict_pick,
+    input logic                       junk_pick,
+    input logic                       pass_pick,
+    input logic         [  TAG_W-1:0] junk_tag,
+    input logic         [ROUND_W-1:0] junk_round,
+    input logic                       quiet_pick,
+    input logic                       track_pick
+);
+
+  localparam int unsigned NTRK = CFG.TRACKS;
+  localparam int unsigned NWIN = CFG.WINDOWS;
+  localparam int unsigned BEATS = SECTOR_BITS / BEAT_LLRS;
+  localparam int unsigned ACQ_DEPTH = 4;
+  localparam int unsigned ACQ_PTR_W = $clog2(ACQ_DEPTH) + 1;
+  localparam int unsigned TAKEN_DEPTH = 4;
+  localparam int unsigned TAKEN_PTR_W = $clog2(TAKEN_DEPTH) + 1;
+  localparam int unsigned MAX_PASSES = 8;
+  localparam int unsigned FILL_W = $clog2(FILL_CLOCKS + 1);
+  localparam int unsigned WAIT_W = 4;
+  localparam int unsigned AGE_W = 9;
+  localparam int unsigned ONE_DEPTH = 7;
+  localparam logic [1:0] OUTCOME_FAIL = 2'd2;
+  localparam logic [1:0] OUTCOME_ABORT = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // Reset and quiet phase
+
+  logic started = 1'b0;
+  logic quiet;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started)
+      assume (!rst_n);
+      else assume (rst_n);
+  end
+`endif
+
+  // Stop new sectors for good once the solver picks the quiet phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet <= 1'b0;
+    else if (quiet_pick) quiet <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units and their connections
+
+  logic sector_pulse, read_gate;
+  sol_sync_evt_t sync_evt;
+  sol_wr_req_t [NTRK-1:0] wr;
+  sol_eq_desc_t [NTRK-1:0] eq_desc;
+  sol_set_t set;
+  sol_iti_taps_t [NTRK-1:0] iti_taps;
+  logic [NTRK-1:0] iti_taps_valid;
+  sol_fill_t fill;
+  sol_pass_cmd_t pass_cmd;
+  sol_geom_t [SLOTS-1:0] geom;
+  sol_slot_state_e [SLOTS-1:0] slot_state;
+  logic [SLOTS-1:0][TAG_W-1:0] slot_tag;
+  logic [SLOTS-1:0][ROUND_W-1:0] slot_round;
+  sol_pass_rsp_t [NTRK-1:0] pass_rsp;
+  sol_pass_desc_t pass_desc;
+  sol_send_t [NTRK-1:0] send;
+  logic [NTRK-1:0] send_ready, sent;
+  sol_verdict_t [NTRK-1:0] verdict;
+  sol_stat_t stat;
+  logic stat_valid;
+  sol_itc_evt_t evt;
+
+  assign iti_taps = '0;
+  assign iti_taps_valid = '0;
+
+  sol_itc #(
+      .CFG(CFG)
+  ) u_itc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sector_pulse  (sector_pulse),
+      .read_gate     (read_gate),
+      .sync_evt      (sync_evt),
+      .wr            (wr),
+      .eq_desc       (eq_desc),
+      .set           (set),
+      .iti_taps      (iti_taps),
+      .iti_taps_valid(iti_taps_valid),
+      .fill          (fill),
+      .pass_cmd      (pass_cmd),
+      .geom          (geom),
+      .slot_state    (slot_state),
+      .slot_tag      (slot_tag),
+      .slot_round    (slot_round),
+      .pass_rsp      (pass_rsp),
+      .pass_desc     (pass_desc),
+      .send          (send),
+      .send_ready    (send_ready),
+      .sent          (sent),
+      .verdict       (verdict),
+      .stat          (stat),
+      .stat_valid    (stat_valid),
+      .evt           (evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Acquisition queue mirror
+
+  logic [ACQ_PTR_W-1:0] acq_head, acq_resolved, acq_tail;
+  logic [ACQ_DEPTH-1:0] acq_good;
+  logic acq_push, acq_room, acq_head_good, acq_resolve, bad_pop, fill_abort_q;
+  logic [TAG_W-1:0] tag_count;
+
+  // A failed sector leaves the scheduler queue one clock before its event pulse, so the mirror lags
+  assign bad_pop = evt.sync_fail || (evt.aborted && !fill_abort_q);
+  assign acq_room = (acq_tail - acq_head) < ACQ_PTR_W'(ACQ_DEPTH);
+  assign acq_head_good = (acq_head != acq_resolved) && acq_good[acq_head[ACQ_PTR_W-2:0]];
+  assign acq_resolve = (acq_resolved != acq_tail) && (sync_pick || quiet);
+
+  always_comb begin
+    read_gate = gate_pick;
+    sector_pulse = pulse_pick && (!gate_pick || (acq_room && !quiet));
+    acq_push = sector_pulse && read_gate;
+    sync_evt = '0;
+    sync_evt.valid = acq_resolve;
+    sync_evt.sync_fail = !quiet && (outcome_pick == OUTCOME_FAIL);
+    sync_evt.aborted = !quiet && (outcome_pick == OUTCOME_ABORT);
+    sync_evt.missing = {NREADERS{missing_pick}};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writer stream
+
+  logic wr_busy, wr_first, wr_valid, wr_last, wr_abort, desc_wait;
+  logic [FILL_W-1:0] wr_count;
+  logic [WAIT_W-1:0] desc_count;
+  sol_det_set_t det_q, det_now;
+
+  always_comb begin
+    wr_first = started && rst_n && !wr_busy && !desc_wait && acq_head_good && (first_pick || quiet);
+    wr_abort = wr_busy && abort_pick && !quiet;
+    wr_valid = wr_first || (wr_busy && !wr_abort && (valid_pick || quiet));
+    wr_last = wr_busy && wr_valid && (32'(wr_count) == FILL_CLOCKS - 1);
+
+    det_now = wr_first ? det_pick : det_q;
+    det_now.sector_bits = POS_W'(SECTOR_BITS);
+
+    for (int t = 0; t < NTRK; t++) begin
+      wr[t] = '0;
+      wr[t].valid = wr_valid;
+      wr[t].first = wr_first;
+      wr[t].last = wr_last;
+      wr[t].aborted = wr_abort;
+      eq_desc[t] = '0;
+      eq_desc[t].valid = (wr_last && desc_pick) ||
+          (desc_wait && (desc_pick || quiet || 32'(desc_count) == DESC_MAX));
+    end
+    set = '0;
+    set.det = det_now;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_count <= '0;
+      acq_head <= '0;
+      acq_resolved <= '0;
+      acq_tail <= '0;
+      acq_good <= '0;
+      fill_abort_q <= 1'b0;
+      wr_busy <= 1'b0;
+      wr_count <= '0;
+      desc_wait <= 1'b0;
+      desc_count <= '0;
+      det_q <= '0;
+    end else begin
+      fill_abort_q <= wr_abort && fill.valid;
+
+      // Track the sectors in acquisition
+      if (acq_push) begin
+        tag_count <= tag_count + 1'b1;
+        acq_tail  <= acq_tail + 1'b1;
+      end
+      if (acq_resolve) begin
+        acq_resolved <= acq_resolved + 1'b1;
+        acq_good[acq_resolved[ACQ_PTR_W-2:0]] <= !sync_evt.sync_fail && !sync_evt.aborted;
+      end
+      if (wr_first || bad_pop) begin
+        acq_head <= acq_head + 1'b1;
+      end
+
+      // Stream exactly FILL_CLOCKS valid clocks per sector
+      if (wr_first) begin
+        wr_busy  <= 1'b1;
+        wr_count <= FILL_W'(1);
+        det_q    <= det_pick;
+      end else if (wr_abort || wr_last) begin
+        wr_busy <= 1'b0;
+      end else if (wr_valid) begin
+        wr_count <= wr_count + 1'b1;
+      end
+
+      // Deliver the equalizer descriptor within DESC_MAX clocks of the last bit
+      if (wr_last && !eq_desc[0].valid) begin
+        desc_wait  <= 1'b1;
+        desc_count <= '0;
+      end else if (desc_wait) begin
+        desc_count <= desc_count + 1'b1;
+        if (eq_desc[0].valid) desc_wait <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sink of the send commands
+
+  typedef struct packed {
+    logic               one_beat;
+    logic [SLOT_W-1:0]  slot;
+    logic [TAG_W-1:0]   tag;
+    logic [ROUND_W-1:0] round;
+  } taken_t;
+
+  taken_t [TAKEN_DEPTH-1:0] taken;
+  logic [TAKEN_PTR_W-1:0] taken_rd, taken_wr;
+  logic [WAIT_W-1:0] sent_wait;
+  logic take, taken_any;
+  taken_t taken_head, take_entry;
+  logic vq_full;
+
+  always_comb begin
+    taken_any = (taken_rd != taken_wr);
+    taken_head = taken[taken_rd[TAKEN_PTR_W-2:0]];
+    send_ready = '0;
+    send_ready[0] = ready_pick || quiet;
+    take = send[0].valid && send_ready[0];
+    take_entry.one_beat = send[0].one_beat;
+    take_entry.slot = send[0].slot;
+    take_entry.tag = send[0].user.tag;
+    take_entry.round = send[0].user.round;
+    sent = '0;
+    sent[0] = taken_any && (taken_head.one_beat || !vq_full) &&
+        (sent_pick || (quiet && 32'(sent_wait) >= SEND_MAX));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_rd  <= '0;
+      taken_wr  <= '0;
+      sent_wait <= '0;
+    end else begin
+      if (take) begin
+        taken_wr <= taken_wr + 1'b1;
+      end
+      if (sent[0]) begin
+        taken_rd  <= taken_rd + 1'b1;
+        sent_wait <= '0;
+      end else if (taken_any && sent_wait != '1) begin
+        sent_wait <= sent_wait + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      taken[taken_wr[TAKEN_PTR_W-2:0]] <= take_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decoder verdicts, one per sent data message and junk in between
+
+  logic [TAKEN_DEPTH-1:0][TAG_W+ROUND_W-1:0] vq;
+  logic [TAKEN_PTR_W-1:0] vq_rd, vq_wr;
+  logic [WAIT_W-1:0] verdict_wait;
+  logic vq_any, vq_push, vq_pop;
+
+  always_comb begin
+    vq_any = (vq_rd != vq_wr);
+    vq_full = (vq_wr - vq_rd) == TAKEN_PTR_W'(TAKEN_DEPTH);
+    vq_push = sent[0] && !taken_head.one_beat;
+    vq_pop = vq_any && (verdict_pick || (quiet && 32'(verdict_wait) >= VERDICT_MAX));
+    verdict = '0;
+    verdict[0].valid = vq_pop || (junk_pick && !quiet);
+    {verdict[0].tag, verdict[0].round} = vq_pop ? vq[vq_rd[TAKEN_PTR_W-2:0]] :
+        {junk_tag, junk_round};
+    verdict[0].pass = pass_pick;
+    verdict[0].full = !pass_pick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vq_rd <= '0;
+      vq_wr <= '0;
+      verdict_wait <= '0;
+    end else begin
+      if (vq_push) vq_wr <= vq_wr + 1'b1;
+      if (vq_pop) begin
+        vq_rd <= vq_rd + 1'b1;
+        verdict_wait <= '0;
+      end else if (vq_any && verdict_wait != '1) begin
+        verdict_wait <= verdict_wait + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vq_push) vq[vq_wr[TAKEN_PTR_W-2:0]] <= {taken_head.tag, taken_head.round};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass engine responses
+
+  logic pass_busy;
+  logic [SLOT_W-1:0] pass_slot;
+
+  if (BUFFER) begin : g_buffer
+
+    sol_lane_rd_t [NWIN-1:0] rd, rd_late;
+    sol_wb_t [NWIN-1:0] wb;
+    sol_out_req_t out_req;
+    sol_out_rsp_t out_rsp;
+    sol_ext_wr_t ext_wr;
+    logic [SLOTS-1:0] dec_valid;
+    sol_pass_rsp_t buffer_rsp;
+
+    sol_sbuf #(
+        .CFG(CFG)
+    ) u_sbuf (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr        (wr[0]),
+        .fill      (fill),
+        .pass_cmd  (pass_cmd),
+        .geom      (geom),
+        .slot_state(slot_state),
+        .rd        (rd),
+        .rd_late   (rd_late),
+        .wb        (wb),
+        .pass_rsp  (buffer_rsp),
+        .out_req   (out_req),
+        .out_rsp   (out_rsp),
+        .ext_wr    (ext_wr),
+        .dec_valid (dec_valid)
+    );
+
+    // Return one write-back per segment entry, one clock after its late copy
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wb <= '0;
+      end else begin
+        for (int w = 0; w < NWIN; w++) begin
+          wb[w] <= '0;
+          wb[w].valid <= rd_late[w].valid && !rd_late[w].head && !rd_late[w].tail &&
+              !rd_late[w].void_pos;
+          wb[w].changed <= changed_pick;
+        end
+      end
+    end
+
+    always_comb begin
+      pass_rsp = '0;
+      pass_rsp[0] = buffer_rsp;
+      pass_busy = u_sbuf.pass_busy;
+      pass_slot = u_sbuf.pass_slot;
+
+      // Read the oldest taken data message, and write verdict beats to any slot
+      out_req = '0;
+      out_req.valid = out_pick && taken_any && !taken_head.one_beat;
+      out_req.slot = taken_head.slot;
+      out_req.beat = (32'(beat_pick) < BEATS) ? beat_pick : '0;
+      ext_wr = '0;
+      ext_wr.valid = ext_pick;
+      ext_wr.last = ext_last_pick;
+      ext_wr.slot = (32'(ext_slot_pick) < SLOTS) ? ext_slot_pick : '0;
+    end
+
+  end else begin : g_abstract
+
+    logic [WAIT_W-1:0] pass_count;
+
+    // Answer every pass start within PASS_MAX clocks
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pass_busy  <= 1'b0;
+        pass_slot  <= '0;
+        pass_count <= '0;
+      end else if (pass_cmd.start) begin
+        pass_busy  <= 1'b1;
+        pass_slot  <= pass_cmd.slot;
+        pass_count <= '0;
+      end else if (pass_rsp[0].done) begin
+        pass_busy <= 1'b0;
+      end else if (pass_busy) begin
+        pass_count <= pass_count + 1'b1;
+      end
+    end
+
+    always_comb begin
+      pass_rsp = '0;
+      pass_rsp[0].done = pass_busy && !pass_cmd.start &&
+          (done_pick || 32'(pass_count) >= PASS_MAX - 1);
+      pass_rsp[0].changed = changed_pick;
+    end
+
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference counts
+
+  logic [TAG_W-1:0] next_tag;
+  logic [SLOTS-1:0][PASS_W:0] passes, round_passes;
+  logic [SLOTS-1:0][ROUND_W-1:0] round_sent;
+  logic [SLOTS-1:0][  TAG_W-1:0] tag_sent;
+  logic [SLOTS-1:0][PASS_W-1:0] budget_otf, budget_total, budget_round;
+  logic [SLOTS-1:0][ROUND_W-1:0] round_mirror;
+  sol_slot_state_e [SLOTS-1:0] state_q;
+  logic tracked, tracked_left;
+  logic [TAG_W-1:0] tracked_tag;
+  logic [1:0] tracked_count;
+  logic [AGE_W-1:0] tracked_age;
+  logic [SLOTS-1:0][AGE_W-1:0] slot_age;
+  logic round0_take, covers_tracked;
+  logic [TAG_W-1:0] take_count;
+
+  function automatic logic [PASS_W-1:0] clamp_passes(logic [PASS_W-1:0] value);
+    if (value == '0) return PASS_W'(1);
+    if (32'(value) > MAX_PASSES) return PASS_W'(MAX_PASSES);
+    return value;
+  endfunction
+
+  always_comb begin
+    round0_take = take && (send[0].one_beat || send[0].user.round == '0);
+    take_count = send[0].one_beat ? send[0].user.count : TAG_W'(1);
+    covers_tracked = round0_take && tracked && ((tracked_tag - send[0].user.tag) < take_count);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tag <= '0;
+      passes <= '0;
+      round_passes <= '0;
+      round_sent <= '0;
+      tag_sent <= '0;
+      budget_otf <= '0;
+      budget_total <= '0;
+      budget_round <= '0;
+      round_mirror <= '0;
+      state_q <= {SLOTS{SLOT_FREE}};
+      tracked <= 1'b0;
+      tracked_tag <= '0;
+      tracked_count <= '0;
+      tracked_age <= '0;
+      slot_age <= '0;
+    end else begin
+      state_q <= slot_state;
+
+      // Advance the expected tag by every round-0 message
+      if (round0_take) begin
+        next_tag <= next_tag + take_count;
+      end
+      if (take && !send[0].one_beat) begin
+        round_sent[send[0].slot] <= send[0].user.round;
+        tag_sent[send[0].slot]   <= send[0].user.tag;
+      end
+
+      // Count passes per slot from allocation, and rounds from WAIT to READY
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_state[s] == SLOT_FILL && state_q[s] != SLOT_FILL) begin
+          passes[s] <= '0;
+          round_passes[s] <= '0;
+          round_mirror[s] <= '0;
+        end
+        if (slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT) begin
+          round_passes[s] <= '0;
+          round_mirror[s] <= round_mirror[s] + 1'b1;
+          budget_round[s] <= clamp_passes(budget_round[s]);
+        end
+      end
+      if (pass_cmd.start) begin
+        passes[pass_cmd.slot] <= passes[pass_cmd.slot] + 1'b1;
+        round_passes[pass_cmd.slot] <= round_passes[pass_cmd.slot] + 1'b1;
+      end
+      if (wr_last && fill.valid) begin
+        budget_otf[fill.slot] <= clamp_passes(det_now.otf_passes);
+        budget_total[fill.slot] <= (32'(det_now.retry_passes) > MAX_PASSES) ?
+            PASS_W'(MAX_PASSES) : det_now.retry_passes;
+        budget_round[fill.slot] <= det_now.retry_round;
+      end
+
+      // Follow one sector, chosen by the solver at its pulse
+      if (acq_push && track_pick && !tracked) begin
+        tracked <= 1'b1;
+        tracked_tag <= tag_count;
+      end
+      if (covers_tracked) begin
+        tracked_count <= tracked_count + 1'b1;
+      end
+      if (tracked && tracked_count == '0 && quiet && tracked_age != '1) begin
+        tracked_age <= tracked_age + 1'b1;
+      end
+
+      // Age every occupied slot from the start of the quiet phase
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!quiet || slot_state[s] == SLOT_FREE ||
+            (slot_state[s] == SLOT_FILL && state_q[s] != SLOT_FILL)) begin
+          slot_age[s] <= '0;
+        end else if (slot_age[s] != '1) begin
+          slot_age[s] <= slot_age[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tracked_left = (tracked_count != '0);
+
+  // ---------------------------------------------------------------------------
+  // Properties
+
+  logic order_ok, count_ok, pushed_ok, round_ok, tracked_once_ok;
+  logic fill_owner_ok, pass_owner_ok, send_owner_ok, taken_owner_ok, owners_apart_ok;
+  logic budget_ok, one_queue_ok, slot_progress_ok, tag_progress_ok;
+  logic buffer_ok;
+  logic [SLOTS-1:0] taken_data_slots;
+  logic [PASS_W:0] start_passes, start_round_passes;
+  logic [PASS_W-1:0] start_round_limit;
+
+  always_comb begin
+    // Round 0 leaves in tag order, and every tag it names was pushed
+    order_ok = !round0_take || (send[0].user.tag == next_tag);
+    count_ok = !(take && send[0].one_beat) || (send[0].user.count != '0);
+    pushed_ok = !round0_take || ((tag_count - next_tag) >= take_count);
+
+    // Retry rounds follow their own round 0 one by one
+    round_ok = !(take && !send[0].one_beat && send[0].user.round != '0) ||
+        (send[0].user.round == round_sent[send[0].slot] + 1'b1 &&
+         send[0].user.tag == tag_sent[send[0].slot]);
+    tracked_once_ok = !(covers_tracked && tracked_left);
+
+    // One stage per slot
+    taken_data_slots = '0;
+    for (int i = 0; i < TAKEN_DEPTH; i++) begin
+      if (TAKEN_PTR_W'(i) < TAKEN_PTR_W'(taken_wr - taken_rd)) begin
+        if (!taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].one_beat) begin
+          taken_data_slots[taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].slot] = 1'b1;
+        end
+      end
+    end
+    fill_owner_ok = !fill.valid || (slot_state[fill.slot] == SLOT_FILL);
+    pass_owner_ok = !pass_busy || pass_cmd.start || (slot_state[pass_slot] == SLOT_ITER);
+    send_owner_ok = !(send[0].valid && !send[0].one_beat) ||
+        (slot_state[send[0].slot] == SLOT_SEND);
+    taken_owner_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (taken_data_slots[s] && slot_state[s] != SLOT_SEND) taken_owner_ok = 1'b0;
+    end
+    owners_apart_ok = !(fill.valid && pass_busy && fill.slot == pass_slot) &&
+        !(fill.valid && taken_data_slots[fill.slot]) &&
+        !(pass_busy && !pass_cmd.start && taken_data_slots[pass_slot]);
+
+    // Passes per round and per sector stay inside the budget
+    start_passes = passes[pass_cmd.slot];
+    start_round_passes = round_passes[pass_cmd.slot];
+    start_round_limit = (round_mirror[pass_cmd.slot] == '0) ? budget_otf[pass_cmd.slot] :
+        budget_round[pass_cmd.slot];
+    budget_ok = !pass_cmd.start ||
+        (32'(start_round_passes) < 32'(start_round_limit) && 32'(start_passes) < MAX_PASSES &&
+         (round_mirror[pass_cmd.slot] == '0 || start_passes < budget_total[pass_cmd.slot]));
+
+    // A one-beat sector never finds its queue full
+    one_queue_ok = !(u_itc.u_msg.one_push && !u_itc.u_msg.one_merge &&
+                     32'(u_itc.u_msg.one_level) >= ONE_DEPTH);
+
+    // Bounded progress once no new sector arrives
+    slot_progress_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (32'(slot_age[s]) >= SLOT_BOUND) slot_progress_ok = 1'b0;
+    end
+    tag_progress_ok = 32'(tracked_age) < TAG_BOUND;
+  end
+
+  if (BUFFER) begin : g_buffer_check
+    logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use;
+
+    // Every request of a buffer port goes to a slot in its own state, and one stage uses a slot
+    always_comb begin
+      buffer_ok = 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        writer_use[s] = g_buffer.u_sbuf.wr_write && g_buffer.u_sbuf.wr_slot_now == SLOT_W'(s);
+        pass_use[s] = g_buffer.u_sbuf.pass_busy && g_buffer.u_sbuf.pass_slot == SLOT_W'(s) &&
+            (g_buffer.u_sbuf.pass_rd || g_buffer.u_sbuf.prefetch_rd ||
+             (g_buffer.u_sbuf.pend_valid != '0));
+        out_use[s] = g_buffer.u_sbuf.out1_valid && g_buffer.u_sbuf.out1_slot == SLOT_W'(s);
+        verdict_use[s] = g_buffer.u_sbuf.ext_pend && g_buffer.u_sbuf.ext_slot == SLOT_W'(s);
+        if (writer_use[s] && slot_state[s] != SLOT_FILL) buffer_ok = 1'b0;
+        if (out_use[s] && slot_state[s] != SLOT_SEND) buffer_ok = 1'b0;
+        if (verdict_use[s] && !(slot_state[s] inside {SLOT_SEND, SLOT_WAIT})) buffer_ok = 1'b0;
+        if (32'(writer_use[s]) + 32'(pass_use[s]) + 32'(out_use[s] || verdict_use[s]) > 1) begin
+          buffer_ok = 1'b0;
+        end
+      end
+      if (g_buffer.u_sbuf.pass_cmd.start && g_buffer.u_sbuf.pass_busy) buffer_ok = 1'b0;
+    end
+  end else begin : g_no_buffer_check
+    assign buffer_ok = 1'b1;
+  end
+
+`ifdef FORMAL
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+`ifdef CHECK_ORDER
+      assert (order_ok);
+      assert (count_ok);
+      assert (pushed_ok);
+      assert (round_ok);
+      assert (tracked_once_ok);
+      assert (one_queue_ok);
+`endif
+`ifdef CHECK_OWNER
+      assert (fill_owner_ok);
+      assert (pass_owner_ok);
+      assert (send_owner_ok);
+      assert (taken_owner_ok);
+      assert (owners_apart_ok);
+`endif
+`ifdef CHECK_BUFFER
+      assert (buffer_ok);
+`endif
+`ifdef CHECK_BUDGET
+      assert (budget_ok);
+`endif
+`ifdef CHECK_PROGRESS
+      assert (slot_progress_ok);
+      assert (tag_progress_ok);
+`endif
+    end
+  end
+`else
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  else $error("handoff: round-0 message out of tag order");
+  assert property (@(posedge clk) disable iff (!rst_n) count_ok)
+  else $error("handoff: one-beat message with count 0");
+  assert property (@(posedge clk) disable iff (!rst_n) pushed_ok)
+  else $error("handoff: message names a tag that was never pushed");
+  assert property (@(posedge clk) disable iff (!rst_n) round_ok)
+  else $error("handoff: retry round out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) tracked_once_ok)
+  else $error("handoff: tracked sector left twice");
+  assert property (@(posedge clk) disable iff (!rst_n) one_queue_ok)
+  else $error("handoff: one-beat queue full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_owner_ok && pass_owner_ok && send_owner_ok && taken_owner_ok && owners_apart_ok)
+  else $error("handoff: slot owned outside its state");
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_ok)
+  else $error("handoff: buffer port used outside its slot state");
+  assert property (@(posedge clk) disable iff (!rst_n) budget_ok)
+  else $error("handoff: pass past its budget");
+  assert property (@(posedge clk) disable iff (!rst_n) slot_progress_ok && tag_progress_ok)
+  else $error("handoff: no progress within the bound");
+`endif
+
+endmodule
