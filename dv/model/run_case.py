@@ -1,0 +1,419 @@
+"""Stimulus and expected messages for one top-level test case"""
+
+import argparse
+import copy
+import json
+import os
+import sys
+import time
+
+import numpy as np
+import yaml
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+    __package__ = "dv.model"
+
+from . import chan as channel  # noqa: E402
+from . import detect, messages  # noqa: E402
+from . import sample_path  # noqa: E402
+
+RESET_LINES = 8
+IDLE_LINES = 600
+APB_SPACING = 3
+APB_MARGIN = 12
+ARM_SETTLE = 4
+DRAIN_CLOCKS = 3000
+TIMEOUT_FACTOR = 3
+
+CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTOR_BITS=36864)
+
+ARM = 0x010
+ID = 0x000
+ID_VALUE = 0x534F0100
+DET_LLR = 0x164
+IRQ_ENABLE = 0x024
+TRACK_BASE = 0x400
+TRACK_STRIDE = 0x200
+
+SLOTS = 3
+
+OP_WRITE = 0
+OP_CHECK = 1
+
+
+def log(message):
+    print(f"run_case: {message}", flush=True)
+
+
+# Shadow set at reset, as the register map gives it
+def reset_settings(cfg):
+    readers, tracks, mem = cfg["READERS"], cfg["TRACKS"], cfg["ISI_MEM"]
+    eq = []
+    for t in range(tracks):
+        taps = np.zeros((readers, 10), dtype=np.int64)
+        taps[min(t, readers - 1), 4] = 0x100
+        target = np.zeros(mem, dtype=np.int64)
+        target[0] = 0x20
+        target[1] = 0x10
+        eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0, target_freeze=0))
+    iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
+    return dict(
+        fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+                baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
+        itr=dict(step=0x11111, nominal=[0x20, 0x30, 0x10], kp_shift=4, ki_shift=6, loop_freeze=0, acq_enable=1),
+        sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
+        eq=eq,
+        iti=iti,
+        det=dict(sector_bits=0x800, llr_scale=0x10, otf_passes=8, retry_passes=8, retry_round=2, retry_enable=0),
+    )
+
+
+def u(value, width):
+    return int(value) & ((1 << width) - 1)
+
+
+def register_image(cfg, settings):
+    """Every shadow register as address -> value."""
+    fe, itr, sync, det = settings["fe"], settings["itr"], settings["sync"], settings["det"]
+    regs = {
+        0x100: u(fe["gain"], 12) | u(fe["gain_shift"], 4) << 16 | u(fe["gain_freeze"], 1) << 24,
+        0x104: u(fe["baseline"], 8) | u(fe["baseline_shift"], 4) << 16 | u(fe["baseline_freeze"], 1) << 24,
+        0x108: u(fe["asym"], 8),
+        0x10C: u(fe["ta_threshold"], 10) | u(fe["ta_hangover"], 10) << 16 | u(fe["ta_enable"], 1) << 31,
+        0x120: u(itr["step"], 18),
+        0x124: u(itr["nominal"][0], 8) | u(itr["nominal"][1], 8) << 8 | u(itr["nominal"][2], 8) << 16,
+        0x128: (u(itr["kp_shift"], 4) | u(itr["ki_shift"], 4) << 8 | u(itr["loop_freeze"], 1) << 16
+                | u(itr["acq_enable"], 1) << 24),
+        0x140: u(sync["pattern"], 16),
+        0x144: u(sync["threshold"], 2),
+        0x148: u(sync["open"], 10) | u(sync["window"], 10) << 16,
+        0x160: u(det["sector_bits"], 16),
+        0x164: u(det["llr_scale"], 8),
+        0x168: (u(det["otf_passes"], 4) | u(det["retry_passes"], 4) << 8 | u(det["retry_round"], 4) << 16
+                | u(det["retry_enable"], 1) << 24),
+    }
+    for t in range(cfg["TRACKS"]):
+        base = TRACK_BASE + TRACK_STRIDE * t
+        eq, iti = settings["eq"][t], settings["iti"][t]
+        taps = np.asarray(eq["taps"]).reshape(cfg["READERS"], 10)
+        for r in range(cfg["READERS"]):
+            for k in range(10):
+                regs[base + 0x40 * r + 4 * k] = u(taps[r][k], 10)
+        for m in range(cfg["ISI_MEM"]):
+            regs[base + 0x100 + 4 * m] = u(eq["target"][m], 8)
+        regs[base + 0x120] = (u(eq["tap_shift"], 4) | u(eq["target_shift"], 4) << 8 | u(eq["tap_freeze"], 1) << 16
+                              | u(eq["target_freeze"], 1) << 17)
+        iti_taps = np.asarray(iti["taps"]).reshape(2, 5)
+        for n in range(2):
+            for k in range(5):
+                regs[base + 0x140 + 0x20 * n + 4 * k] = u(iti_taps[n][k], 8)
+        regs[base + 0x180] = u(iti["shift"], 4) | u(iti["freeze"], 1) << 16 | u(iti["load"], 1) << 24
+    return regs
+
+
+class ApbScript:
+    def __init__(self):
+        self.lines = []
+        self.next_free = 0
+
+    def access(self, cycle, op, addr, data=0, mask=0xFFFFFFFF):
+        cycle = max(cycle, self.next_free)
+        self.lines.append(f"{cycle} {op} {addr:03x} {data & 0xFFFFFFFF:08x} {mask:08x}")
+        self.next_free = cycle + APB_SPACING
+        return cycle
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            handle.write("\n".join(self.lines) + ("\n" if self.lines else ""))
+
+
+def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, label):
+    """Write the registers that differ from the shadow set, then arm, all before the pulse."""
+    wanted = register_image(cfg, settings)
+    changed = [(addr, value) for addr, value in sorted(wanted.items()) if shadow_regs.get(addr) != value]
+    start = max(earliest, script.next_free)
+    finish = start + APB_SPACING * (len(changed) + 1) + 2
+    if finish + APB_MARGIN > pulse_line:
+        raise ValueError(f"{label}: {len(changed)} register writes do not fit before the pulse at line {pulse_line}")
+    cycle = start
+    for addr, value in changed:
+        cycle = script.access(cycle, OP_WRITE, addr, value)
+        shadow_regs[addr] = value
+    script.access(cycle, OP_WRITE, ARM, 1)
+    return len(changed)
+
+
+def channel_from_case(cfg, case):
+    fields = dict(case.get("channel", {}))
+    fields.setdefault("readers", cfg["READERS"])
+    fields.setdefault("tracks", cfg["TRACKS"])
+    asperities = [tuple(item) for item in fields.pop("asperities", [])]
+    chan = channel.Channel(**fields)
+    chan.asperities = asperities
+    return chan
+
+
+def sectors_from_case(case):
+    defaults = dict(case.get("sector", {}))
+    sectors = []
+    for entry in case.get("sectors", [{}]):
+        fields = dict(defaults)
+        fields.update(entry or {})
+        fields.pop("settings", None)
+        sectors.append(channel.Sector(**fields))
+    return sectors
+
+
+def sector_settings(cfg, case, chan, sectors):
+    """Full shadow set for every sector, or None where the case leaves the pulse unarmed."""
+    base = reset_settings(cfg)
+    if case.get("matched", True):
+        base = sample_path.merge(base, channel.matched_settings(chan, mem=cfg["ISI_MEM"]))
+    base = sample_path.merge(base, case.get("settings", {}))
+    result = []
+    current = base
+    entries = case.get("sectors", [{}])
+    for index, sector in enumerate(sectors):
+        entry = (entries[index] or {}) if index < len(entries) else {}
+        update = entry.get("settings", {})
+        if update == "unarmed":
+            result.append(None)
+            continue
+        current = sample_path.merge(current, update)
+        current["det"]["sector_bits"] = sector.n
+        result.append(copy.deepcopy(current))
+    return result
+
+
+def detect_records(cfg, records, tag_start, gates):
+    """Run the detection model on every sector record and give the round-0 outcomes in tag order."""
+    outcomes = []
+    tag = tag_start
+    for record, gate in zip(records, gates):
+        if not gate:
+            continue
+        kind = record["kind"]
+        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record)
+        if kind == "ok":
+            sector = dict(n=record["n"], z=np.asarray(record["z"]), erase=np.asarray(record["erase"]),
+                          target=np.asarray(record["target"]).reshape(cfg["TRACKS"], cfg["ISI_MEM"]),
+                          det=record["det"], iti=[np.asarray(x["taps"]).reshape(2, 5) for x in record["iti"]],
+                          sync_pattern=record["sync_pattern"])
+            started = time.time()
+            result = detect.detect_sector(cfg, sector)
+            outcome["l_out"] = result["l_out"]
+            outcome["trace"] = result["trace"]
+            outcome["passes"] = result["passes"]
+            log(f"tag {tag}: {record['n']} bits, {result['passes']} passes, "
+                f"{time.time() - started:.1f} s")
+        else:
+            log(f"tag {tag}: {kind}")
+        outcomes.append(outcome)
+        tag += 1
+    return outcomes
+
+
+def write_traces(cfg, outcomes, out_dir):
+    """Row outputs and column write-backs of every pass, per lane in segment order."""
+    mask = (1 << cfg["LLR_W"]) - 1
+    for t in range(cfg["TRACKS"]):
+        with open(os.path.join(out_dir, f"row_t{t}.txt"), "w") as row_file, \
+                open(os.path.join(out_dir, f"wb_t{t}.txt"), "w") as wb_file, \
+                open(os.path.join(out_dir, f"row_in_t{t}.txt"), "w") as in_file:
+            for outcome in outcomes:
+                if outcome["kind"] != "ok":
+                    continue
+                n = outcome["record"]["n"]
+                seg = detect.SUB_BLOCK * detect.segment_size(cfg, n)
+                apri_mask = (1 << (cfg["LLR_W"] + 1)) - 1
+                for result in outcome["trace"]:
+                    row_in = result["row_in"]
+                    for e in range(row_in["z"].shape[2]):
+                        for w in range(cfg["WINDOWS"]):
+                            word = (int(row_in["erase"][t, w, e]) << (detect.EQ_W + cfg["LLR_W"] + 1)
+                                    | (int(row_in["z"][t, w, e]) & 0xFF) << (cfg["LLR_W"] + 1)
+                                    | (int(row_in["apriori"][t, w, e]) & apri_mask))
+                            in_file.write(f"{w} {word:x}\n")
+                    for w in range(cfg["WINDOWS"]):
+                        for p in range(seg * w, min(seg * (w + 1), n)):
+                            row_file.write(f"{w} {int(result['le_row'][t, p]) & mask:x}\n")
+                            wb = (int(result["le_col"][t, p]) & mask) << cfg["LLR_W"] | (int(result["l_out"][t, p]) & mask)
+                            wb_file.write(f"{w} {wb:x}\n")
+
+
+def bit_errors(outcomes, truth):
+    report = []
+    for outcome, sector_truth in zip(outcomes, truth):
+        if outcome["kind"] != "ok":
+            continue
+        decided = (outcome["l_out"] > 0).astype(np.int64)
+        data = np.asarray(sector_truth["data"])[:, :decided.shape[1]]
+        report.append(int((decided != data).sum()))
+    return report
+
+
+def build(case_path, out_dir, overrides=None, seed=None):
+    with open(case_path) as handle:
+        case = yaml.safe_load(handle) or {}
+    cfg = dict(CFG_DEFAULT)
+    cfg.update(case.get("build", {}))
+    cfg.update(overrides or {})
+    out_dir = os.path.abspath(out_dir)
+    os.makedirs(out_dir, exist_ok=True)
+    seed = int(case.get("seed", 1) if seed is None else seed)
+    log(f"{os.path.basename(case_path)} with {json.dumps(cfg)} seed {seed}")
+
+    # Channel stimulus
+    chan = channel_from_case(cfg, case)
+    sectors = sectors_from_case(case)
+    for sector in sectors:
+        if sector.n < detect.min_sector_bits(cfg):
+            raise ValueError(f"sector of {sector.n} bits is below the minimum for WINDOWS {cfg['WINDOWS']}")
+    generated = channel.generate(chan, sectors, seed=seed)
+    adc = np.asarray(generated["adc"], dtype=np.int64)
+    gate = np.asarray(generated["gate"], dtype=bool)
+    pulse = np.asarray(generated["pulse"], dtype=bool)
+    idle = int(case.get("idle", IDLE_LINES))
+    adc = np.concatenate([np.zeros((idle,) + adc.shape[1:], dtype=np.int64), adc])
+    gate = np.concatenate([np.zeros(idle, dtype=bool), gate])
+    pulse = np.concatenate([np.zeros(idle, dtype=bool), pulse])
+    clocks = adc.shape[0]
+    log(f"{len(sectors)} sectors over {clocks} clocks")
+
+    settings = sector_settings(cfg, case, chan, sectors)
+    pulse_clocks = [int(c) for c in np.flatnonzero(pulse)]
+
+    # Reset in mid-traffic, released right before a chosen pulse
+    reset = case.get("reset")
+    rst_n = np.ones(clocks, dtype=bool)
+    release = None
+    if reset:
+        release = pulse_clocks[int(reset["release_at_sector"])]
+        rst_n[release - int(reset["length"]):release] = False
+
+    # Sample path, before and after a reset
+    script = ApbScript()
+    script.access(RESET_LINES + 1, OP_CHECK, ID, ID_VALUE)
+    shadow_regs = register_image(cfg, reset_settings(cfg))
+    segments = []
+    if release is None:
+        segments.append((0, clocks, list(range(len(pulse_clocks)))))
+    else:
+        split = int(reset["release_at_sector"])
+        segments.append((0, release - int(reset["length"]), list(range(split))))
+        segments.append((release, clocks, list(range(split, len(pulse_clocks)))))
+
+    expected = [[] for _ in range(cfg["TRACKS"])]
+    all_outcomes = []
+    for number, (first, last, indices) in enumerate(segments):
+        after_reset = number > 0
+        if after_reset:
+            shadow_regs = register_image(cfg, reset_settings(cfg))
+        sequence = []
+        for position, index in enumerate(indices):
+            line = RESET_LINES + pulse_clocks[index]
+            entry = settings[index]
+            if after_reset and position == 0:
+                # Hand the sample path the reset values as an explicit set, because the design runs this
+                # sector from the reset bank while an access completes in the same clock.
+                # Write during reset, which must take no effect, then complete one access in the first clock.
+                script.access(line - int(reset["length"]) + 2, OP_WRITE, IRQ_ENABLE, 0x7F)
+                if script.access(line - 1, OP_WRITE, DET_LLR, 0x5A) != line - 1:
+                    raise ValueError("the first access after reset cannot be placed in its clock")
+                script.access(line + 1, OP_CHECK, DET_LLR, 0x5A)
+                script.access(line + 1, OP_CHECK, IRQ_ENABLE, 0)
+                shadow_regs[DET_LLR] = 0x5A
+                sequence.append(reset_settings(cfg))
+                continue
+            if entry is None:
+                sequence.append(None)
+                continue
+            previous = RESET_LINES + (pulse_clocks[index - 1] if position > 0 else first) + ARM_SETTLE
+            count = program_sector(script, cfg, shadow_regs, entry, previous, line, f"sector {index}")
+            log(f"sector {index}: {count} register writes before line {line}")
+            sequence.append(entry)
+        started = time.time()
+        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence)
+        log(f"sample path: {len(records)} records in {time.time() - started:.1f} s")
+        gates = [bool(gate[pulse_clocks[index]]) for index in indices]
+        outcomes = detect_records(cfg, records, 0, gates)
+        if case.get("sink", {}).get("holds_every_slot"):
+            # The sink stalls past the last sector, so the first SLOTS data sectors keep their slots and
+            # every later one overruns.
+            held = 0
+            for outcome in outcomes:
+                if outcome["kind"] == "ok":
+                    held += 1
+                    if held > SLOTS:
+                        outcome["kind"] = "overrun"
+                        log(f"tag {outcome['tag']}: overrun while the sink stalls")
+        all_outcomes.extend(outcomes)
+        per_track = messages.sector_messages(cfg, outcomes)
+        for t in range(cfg["TRACKS"]):
+            if after_reset:
+                expected[t].append("reset")
+            expected[t].extend(per_track[t])
+
+
+    # Stimulus file
+    with open(os.path.join(out_dir, "stim.txt"), "w") as handle:
+        word_bits = 6
+        lanes = adc.shape[2]
+        for _ in range(RESET_LINES):
+            handle.write("0 0 0 0\n")
+        for c in range(clocks):
+            word = 0
+            for r in range(adc.shape[1]):
+                for lane in range(lanes):
+                    word |= (int(adc[c, r, lane]) & 0x3F) << (word_bits * (r * lanes + lane))
+            handle.write(f"{int(rst_n[c]):x} {int(gate[c]):x} {int(pulse[c]):x} {word:x}\n")
+
+    # Expected messages and verdicts
+    for t in range(cfg["TRACKS"]):
+        messages.write_expected(os.path.join(out_dir, f"exp_t{t}.txt"), expected[t])
+        verdicts = []
+        if case.get("verdicts") == "pass":
+            verdicts = [dict(tag=m.tag, round=0, **{"pass": 1}) for m in expected[t]
+                        if m != "reset" and not m.one_beat]
+        messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
+    script.write(os.path.join(out_dir, "apb.txt"))
+    if not reset:
+        write_traces(cfg, all_outcomes, out_dir)
+
+    # Plusargs for the testbench
+    sink = case.get("sink", {})
+    plusargs = [f"+stim={out_dir}/stim.txt", f"+apb={out_dir}/apb.txt", f"+expected={out_dir}",
+                f"+verdicts={out_dir}", f"+traces={out_dir}", f"+ready_pct={int(sink.get('ready_pct', 100))}",
+                f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
+    if "stall_from" in sink:
+        plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
+        plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")
+    with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
+        handle.write(" ".join(plusargs) + "\n")
+
+    # Bit errors against the written data, which the sectors after a reset no longer line up with
+    errors = [] if reset else bit_errors(all_outcomes, generated["sectors"])
+    summary = dict(cfg=cfg, clocks=clocks, sectors=[dict(tag=o["tag"], kind=o["kind"], passes=o.get("passes", 0))
+                                                    for o in all_outcomes], bit_errors=errors)
+    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
+        json.dump(summary, handle, indent=1)
+    log(f"expected messages written to {out_dir}, bit errors per sector {errors}")
+    return summary
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Make stimulus and expected files for one case")
+    parser.add_argument("case")
+    parser.add_argument("out_dir")
+    parser.add_argument("--set", action="append", default=[], help="build field override, e.g. WINDOWS=2")
+    args = parser.parse_args()
+    overrides = {}
+    for item in args.set:
+        key, value = item.split("=")
+        overrides[key.upper()] = int(value)
+    build(args.case, args.out_dir, overrides)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+"""Top-level test runner"""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, ROOT)
+
+from dv.model import run_case  # noqa: E402
+
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
+TB_LIST = [os.path.join("dv", "tb", "tb.f")]
+RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+
+
+def test(name, case, seed=1, build=None, plusargs=""):
+    return dict(name=name, case=case, seed=seed, build=build or {}, plusargs=plusargs)
+
+
+DEFAULT_SUITE = [
+    test("single", "single.yaml"),
+    test("back_to_back", "back_to_back.yaml", seed=2, plusargs="+ready_pct=60"),
+    test("rate_050", "rate_050.yaml", seed=3),
+    test("rate_094", "rate_094.yaml", seed=4),
+    test("skew_limit", "skew_limit.yaml", seed=5),
+    test("asperity", "asperity.yaml", seed=6),
+    test("gate_after_last", "gate_after_last.yaml", seed=7),
+    test("gate_mid", "gate_mid.yaml", seed=8),
+    test("sync_fail", "sync_fail.yaml", seed=9),
+    test("merge_stall", "merge_stall.yaml", seed=10),
+    test("reset_mid", "reset_mid.yaml", seed=11),
+    test("readers_2", "single.yaml", build=dict(READERS=2)),
+    test("readers_4", "single.yaml", build=dict(READERS=4)),
+    test("tracks_1", "single.yaml", build=dict(TRACKS=1)),
+    test("tracks_2", "single.yaml", build=dict(TRACKS=2)),
+    test("isi_mem_2", "single.yaml", build=dict(ISI_MEM=2)),
+    test("isi_mem_3", "single.yaml", build=dict(ISI_MEM=3)),
+    test("windows_2", "single.yaml", build=dict(WINDOWS=2)),
+    test("windows_7", "single.yaml", build=dict(WINDOWS=7)),
+    test("llr_w_5", "single.yaml", build=dict(LLR_W=5)),
+    test("llr_w_7", "single.yaml", build=dict(LLR_W=7)),
+    test("two_pass_w2", "two_pass.yaml", seed=12, build=dict(WINDOWS=2)),
+    test("two_pass_w7", "two_pass.yaml", seed=13, build=dict(WINDOWS=7)),
+    test("two_pass_w8", "two_pass.yaml", seed=14),
+]
+
+LONG_SUITE = [
+    test("full_sector", "full_sector.yaml", seed=20),
+]
+
+
+def log(message):
+    print(f"run_tests: {message}", flush=True)
+
+
+def known_issues():
+    issues = {}
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(":")
+                    issues[name.strip()] = reason.strip()
+    return issues
+
+
+BOUNDARY = []
+
+
+def defines(build):
+    return [f"+define+SOL_{key}={value}" for key, value in sorted(build.items())] + BOUNDARY
+
+
+def simulator_command(entry, out_dir, plusargs):
+    sim = shlex.split(os.environ.get("SIM", ""))
+    if not sim:
+        raise RuntimeError("SIM is not set, run through make")
+    flags = shlex.split(os.environ.get("SIM_FLAGS", ""))
+    random_state = shlex.split(os.environ.get("SIM_RANDOM_FLAGS", ""))
+    return (sim + flags + random_state + defines(entry["build"])
+            + ["-f", TB_LIST[0], "--top", "sol_tb", "--seed", str(entry["seed"])] + plusargs)
+
+
+def verilator_build(entry, build_root):
+    verilator = shlex.split(os.environ.get("VERILATOR", ""))
+    if not verilator:
+        raise RuntimeError("VERILATOR is not set, run through make")
+    key = "_".join(f"{k}{v}" for k, v in sorted(entry["build"].items())) or "default"
+    key += "_boundary" if BOUNDARY else ""
+    obj_dir = os.path.join(build_root, "obj", key)
+    binary = os.path.join(obj_dir, "sim")
+    if not os.path.exists(binary):
+        command = (verilator + ["--binary", "-j", "2", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal",
+                                "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial",
+                                "unique"] + defines(entry["build"])
+                   + ["-f", TB_LIST[0], "--top-module", "sol_tb", "-Mdir", obj_dir, "-o", "sim"])
+        log(f"building {key} under Verilator")
+        done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if done.returncode != 0:
+            with open(os.path.join(build_root, f"verilator_{key}.log"), "w") as handle:
+                handle.write(done.stdout + done.stderr)
+            raise RuntimeError(f"Verilator build {key} failed, see verilator_{key}.log")
+    return [binary]
+
+
+def run_one(entry, build_root, use_verilator):
+    out_dir = os.path.join(build_root, "tests", entry["name"])
+    started = time.time()
+    os.makedirs(out_dir, exist_ok=True)
+    model_log = os.path.join(out_dir, "model.log")
+    with open(model_log, "w") as handle:
+        stdout = sys.stdout
+        sys.stdout = handle
+        try:
+            run_case.build(os.path.join(CASES, entry["case"]), out_dir, entry["build"], seed=entry["seed"])
+        finally:
+            sys.stdout = stdout
+    with open(os.path.join(out_dir, "plusargs.txt")) as handle:
+        plusargs = shlex.split(handle.read()) + shlex.split(entry["plusargs"])
+    if use_verilator:
+        command = verilator_build(entry, build_root) + plusargs + [
+            f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2"]
+    else:
+        command = simulator_command(entry, out_dir, plusargs)
+    sim_log = os.path.join(out_dir, "verilator.log" if use_verilator else "sim.log")
+    with open(sim_log, "w") as handle:
+        done = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    with open(sim_log) as handle:
+        text = handle.read()
+    found = RESULT.findall(text)
+    passed, failed = (int(found[-1][0]), int(found[-1][1])) if found else (0, 0)
+    ok = done.returncode == 0 and bool(found) and failed == 0
+    if found:
+        detail = f"{passed} checks passed, {failed} failed"
+    else:
+        errors = [line for line in text.splitlines() if "error" in line.lower()]
+        detail = "no result line" + (f" ({errors[0].strip()})" if errors else "")
+    return ok, f"{detail}, exit {done.returncode}, {time.time() - started:.0f} s, log {sim_log}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the top-level tests")
+    parser.add_argument("--suite", choices=("default", "long", "all"), default="default")
+    parser.add_argument("--verilator", action="store_true", help="run under Verilator instead of the simulator")
+    parser.add_argument("--only", action="append", default=[], help="run only the named tests")
+    parser.add_argument("--boundary", action="store_true",
+                        help="also compare the row and column outputs inside the design with the model")
+    parser.add_argument("--tb-list", help="file list of the testbench and design, relative to the top")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "tests"))
+    args = parser.parse_args()
+
+    if args.tb_list:
+        TB_LIST[0] = args.tb_list
+    if args.boundary:
+        BOUNDARY.append("+define+SOL_TB_BOUNDARY")
+    suite = {"default": DEFAULT_SUITE, "long": LONG_SUITE, "all": DEFAULT_SUITE + LONG_SUITE}[args.suite]
+    if args.only:
+        suite = [entry for entry in suite if entry["name"] in args.only]
+    issues = known_issues()
+    build_root = os.path.join(args.build_dir, "verilator" if args.verilator else "sim")
+    os.makedirs(build_root, exist_ok=True)
+
+    passed = failed = known = 0
+    for number, entry in enumerate(suite, 1):
+        log(f"[{number}/{len(suite)}] {entry['name']} ({entry['case']}, seed {entry['seed']}, "
+            f"build {entry['build'] or 'default'})")
+        try:
+            ok, detail = run_one(entry, build_root, args.verilator)
+        except Exception as error:  # a test that cannot run fails
+            ok, detail = False, f"could not run: {error}"
+        if ok:
+            passed += 1
+            log(f"  PASS {entry['name']}: {detail}")
+        elif entry["name"] in issues:
+            known += 1
+            log(f"  KNOWN {entry['name']}: {detail} ({issues[entry['name']]})")
+        else:
+            failed += 1
+            log(f"  FAIL {entry['name']}: {detail}")
+    if known:
+        log(f"{known} known issues ran and failed as listed in dv/known_issues.txt")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,356 @@
+// Top-level testbench
+
+module sol_tb;
+  import sol_pkg::*;
+
+  localparam int unsigned DEFAULT_TIMEOUT = 2_000_000;
+  localparam int unsigned DEFAULT_DRAIN = 2000;
+  localparam int unsigned PROGRESS_EVERY = 50_000;
+
+  logic                                             clk;
+  logic                                             rst_n;
+  logic [          31:0]                            cycle;
+  logic [  NREADERS-1:0][     LANES-1:0][ADC_W-1:0] adc_data;
+  logic                                             read_gate;
+  logic                                             sector_pulse;
+  logic [   NTRACKS-1:0]                            llr_tvalid;
+  logic [   NTRACKS-1:0]                            llr_tready;
+  logic [   NTRACKS-1:0][    BEAT_W-1:0]            llr_tdata;
+  logic [   NTRACKS-1:0][LLR_USER_W-1:0]            llr_tuser;
+  logic [   NTRACKS-1:0]                            llr_tlast;
+  logic [   NTRACKS-1:0]                            ext_tvalid;
+  logic [   NTRACKS-1:0]                            ext_tready;
+  logic [   NTRACKS-1:0][    BEAT_W-1:0]            ext_tdata;
+  logic [   NTRACKS-1:0][EXT_USER_W-1:0]            ext_tuser;
+  logic [   NTRACKS-1:0]                            ext_tlast;
+  logic                                             psel;
+  logic                                             penable;
+  logic                                             pwrite;
+  logic [APB_ADDR_W-1:0]                            paddr;
+  logic [           2:0]                            pprot;
+  logic [APB_DATA_W-1:0]                            pwdata;
+  logic [           3:0]                            pstrb;
+  logic [APB_DATA_W-1:0]                            prdata;
+  logic                                             pready;
+  logic                                             pslverr;
+  logic                                             irq;
+
+  logic                                             stim_done;
+  logic                                             apb_done;
+  int                                               apb_passed;
+  int                                               apb_failed;
+  logic [   NTRACKS-1:0]                            board_done;
+  logic [   NTRACKS-1:0]                            verdicts_done;
+  logic [   NTRACKS-1:0]                            msg_done;
+  logic [   NTRACKS-1:0][     TAG_W-1:0]            msg_tag;
+  logic [   NTRACKS-1:0][   ROUND_W-1:0]            msg_round;
+  int                                               board_passed  [NTRACKS];
+  int                                               board_failed  [NTRACKS];
+  int                                               board_extra   [NTRACKS];
+
+  int                                               timeout;
+  int                                               drain;
+  int                                               total_passed;
+  int                                               total_failed;
+
+  // Generate the 400 MHz clock
+  initial begin
+    clk = 1'b0;
+    forever #1.25 clk = ~clk;
+  end
+
+  initial cycle = '0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Design under test
+  sol_top #(
+      .CFG(SOL_CFG)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adc_data    (adc_data),
+      .read_gate   (read_gate),
+      .sector_pulse(sector_pulse),
+      .llr_tvalid  (llr_tvalid),
+      .llr_tready  (llr_tready),
+      .llr_tdata   (llr_tdata),
+      .llr_tuser   (llr_tuser),
+      .llr_tlast   (llr_tlast),
+      .ext_tvalid  (ext_tvalid),
+      .ext_tready  (ext_tready),
+      .ext_tdata   (ext_tdata),
+      .ext_tuser   (ext_tuser),
+      .ext_tlast   (ext_tlast),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pprot       (pprot),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq)
+  );
+
+  // Sample source and register master
+  sol_tb_adc u_adc (
+      .clk         (clk),
+      .cycle       (cycle),
+      .rst_n       (rst_n),
+      .adc_data    (adc_data),
+      .read_gate   (read_gate),
+      .sector_pulse(sector_pulse),
+      .done        (stim_done)
+  );
+
+  sol_tb_apb u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pprot  (pprot),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .done   (apb_done),
+      .passed (apb_passed),
+      .failed (apb_failed)
+  );
+
+  // Decoder, scoreboard and checks per track
+  for (genvar t = 0; t < NTRACKS; t++) begin : g_track
+    sol_tb_decoder #(
+        .TRACK(t)
+    ) u_decoder (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cycle     (cycle),
+        .llr_tvalid(llr_tvalid[t]),
+        .llr_tready(llr_tready[t]),
+        .msg_done  (msg_done[t]),
+        .msg_tag   (msg_tag[t]),
+        .msg_round (msg_round[t]),
+        .ext_tvalid(ext_tvalid[t]),
+        .ext_tready(ext_tready[t]),
+        .ext_tdata (ext_tdata[t]),
+        .ext_tuser (ext_tuser[t]),
+        .ext_tlast (ext_tlast[t]),
+        .done      (verdicts_done[t])
+    );
+
+    sol_tb_scoreboard #(
+        .TRACK(t)
+    ) u_scoreboard (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .cycle    (cycle),
+        .tvalid   (llr_tvalid[t]),
+        .tready   (llr_tready[t]),
+        .tdata    (llr_tdata[t]),
+        .tuser    (llr_tuser[t]),
+        .tlast    (llr_tlast[t]),
+        .msg_done (msg_done[t]),
+        .msg_tag  (msg_tag[t]),
+        .msg_round(msg_round[t]),
+        .done     (board_done[t]),
+        .passed   (board_passed[t]),
+        .failed   (board_failed[t]),
+        .extra    (board_extra[t])
+    );
+
+    sol_tb_axis_check #(
+        .DATA_W          (BEAT_W),
+        .USER_W          (LLR_USER_W),
+        .DESIGN_IS_MASTER(1'b1),
+        .NAME            ($sformatf("llr%0d", t))
+    ) u_llr_check (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .tvalid(llr_tvalid[t]),
+        .tready(llr_tready[t]),
+        .tdata (llr_tdata[t]),
+        .tuser (llr_tuser[t]),
+        .tlast (llr_tlast[t])
+    );
+
+    sol_tb_axis_check #(
+        .DATA_W          (BEAT_W),
+        .USER_W          (EXT_USER_W),
+        .DESIGN_IS_MASTER(1'b0),
+        .NAME            ($sformatf("ext%0d", t))
+    ) u_ext_check (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .tvalid(ext_tvalid[t]),
+        .tready(ext_tready[t]),
+        .tdata (ext_tdata[t]),
+        .tuser (ext_tuser[t]),
+        .tlast (ext_tlast[t])
+    );
+  end
+
+`ifdef SOL_TB_BOUNDARY
+  // Compare unit boundaries with the model traces
+  localparam int unsigned BOUNDARIES = 3;
+  localparam int unsigned ROW_IN_W = 1 + EQ_W + APRI_W;
+
+  int boundary_passed[BOUNDARIES*NTRACKS];
+  int boundary_failed[BOUNDARIES*NTRACKS];
+
+  for (genvar t = 0; t < NTRACKS; t++) begin : g_boundary
+    logic [NWINDOWS-1:0]               in_valid;
+    logic [NWINDOWS-1:0][ROW_IN_W-1:0] in_value;
+    logic [NWINDOWS-1:0]               row_valid;
+    logic [NWINDOWS-1:0][    LLRW-1:0] row_value;
+    logic [NWINDOWS-1:0]               wb_valid;
+    logic [NWINDOWS-1:0][  2*LLRW-1:0] wb_value;
+
+    always_comb begin
+      for (int w = 0; w < NWINDOWS; w++) begin
+        in_valid[w] = u_dut.g_track[t].u_row.in[w].valid;
+        in_value[w] = {
+          u_dut.g_track[t].u_row.in[w].erase,
+          u_dut.g_track[t].u_row.in[w].z,
+          u_dut.g_track[t].u_row.in[w].apriori
+        };
+      end
+    end
+
+    for (genvar w = 0; w < NWINDOWS; w++) begin : g_lane
+      assign row_valid[w] = u_dut.g_track[t].u_row.out[w].valid;
+      assign row_value[w] = u_dut.g_track[t].u_row.out[w].le_row;
+`ifdef SOL_TB_COL_BOUNDARY
+      if (NTRACKS > 1) begin : g_col
+        assign wb_valid[w] = u_dut.u_col.wb[t][w].valid;
+        assign wb_value[w] = {u_dut.u_col.wb[t][w].le_col, u_dut.u_col.wb[t][w].l_out};
+      end else begin : g_no_col
+        assign wb_valid[w] = 1'b0;
+        assign wb_value[w] = '0;
+      end
+`else
+      assign wb_valid[w] = 1'b0;
+      assign wb_value[w] = '0;
+`endif
+    end
+
+    sol_tb_lane_monitor #(
+        .VALUE_W(ROW_IN_W),
+        .NAME   ($sformatf("row_in%0d", t)),
+        .FILE   ($sformatf("row_in_t%0d.txt", t))
+    ) u_row_in_monitor (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .valid (in_valid),
+        .value (in_value),
+        .passed(boundary_passed[BOUNDARIES*t+2]),
+        .failed(boundary_failed[BOUNDARIES*t+2])
+    );
+
+    sol_tb_lane_monitor #(
+        .VALUE_W(LLRW),
+        .NAME   ($sformatf("row%0d", t)),
+        .FILE   ($sformatf("row_t%0d.txt", t))
+    ) u_row_monitor (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .valid (row_valid),
+        .value (row_value),
+        .passed(boundary_passed[BOUNDARIES*t]),
+        .failed(boundary_failed[BOUNDARIES*t])
+    );
+
+    sol_tb_lane_monitor #(
+        .VALUE_W(2 * LLRW),
+        .NAME   ($sformatf("col%0d", t)),
+        .FILE   ($sformatf("wb_t%0d.txt", t))
+    ) u_wb_monitor (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .valid (wb_valid),
+        .value (wb_value),
+        .passed(boundary_passed[BOUNDARIES*t+1]),
+        .failed(boundary_failed[BOUNDARIES*t+1])
+    );
+  end
+`endif
+
+  // Check the register port and interrupt
+  a_apb_known :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> !$isunknown(pready))
+  else $error("apb: pready unknown in an access phase");
+
+  a_apb_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pready && !pwrite |-> !$isunknown(
+      {prdata, pslverr}
+  ))
+  else $error("apb: read data unknown when ready");
+
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else $error("irq unknown");
+
+  // Report the results
+  task automatic report(input bit timed_out);
+    total_passed = apb_passed;
+    total_failed = apb_failed;
+`ifdef SOL_TB_BOUNDARY
+    for (int k = 0; k < BOUNDARIES * NTRACKS; k++) begin
+      if (boundary_passed[k] + boundary_failed[k] != 0) begin
+        $display("boundary %s of track %0d: %0d lane entries matched, %0d differed",
+                 (k % BOUNDARIES == 0) ? "row out" : (k % BOUNDARIES == 1) ? "col wb" : "row in",
+                 k / BOUNDARIES, boundary_passed[k], boundary_failed[k]);
+      end
+      total_passed += (boundary_failed[k] == 0 && boundary_passed[k] != 0) ? 1 : 0;
+      total_failed += (boundary_failed[k] != 0) ? 1 : 0;
+    end
+`endif
+    for (int t = 0; t < NTRACKS; t++) begin
+      total_passed += board_passed[t];
+      total_failed += board_failed[t] + board_extra[t];
+      if (!board_done[t]) begin
+        $display("scoreboard %0d: FAIL messages still missing at the end", t);
+        total_failed++;
+      end
+    end
+    if (timed_out) begin
+      total_failed++;
+    end
+    $display("%0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0) begin
+      $fatal(1, "test failed");
+    end
+    $finish;
+  endtask
+
+  // Finish when every source and scoreboard is done
+  initial begin
+    timeout = DEFAULT_TIMEOUT;
+    drain   = DEFAULT_DRAIN;
+    void'($value$plusargs("timeout=%d", timeout));
+    void'($value$plusargs("drain=%d", drain));
+    wait (stim_done && apb_done && (&board_done) && (&verdicts_done));
+    $display("tb: all messages seen at cycle %0d, draining %0d cycles", cycle, drain);
+    repeat (drain) @(posedge clk);
+    report(1'b0);
+  end
+
+  // Watchdog and progress
+  always @(posedge clk) begin
+    if (cycle != 0 && cycle % PROGRESS_EVERY == 0) begin
+      $display("tb: cycle %0d, messages matched %0d", cycle, board_passed.sum());
+    end
+    if (int'(cycle) >= timeout) begin
+      $display("tb: FAIL watchdog expired at cycle %0d", cycle);
+      report(1'b1);
+    end
+  end
+
+endmodule
