@@ -10,3 +10,6 @@ PNR_EXE := laypnr
 
 # Design elaboration that refuses latches, loops, undriven and multiply driven nets
 ELAB_CMD = $(SYNTH_LINT) --top sol_top --rules chip --no-latches -f rtl/sol.f $(ELAB_BLACKBOXES)
+
+# Random start state of the design's registers
+SIM_RANDOM = --two-state=random:$(SEED) --two-state-module sol_top
