@@ -20,7 +20,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint elab test test-units test-top test-long unit-% vunit-% mutants clean
+.PHONY: all lint elab test test-units test-top vtest-top test-long unit-% vunit-% mutants clean
 
 all: lint elab test
 
@@ -50,10 +50,15 @@ test-units:
 	$(PYTHON) dv/run_units.py --build $(BUILD)/units $(UNITS)
 
 test-top:
-	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/run_tests.py --suite default --build $(BUILD)/top
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
+	  $(PYTHON) dv/run_tests.py --suite default --build-dir $(BUILD)/top $(TOP_ARGS)
+
+vtest-top:
+	VERILATOR=verilator $(PYTHON) dv/run_tests.py --verilator --suite default --build-dir $(BUILD)/vtop $(TOP_ARGS)
 
 test-long:
-	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/run_tests.py --suite long --build $(BUILD)/top
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
+	  $(PYTHON) dv/run_tests.py --suite long --build-dir $(BUILD)/long $(TOP_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:
