@@ -7,29 +7,40 @@ module sol_row_lane #(
     localparam int unsigned STATES = 2 ** MEM,
     localparam int unsigned BRANCHES = 2 * STATES,
     localparam int unsigned TARGET_ONE = 32,
-    localparam int unsigned IDEAL_W = $clog2(
-        TARGET_ONE + MEM * 2 ** (sol_pkg::GPR_COEF_W - 1) + 1
-    ) + 1,
+    localparam int unsigned SCALE_W = 8,
+    localparam int unsigned BM_SHIFT = 12,
+    localparam int unsigned SAMPLE_MAX = 2 ** (sol_pkg::EQ_W - 1),
+    localparam int unsigned IDEAL_MAX = TARGET_ONE + MEM * 2 ** (sol_pkg::GPR_COEF_W - 1),
+    localparam int unsigned SCALE_MAX = 2 ** SCALE_W - 1,
+    localparam int unsigned LEAD_TAPS = MEM / 2,
+    localparam int unsigned LEAD_SUMS = 2 ** LEAD_TAPS,
+    localparam int unsigned TRAIL_SUMS = 2 ** (MEM - LEAD_TAPS - 1),
+    localparam int unsigned COEF_W = $clog2(SCALE_MAX * IDEAL_MAX + 1) + 1,
+    localparam int unsigned TOTAL_W = $clog2(
+        SCALE_MAX * (SAMPLE_MAX + IDEAL_MAX) ** 2 + 2 ** (BM_SHIFT - 1) + 1
+    ),
     localparam int unsigned PHASE_W = $clog2(sol_pkg::SUB_BLOCK)
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                first_lane,
-    input  logic                                                valid,
-    input  logic                                                seg,
-    input  logic                                                pass_first,
-    input  logic                                                seg_first,
-    input  logic                                                par,
-    input  logic                                                bank,
-    input  logic [      PHASE_W-1:0]                            phase,
-    input  logic [sol_pkg::EQ_W-1:0]                            z,
-    input  logic                                                erase,
-    input  logic                                                void_pos,
-    input  logic [      CFG.LLR_W:0]                            apriori,
-    input  logic [              1:0][BRANCHES-1:0][IDEAL_W-1:0] ideal,
-    input  logic [              1:0][         7:0]              scale,
-    input  logic [              1:0][     MEM-1:0]              init,
-    output out_t                                                out
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  first_lane,
+    input  logic                                                  valid,
+    input  logic                                                  seg,
+    input  logic                                                  pass_first,
+    input  logic                                                  seg_first,
+    input  logic                                                  par,
+    input  logic                                                  bank,
+    input  logic [      PHASE_W-1:0]                              phase,
+    input  logic [sol_pkg::EQ_W-1:0]                              z,
+    input  logic                                                  erase,
+    input  logic                                                  void_pos,
+    input  logic [      CFG.LLR_W:0]                              apriori,
+    input  logic [              1:0][ LEAD_SUMS-1:0][ COEF_W-1:0] lead_coef,
+    input  logic [              1:0][TRAIL_SUMS-1:0][ COEF_W-1:0] trail_coef,
+    input  logic [              1:0][   SCALE_W-1:0]              scale,
+    input  logic [              1:0][    STATES-1:0][TOTAL_W-1:0] offset,
+    input  logic [              1:0][       MEM-1:0]              init,
+    output out_t                                                  out
 );
 
   localparam int unsigned SUB_BLOCK = sol_pkg::SUB_BLOCK;
@@ -49,7 +60,7 @@ module sol_row_lane #(
   localparam int unsigned LINE_DEPTH = 128;
   localparam int unsigned LINE_AW = $clog2(LINE_DEPTH);
   localparam int unsigned BACKWARD_LAG = 63;
-  localparam int unsigned FORWARD_LAG = 124;
+  localparam int unsigned FORWARD_LAG = 123;
   localparam int unsigned BM_STAGES = 3;
   localparam int unsigned FORWARD_STAGES = BM_STAGES + 2;
 
@@ -205,6 +216,19 @@ module sol_row_lane #(
     back_data_q <= data_q[back_addr];
   end
 
+  // Fetch the entry for the next forward step
+  tag_t  fwd_read_tag_q;
+  data_t fwd_read_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fwd_read_tag_q <= '0;
+    else fwd_read_tag_q <= tag_q[fwd_addr];
+  end
+
+  always_ff @(posedge clk) begin
+    fwd_read_data_q <= data_q[fwd_addr];
+  end
+
   // Delay the tags along the forward pipeline
   tag_t fwd_tag_q[1:FORWARD_STAGES];
   logic [AP_W-1:0] fwd_apriori_q[1:BM_STAGES+1];
@@ -213,13 +237,13 @@ module sol_row_lane #(
     if (!rst_n) begin
       for (int k = 1; k <= FORWARD_STAGES; k++) fwd_tag_q[k] <= '0;
     end else begin
-      fwd_tag_q[1] <= tag_q[fwd_addr];
+      fwd_tag_q[1] <= fwd_read_tag_q;
       for (int k = 2; k <= FORWARD_STAGES; k++) fwd_tag_q[k] <= fwd_tag_q[k-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    fwd_apriori_q[1] <= data_q[fwd_addr].apriori;
+    fwd_apriori_q[1] <= fwd_read_data_q.apriori;
     for (int k = 2; k <= BM_STAGES + 1; k++) fwd_apriori_q[k] <= fwd_apriori_q[k-1];
   end
 
@@ -231,43 +255,49 @@ module sol_row_lane #(
   sol_row_bm #(
       .CFG(CFG)
   ) u_warm_bm (
-      .clk     (clk),
-      .z       (warm_data.z),
-      .erase   (warm_data.erase),
-      .void_pos(warm_void),
-      .apriori (warm_data.apriori),
-      .bank    (warm_bank),
-      .ideal   (ideal),
-      .scale   (scale),
-      .lambda  (warm_lambda)
+      .clk       (clk),
+      .z         (warm_data.z),
+      .erase     (warm_data.erase),
+      .void_pos  (warm_void),
+      .apriori   (warm_data.apriori),
+      .bank      (warm_bank),
+      .lead_coef (lead_coef),
+      .trail_coef(trail_coef),
+      .scale     (scale),
+      .offset    (offset),
+      .lambda    (warm_lambda)
   );
 
   sol_row_bm #(
       .CFG(CFG)
   ) u_back_bm (
-      .clk     (clk),
-      .z       (back_data_q.z),
-      .erase   (back_data_q.erase),
-      .void_pos(back_void_q),
-      .apriori (back_data_q.apriori),
-      .bank    (back_bank_q),
-      .ideal   (ideal),
-      .scale   (scale),
-      .lambda  (back_lambda)
+      .clk       (clk),
+      .z         (back_data_q.z),
+      .erase     (back_data_q.erase),
+      .void_pos  (back_void_q),
+      .apriori   (back_data_q.apriori),
+      .bank      (back_bank_q),
+      .lead_coef (lead_coef),
+      .trail_coef(trail_coef),
+      .scale     (scale),
+      .offset    (offset),
+      .lambda    (back_lambda)
   );
 
   sol_row_bm #(
       .CFG(CFG)
   ) u_fwd_bm (
-      .clk     (clk),
-      .z       (data_q[fwd_addr].z),
-      .erase   (data_q[fwd_addr].erase),
-      .void_pos(tag_q[fwd_addr].void_pos),
-      .apriori (data_q[fwd_addr].apriori),
-      .bank    (tag_q[fwd_addr].bank),
-      .ideal   (ideal),
-      .scale   (scale),
-      .lambda  (fwd_lambda)
+      .clk       (clk),
+      .z         (fwd_read_data_q.z),
+      .erase     (fwd_read_data_q.erase),
+      .void_pos  (fwd_read_tag_q.void_pos),
+      .apriori   (fwd_read_data_q.apriori),
+      .bank      (fwd_read_tag_q.bank),
+      .lead_coef (lead_coef),
+      .trail_coef(trail_coef),
+      .scale     (scale),
+      .offset    (offset),
+      .lambda    (fwd_lambda)
   );
 
   // Run the warm-up recursion from equal metrics

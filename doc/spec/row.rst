@@ -230,19 +230,54 @@ which keeps the handover clock free of a second access.
 Let ``c0`` be the clock in which the last entry of sub-block ``k`` is on
 ``in``. The recursions that use that sub-block run as follows.
 
-=================  =======================  ====================================
-Recursion          ACS clocks               Entries, in order
-=================  =======================  ====================================
-warm-up            ``c0 + 3`` to ``+ 34``   ``32 k + 31`` down to ``32 k``
-backward           ``c0 + 67`` to ``+ 98``  ``32 k + 31`` down to ``32 k``
-forward            ``c0 + 96`` to ``+ 127`` ``32 k`` up to ``32 k + 31``
-combine            ``c0 + 98`` to ``+ 129`` three stages to ``out``
-=================  =======================  ====================================
+=========  ===========================  ==============================
+Recursion  ACS clocks                   Entries, in order
+=========  ===========================  ==============================
+warm-up    ``c0 + 3`` to ``c0 + 34``    ``32 k + 31`` down to ``32 k``
+backward   ``c0 + 67`` to ``c0 + 98``   ``32 k + 31`` down to ``32 k``
+forward    ``c0 + 96`` to ``c0 + 127``  ``32 k`` up to ``32 k + 31``
+combine    ``c0 + 98`` to ``c0 + 129``  three stages to ``out``
+=========  ===========================  ==============================
 
 The warm-up over sub-block ``k`` serves the backward recursion of sub-block
 ``k - 1``. The recursions run over every sub-block of a pass, and only the
 outputs of segment entries are kept. Control state (phase counters, window
-counters, settings bank selection, the flags of every line entry and the
-valid pipeline) is reset. The samples in the line, the settings banks, the
-metrics and the RAM contents are not, and none of them is used before a pass
-has written it.
+counters, the setup counter, settings bank selection, the flags of every line
+entry and the valid pipeline) is reset. The samples in the line, the settings
+banks, the metrics and the RAM contents are not, and none of them is used
+before a pass has written it.
+
+Branch-metric pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pipelines need no squarer or scale multiplier per branch, because the
+channel term is expanded exactly. With ``s = llr_scale`` and ``y = y(p, 1)``,
+
+``d^2 * s + 2^11 = s * z^2 - 2 * z * s * y + (s * y^2 + 2^11)``
+
+for branch ``(p, 1)``, and the complementary branch ``(p XOR (2^ISI_MEM - 1),
+0)`` has the ideal sample ``-y``, so it uses the same terms with ``+ 2 * z * s
+* y``. The taps are split into a leading group (the main tap and ``g_1`` to
+``g_m``, ``m = ISI_MEM / 2`` rounded down) and a trailing group (the rest).
+``s * z * y`` is then the sum of ``z`` times one scaled sum of the leading
+group and ``z`` times one scaled sum of the trailing group, whose sign
+follows the state bit of ``g_ISI_MEM``. The three stages are:
+
+==========  =====================================================================
+Stage       Work
+==========  =====================================================================
+1           ``z`` times each scaled leading sum and trailing sum, and ``z^2``
+2           ``s * z^2``, and the cross term ``s * z * y`` of every state
+3           the three-term sum of every branch, saturation, erasure, a-priori cost
+==========  =====================================================================
+
+Every sum is taken modulo ``2^TOTAL_W``, with ``TOTAL_W`` the width of the
+largest ``d^2 * s + 2^11`` (27 bits for ``ISI_MEM`` 4), so the result is exact.
+The channel term saturates when any bit of the sum above bit ``LLR_W + 13``
+is set.
+
+The per-pass constants (the scaled tap sums and ``s * y^2 + 2^11`` of every
+state) are computed once for all lanes of the track in the settings bank of
+the pass. The scaled sums are ready two clocks after the first head entry and
+the state constants, one per clock, ``2^ISI_MEM + 3`` clocks after it, which
+is long before the first lane reads them at the end of the head.
