@@ -42,6 +42,8 @@ TESTS = {
     "ram": "unit-itc",
     "itc": "unit-itc",
     "regs": "unit-regs",
+    "iti": "unit-col",
+    "col": "unit-col",
 }
 
 CONTROL_WORDS = re.compile(
@@ -76,7 +78,9 @@ def candidates():
                 continue
             if not stripped or stripped.startswith("//"):
                 continue
-            if re.match(r"^(localparam|parameter|input|output|import|module|typedef|logic|`)", stripped):
+            if re.match(r"^(localparam|parameter|input|output|import|module|typedef|logic|`|for\b)", stripped):
+                continue
+            if "rst_n" in stripped or "genvar" in stripped:
                 continue
             code = stripped.split("//")[0]
             for old, new in OPERATORS:
