@@ -2,6 +2,8 @@
 # Mutant runs
 
 import argparse
+import concurrent.futures
+import re
 import os
 import pathlib
 import shutil
@@ -12,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
+RESULT = re.compile(r"^\d+ passed, \d+ failed", re.MULTILINE)
 
 
 def read_rows():
@@ -47,51 +50,56 @@ def run_test(row, copy, build):
     return result.returncode, result.stdout + result.stderr
 
 
+def judge(row, build, waived):
+    copy = build / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, copy):
+        return "gone", "its line no longer holds the old text (the row leaves the table)"
+    code, log = run_test(row, copy, copy / "build")
+    (build / f"{row['id']}.log").write_text(log)
+    shutil.rmtree(copy, ignore_errors=True)
+    ran = RESULT.search(log) or re.search(r"watchdog|assert", log, re.IGNORECASE)
+    if not ran:
+        return "unbuilt", "no verdict, the mutant did not build or run (the row leaves the table)"
+    if code != 0:
+        return "killed", "killed"
+    if row["id"] in waived:
+        return "waived", "survived, waived"
+    return "survived", "survived"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
     build = (ROOT / args.build).resolve()
-    rows = read_rows()
+    build.mkdir(parents=True, exist_ok=True)
     enabled = listed(ENABLED)
     waived = listed(WAIVED)
-    killed = survived = skipped = 0
-    survivors = []
+    rows = [r for r in read_rows() if not args.only or r["id"] in args.only]
+    counts = {"killed": 0, "survived": 0, "unbuilt": 0, "gone": 0, "waived": 0}
+    active = []
     for row in rows:
-        if args.only and row["id"] not in args.only:
-            continue
-        if row["unit"] not in enabled:
-            print(f"mutant {row['id']} ({row['unit']}): not enabled, its unit's tests do not pass yet")
-            skipped += 1
-            continue
-        copy = build / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(row, copy):
-            print(f"mutant {row['id']}: FAIL, line {row['file']}:{row['line']} no longer holds its old text")
-            survived += 1
-            survivors.append(row["id"])
-            continue
-        code, log = run_test(row, copy, copy / "build")
-        (build / f"{row['id']}.log").write_text(log)
-        if code != 0 and "watchdog" not in log.lower() and "error" not in log.lower():
-            verdict = "no verdict (the test did not run)"
-        elif code != 0:
-            verdict = "killed"
+        if row["unit"] in enabled:
+            active.append(row)
         else:
-            verdict = "survived"
-        if verdict == "killed":
-            killed += 1
-        elif row["id"] in waived:
-            verdict += ", waived"
-        else:
-            survived += 1
-            survivors.append(row["id"])
-        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {verdict}")
-    print(f"mutants: {killed} killed, {survived} not killed, {skipped} not enabled")
-    print(f"{killed} passed, {survived} failed")
-    sys.exit(1 if survived else 0)
+            print(f"mutant {row['id']} ({row['unit']}): not enabled, its unit's tests do not pass yet", flush=True)
+    print(f"mutants: running {len(active)} of {len(rows)} with {args.jobs} jobs", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(judge, row, build, waived): row for row in active}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, text = future.result()
+            counts[status] += 1
+            print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {text}", flush=True)
+    print("mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} without a verdict, "
+          "{gone} with their line gone".format(**counts) + f", {len(rows) - len(active)} not enabled")
+    failed = counts["survived"] + counts["unbuilt"] + counts["gone"]
+    print(f"{counts['killed'] + counts['waived']} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":
