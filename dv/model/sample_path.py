@@ -27,14 +27,16 @@ def default_settings(cfg):
     eq = []
     for t in range(tracks):
         taps = np.zeros((readers, EQ_TAPS), dtype=np.int64)
-        taps[min(t, readers - 1), 4] = 0x080
-        eq.append(dict(taps=taps, target=np.zeros(mem, dtype=np.int64), tap_shift=8,
-                       target_shift=8, tap_freeze=0, target_freeze=0))
+        taps[min(t, readers - 1), 4] = 0x100
+        target = np.zeros(mem, dtype=np.int64)
+        target[:2] = (0x20, 0x10)
+        eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0,
+                       target_freeze=0))
     iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
     return dict(
         fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
-        itr=dict(step=0x11111, nominal=[0x20, 0x40, 0x20], kp_shift=4, ki_shift=6,
+        itr=dict(step=0x11111, nominal=[0x10, 0x20, 0x10], kp_shift=4, ki_shift=3,
                  loop_freeze=0, acq_enable=1),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
         eq=eq,
