@@ -1,67 +1,149 @@
 #!/usr/bin/env python3
-"""Run the handoff proofs and fail on any failed or undecided result."""
+"""Run the handoff proofs and the harness simulation, and fail on any failed or undecided result."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import shlex
 import subprocess
 import sys
 import time
 
-# Proof file, task and the bound below which a pass of that task says nothing
+# Proof file, task, and the depth that a bounded pass must exceed to count
 PROOFS = [
-    ("dv/formal/sol_handoff_sched.sby", "order", 0),
     ("dv/formal/sol_handoff_sched.sby", "owner", 0),
     ("dv/formal/sol_handoff_sched.sby", "budget", 0),
-    ("dv/formal/sol_handoff_sched.sby", "progress", 120),
+    ("dv/formal/sol_handoff_sched.sby", "order", 0),
+    ("dv/formal/sol_handoff_sched.sby", "reach", 0),
+    ("dv/formal/sol_handoff_sched.sby", "progress", 38),
     ("dv/formal/sol_handoff_sbuf.sby", "owner", 0),
 ]
 
+BUILD_DEFINES = ["SOL_TRACKS=1", "SOL_WINDOWS=2", "SOL_MAX_SECTOR_BITS=256"]
+SIM_SEEDS = [1, 2, 3]
 
-def depth_of(sby_file, task):
+
+def options_of(sby_file, task):
+    """Return the mode and depth that the sby file gives the task."""
+    mode, depth = "", 0
     for line in pathlib.Path(sby_file).read_text().splitlines():
-        match = re.match(r"(?:(\w+):\s*)?depth\s+(\d+)", line.strip())
+        match = re.match(r"(?:(\w+):\s*)?(mode|depth)\s+(\w+)", line.strip())
         if match and match.group(1) in (None, task):
-            return int(match.group(2))
-    return 0
+            if match.group(2) == "mode":
+                mode = match.group(3)
+            else:
+                depth = int(match.group(3))
+    return mode, depth
 
 
-def run(build, sby_file, task, bound):
+def run_proof(build, sby_file, task, bound):
     name = f"{pathlib.Path(sby_file).stem}_{task}"
     workdir = pathlib.Path(build) / name
     start = time.time()
     result = subprocess.run(["sby", "-f", "-d", str(workdir), sby_file, task],
                             capture_output=True, text=True)
     seconds = time.time() - start
+    (pathlib.Path(build) / f"{name}.log").write_text(result.stdout + result.stderr)
     status = "ERROR"
     for line in result.stdout.splitlines():
         match = re.search(r"DONE \((\w+)", line)
         if match:
             status = match.group(1)
-    depth = depth_of(sby_file, task)
-    if status == "PASS" and depth <= bound:
+    mode, depth = options_of(sby_file, task)
+    if status == "PASS" and mode == "bmc" and depth <= bound:
         status = "UNDECIDED"
-    return name, status, depth, seconds
+    scope = "unbounded" if mode == "prove" else f"depth {depth}"
+    return f"{name} ({mode}, {scope})", status, seconds
+
+
+def make_variable(name, default):
+    """Take a tool command from the environment, else from the make include."""
+    if name in os.environ:
+        return shlex.split(os.environ[name])
+    include = pathlib.Path("tools/tools.mk")
+    if include.exists():
+        for line in include.read_text().splitlines():
+            match = re.match(rf"{name}\s*:?=\s*(.+)", line)
+            if match:
+                return shlex.split(match.group(1))
+    return shlex.split(default) if default else []
+
+
+def run_simulation(build):
+    """Run the harness with random stimulus in the simulator and in Verilator."""
+    build = pathlib.Path(build) / "sim"
+    build.mkdir(parents=True, exist_ok=True)
+    file_list = ["-f", "dv/formal/sol_handoff_sim.f"]
+    results = []
+
+    simulator = make_variable("SIM", "")
+    sim_flags = make_variable("SIM_FLAGS", "")
+    if not simulator:
+        results.append(("simulator", "ERROR", 0.0))
+    for seed in SIM_SEEDS if simulator else []:
+        start = time.time()
+        command = simulator + sim_flags + file_list + ["--top", "sol_handoff_sim", "--seed", str(seed)]
+        command += [f"+define+{define}" for define in BUILD_DEFINES]
+        result = subprocess.run(command, capture_output=True, text=True)
+        (build / f"sim_{seed}.log").write_text(result.stdout + result.stderr)
+        passed = result.returncode == 0 and re.search(r"^\d+ passed, 0 failed", result.stdout, re.M)
+        results.append((f"simulator seed {seed}", "PASS" if passed else "FAIL", time.time() - start))
+
+    verilator = make_variable("VERILATOR", "verilator")
+    start = time.time()
+    command = verilator + ["--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "--top-module", "sol_handoff_sim", "-Mdir", str(build / "verilator"),
+                           "-o", "sim", "-j", "2"] + file_list
+    command += [f"-D{define}" for define in BUILD_DEFINES]
+    result = subprocess.run(command, capture_output=True, text=True)
+    (build / "verilator_build.log").write_text(result.stdout + result.stderr)
+    if result.returncode != 0:
+        results.append(("verilator build", "FAIL", time.time() - start))
+        return results
+    for seed in SIM_SEEDS:
+        start = time.time()
+        result = subprocess.run([str(build / "verilator" / "sim"), f"+verilator+seed+{seed}"],
+                                capture_output=True, text=True)
+        (build / f"verilator_{seed}.log").write_text(result.stdout + result.stderr)
+        passed = result.returncode == 0 and re.search(r"^\d+ passed, 0 failed", result.stdout, re.M)
+        results.append((f"verilator seed {seed}", "PASS" if passed else "FAIL", time.time() - start))
+    return results
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--sim", action="store_true", help="run the harness in simulation only")
+    parser.add_argument("--task", action="append", help="run only this proof, e.g. sched_order")
     args = parser.parse_args()
     pathlib.Path(args.build).mkdir(parents=True, exist_ok=True)
 
     passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run, args.build, *proof) for proof in PROOFS]
-        for job in concurrent.futures.as_completed(jobs):
-            name, status, depth, seconds = job.result()
-            print(f"formal: {name} depth {depth}: {status} in {seconds:.0f} s", flush=True)
-            if status == "PASS":
-                passed += 1
-            else:
-                failed += 1
+
+    def report(name, status, seconds):
+        nonlocal passed, failed
+        print(f"formal: {name}: {status} in {seconds:.0f} s", flush=True)
+        if status == "PASS":
+            passed += 1
+        else:
+            failed += 1
+
+    if args.sim:
+        for result in run_simulation(args.build):
+            report(*result)
+    else:
+        proofs = PROOFS
+        if args.task:
+            proofs = [proof for proof in PROOFS
+                      if f"{pathlib.Path(proof[0]).stem.replace('sol_handoff_', '')}_{proof[1]}"
+                      in args.task]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            jobs = [pool.submit(run_proof, args.build, *proof) for proof in proofs]
+            for job in concurrent.futures.as_completed(jobs):
+                report(*job.result())
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

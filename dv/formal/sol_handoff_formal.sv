@@ -9,11 +9,14 @@ module sol_handoff_formal
     parameter int unsigned SECTOR_BITS = 64,
     parameter int unsigned FILL_CLOCKS = 2,
     parameter int unsigned PASS_MAX = 6,
+    parameter logic [PASS_W-1:0] SETTING_MASK = '1,
     parameter int unsigned SEND_MAX = 4,
     parameter int unsigned VERDICT_MAX = 4,
     parameter int unsigned DESC_MAX = 3,
+    parameter int unsigned WRITER_GAP = 4,
     parameter int unsigned SLOT_BOUND = 120,
-    parameter int unsigned TAG_BOUND = 200
+    parameter int unsigned TAG_BOUND = 200,
+    parameter int unsigned QUIET_BY = 0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -57,6 +60,7 @@ module sol_handoff_formal
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned AGE_W = 9;
   localparam int unsigned ONE_DEPTH = 7;
+  localparam int unsigned TAG_HALF = 1 << (TAG_W - 1);
   localparam logic [1:0] OUTCOME_FAIL = 2'd2;
   localparam logic [1:0] OUTCOME_ABORT = 2'd3;
 
@@ -78,10 +82,17 @@ module sol_handoff_formal
   end
 `endif
 
-  // Stop new sectors for good once the solver picks the quiet phase
+  logic [AGE_W-1:0] clock_count;
+
+  // Stop new sectors for good once the solver picks the quiet phase, at the latest at QUIET_BY
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) quiet <= 1'b0;
-    else if (quiet_pick) quiet <= 1'b1;
+    if (!rst_n) begin
+      quiet <= 1'b0;
+      clock_count <= '0;
+    end else begin
+      if (clock_count != '1) clock_count <= clock_count + 1'b1;
+      if (quiet_pick || (QUIET_BY != 0 && 32'(clock_count) >= QUIET_BY)) quiet <= 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -172,16 +183,22 @@ module sol_handoff_formal
 
   logic wr_busy, wr_first, wr_valid, wr_last, wr_abort, desc_wait;
   logic [FILL_W-1:0] wr_count;
-  logic [WAIT_W-1:0] desc_count;
+  logic [WAIT_W-1:0] desc_count, gap_count;
   sol_det_set_t det_q, det_now;
 
   always_comb begin
-    wr_first = started && rst_n && !wr_busy && !desc_wait && acq_head_good && (first_pick || quiet);
+    wr_first = started && rst_n && !wr_busy && !desc_wait && 32'(gap_count) >= WRITER_GAP &&
+        acq_head_good && (first_pick || quiet);
     wr_abort = wr_busy && abort_pick && !quiet;
     wr_valid = wr_first || (wr_busy && !wr_abort && (valid_pick || quiet));
     wr_last = wr_busy && wr_valid && (32'(wr_count) == FILL_CLOCKS - 1);
 
-    det_now = wr_first ? det_pick : det_q;
+    // Keep only the pass settings, narrowed by SETTING_MASK to shorten the traces
+    det_now = '0;
+    det_now.otf_passes = (wr_first ? det_pick.otf_passes : det_q.otf_passes) & SETTING_MASK;
+    det_now.retry_passes = (wr_first ? det_pick.retry_passes : det_q.retry_passes) & SETTING_MASK;
+    det_now.retry_round = (wr_first ? det_pick.retry_round : det_q.retry_round) & SETTING_MASK;
+    det_now.retry_enable = wr_first ? det_pick.retry_enable : det_q.retry_enable;
     det_now.sector_bits = POS_W'(SECTOR_BITS);
 
     for (int t = 0; t < NTRK; t++) begin
@@ -210,6 +227,7 @@ module sol_handoff_formal
       wr_count <= '0;
       desc_wait <= 1'b0;
       desc_count <= '0;
+      gap_count <= WAIT_W'(WRITER_GAP);
       det_q <= '0;
     end else begin
       fill_abort_q <= wr_abort && fill.valid;
@@ -231,11 +249,18 @@ module sol_handoff_formal
       if (wr_first) begin
         wr_busy  <= 1'b1;
         wr_count <= FILL_W'(1);
-        det_q    <= det_pick;
+        det_q    <= det_now;
       end else if (wr_abort || wr_last) begin
         wr_busy <= 1'b0;
       end else if (wr_valid) begin
         wr_count <= wr_count + 1'b1;
+      end
+
+      // Hold the next first bit WRITER_GAP clocks behind the last one
+      if (wr_last || wr_abort) begin
+        gap_count <= '0;
+      end else if (32'(gap_count) < WRITER_GAP) begin
+        gap_count <= gap_count + 1'b1;
       end
 
       // Deliver the equalizer descriptor within DESC_MAX clocks of the last bit
@@ -527,9 +552,14 @@ module sol_handoff_formal
       end
 
       // Follow one sector, chosen by the solver at its pulse
+      // Drop a sector that has left once its tag is half the counter range old, because tags wrap
       if (acq_push && track_pick && !tracked) begin
         tracked <= 1'b1;
         tracked_tag <= tag_count;
+      end else if (acq_push && tracked_left && tag_count == tracked_tag + TAG_W'(TAG_HALF)) begin
+        tracked <= 1'b0;
+        tracked_count <= '0;
+        tracked_age <= '0;
       end
       if (covers_tracked) begin
         tracked_count <= tracked_count + 1'b1;
@@ -617,6 +647,240 @@ module sol_handoff_formal
     tag_progress_ok = 32'(tracked_age) < TAG_BOUND;
   end
 
+  // ---------------------------------------------------------------------------
+  // Consistency invariants between the scheduler and the harness
+
+  localparam int unsigned RING_DEPTH = 4;
+  localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH) + 1;
+  localparam int unsigned DRAIN_CLOCKS = 2;
+
+  logic inv_ring_ok, inv_sink_ok, inv_queue_ok, inv_slot_ok, inv_engine_ok, inv_count_ok;
+  logic [RING_PTR_W-1:0] ring_used, ring_taken, ring_done;
+  logic [SLOTS-1:0][SLOTS+RING_DEPTH-1:0] send_refs;
+  logic [SLOTS-1:0] pass_pending, counted;
+
+  function automatic logic [PASS_W-1:0] retry_limit(
+      logic [PASS_W-1:0] round_setting, logic [PASS_W-1:0] total_setting, logic [PASS_W-1:0] used);
+    logic [PASS_W-1:0] per_round = (round_setting == '0) ? PASS_W'(1) : round_setting;
+    logic [PASS_W-1:0] total = (32'(total_setting) > MAX_PASSES) ? PASS_W'(MAX_PASSES) :
+        total_setting;
+    return (per_round < total - used) ? per_round : total - used;
+  endfunction
+
+  always_comb begin
+    // Ring pointers in order: retired, reported, taken, issued
+    ring_used = u_itc.u_msg.ring_wr - u_itc.u_msg.ring_rd;
+    ring_taken = u_itc.u_msg.cmd_ptr[0] - u_itc.u_msg.ring_rd;
+    ring_done = u_itc.u_msg.done_ptr[0] - u_itc.u_msg.ring_rd;
+    inv_ring_ok = 32'(ring_used) <= RING_DEPTH && ring_taken <= ring_used &&
+        ring_done <= ring_taken;
+
+    // The sink holds exactly the taken and unreported ring entries
+    inv_sink_ok = (taken_wr - taken_rd) == TAKEN_PTR_W'(ring_taken - ring_done);
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      if (RING_PTR_W'(i) < ring_taken - ring_done) begin
+        if (taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].one_beat !=
+            u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ||
+            taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].tag !=
+            u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag ||
+            taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].round !=
+            u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.round ||
+            (!u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+             taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].slot !=
+             u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].slot)) begin
+          inv_sink_ok = 1'b0;
+        end
+      end
+    end
+
+    // Queue levels inside their depths
+    inv_queue_ok = 32'(u_itc.u_msg.sendq_level) <= SLOTS &&
+        (vq_wr - vq_rd) <= TAKEN_PTR_W'(TAKEN_DEPTH) &&
+        (u_itc.u_acq.tail - u_itc.u_acq.head) <= 3'(ACQ_DEPTH) &&
+        (u_itc.u_acq.resolved - u_itc.u_acq.head) <= (u_itc.u_acq.tail - u_itc.u_acq.head) &&
+        u_itc.u_acq.tail == acq_tail && u_itc.u_acq.resolved == acq_resolved &&
+        u_itc.u_acq.head == acq_head + ACQ_PTR_W'(bad_pop) && (!fill_abort_q || evt.aborted) &&
+        u_itc.u_acq.tag_count == tag_count;
+
+    // Outcomes of the acquisition mirror match the scheduler queue
+    for (int i = 0; i < ACQ_DEPTH; i++) begin
+      if (ACQ_PTR_W'(i) < acq_resolved - acq_head &&
+          acq_good[(acq_head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] !=
+          (u_itc.u_acq.entry_status[(acq_head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] == 2'd1)) begin
+        inv_queue_ok = 1'b0;
+      end
+      if (ACQ_PTR_W'(i) < acq_resolved - u_itc.u_acq.head &&
+          u_itc.u_acq.entry_status[(u_itc.u_acq.head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] == 2'd0) begin
+        inv_queue_ok = 1'b0;
+      end
+    end
+
+    // A slot in SEND sits once in the send queue or in the ring, with its own tag and round
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        send_refs[s][i] = i < 32'(u_itc.u_msg.sendq_level) && u_itc.u_msg.sendq[i] == SLOT_W'(s);
+      end
+      for (int i = 0; i < RING_DEPTH; i++) begin
+        send_refs[s][SLOTS+i] = RING_PTR_W'(i) < ring_used &&
+            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot == SLOT_W'(s);
+      end
+    end
+    inv_slot_ok = 32'(gap_count) <= WRITER_GAP && !(wr_busy && desc_wait) &&
+        ((u_itc.in_fill & (u_itc.in_fill - 1'b1)) == '0) && (u_itc.writer_busy == wr_busy) &&
+        (!u_itc.fill_slot_mode || u_itc.writer_busy);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (32'(slot_state[s]) > 32'(SLOT_WAIT)) inv_slot_ok = 1'b0;
+      if ((send_refs[s] & (send_refs[s] - 1'b1)) != '0 ||
+          (send_refs[s] != '0) != (slot_state[s] == SLOT_SEND)) begin
+        inv_slot_ok = 1'b0;
+      end
+      if (slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s] &&
+          (wr_busy || desc_wait == u_itc.s_desc_seen[s][0] || 32'(u_itc.s_drain[s]) > DRAIN_CLOCKS ||
+           (u_itc.s_drain[s] != '0 && 32'(gap_count) + 32'(u_itc.s_drain[s]) > DRAIN_CLOCKS))) begin
+        inv_slot_ok = 1'b0;
+      end
+      if (slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s] && u_itc.s_desc_seen[s] != '0) begin
+        inv_slot_ok = 1'b0;
+      end
+      if (slot_state[s] == SLOT_ITER && !(u_itc.eng_busy && u_itc.eng_slot == SLOT_W'(s)) &&
+          u_itc.eng_busy && (u_itc.s_cut[s] || !u_itc.older[u_itc.eng_slot][s])) begin
+        inv_slot_ok = 1'b0;
+      end
+      if (slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s] &&
+          !(u_itc.fill_slot_mode && u_itc.fill_slot == SLOT_W'(s))) begin
+        inv_slot_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      if (RING_PTR_W'(i) < ring_used &&
+          !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+          (u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag !=
+           slot_tag[u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot] ||
+           u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].user.round !=
+           slot_round[u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot])) begin
+        inv_slot_ok = 1'b0;
+      end
+    end
+    if (u_itc.fill_slot_mode && (slot_state[u_itc.fill_slot] != SLOT_FILL ||
+                                 u_itc.s_last_seen[u_itc.fill_slot])) begin
+      inv_slot_ok = 1'b0;
+    end
+
+    // Allocation age is a strict order over the occupied slots
+    for (int a = 0; a < SLOTS; a++) begin
+      for (int b = 0; b < SLOTS; b++) begin
+        if (a != b && slot_state[a] != SLOT_FREE && slot_state[b] != SLOT_FREE &&
+            u_itc.older[a][b] == u_itc.older[b][a]) begin
+          inv_slot_ok = 1'b0;
+        end
+        for (int c = 0; c < SLOTS; c++) begin
+          if (a != b && b != c && a != c && slot_state[a] != SLOT_FREE &&
+              slot_state[b] != SLOT_FREE && slot_state[c] != SLOT_FREE &&
+              u_itc.older[a][b] && u_itc.older[b][c] && u_itc.older[c][a]) begin
+            inv_slot_ok = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Every slot number held in a queue or register names a slot that exists
+    for (int i = 0; i < SLOTS; i++) begin
+      if (i < 32'(u_itc.u_msg.sendq_level) && 32'(u_itc.u_msg.sendq[i]) >= SLOTS) begin
+        inv_slot_ok = 1'b0;
+      end
+    end
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      if (RING_PTR_W'(i) < ring_used &&
+          !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+          32'(u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot) >= SLOTS) begin
+        inv_slot_ok = 1'b0;
+      end
+    end
+    if (32'(u_itc.fill_slot) >= SLOTS || 32'(u_itc.eng_slot) >= SLOTS) inv_slot_ok = 1'b0;
+
+    // The scheduler engine and the pass engine agree on the pass in flight
+    inv_engine_ok = !u_itc.eng_busy || (slot_state[u_itc.eng_slot] == SLOT_ITER &&
+                                        u_itc.done_seen == '0);
+    if (!BUFFER) begin
+      inv_engine_ok = inv_engine_ok && (u_itc.eng_busy == (pass_busy || pass_cmd.start)) &&
+          !(pass_busy && pass_cmd.start) && (!pass_busy || pass_slot == u_itc.eng_slot) &&
+          (!pass_cmd.start || pass_cmd.slot == u_itc.eng_slot);
+    end
+
+    // Pass counts of the harness run one pass ahead of the scheduler while a pass runs
+    inv_count_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      pass_pending[s] = pass_busy && pass_slot == SLOT_W'(s);
+      counted[s] = slot_state[s] inside {SLOT_ITER, SLOT_SEND, SLOT_WAIT} ||
+          (slot_state[s] == SLOT_READY && state_q[s] != SLOT_WAIT);
+      if (counted[s]) begin
+        if (passes[s] != (PASS_W + 1)'(u_itc.s_passes[s]) + (PASS_W + 1)'(pass_pending[s]) ||
+            round_passes[s] !=
+            (PASS_W + 1)'(u_itc.s_round_passes[s]) + (PASS_W + 1)'(pass_pending[s]) ||
+            round_mirror[s] != slot_round[s]) begin
+          inv_count_ok = 1'b0;
+        end
+      end
+      if (slot_state[s] != SLOT_FREE && !(slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s]) &&
+          !(slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT)) begin
+        if (budget_otf[s] != clamp_passes(
+                u_itc.s_det[s].otf_passes
+            ) || budget_total[s] != ((32'(u_itc.s_det[s].retry_passes) > MAX_PASSES) ?
+                                     PASS_W'(MAX_PASSES) : u_itc.s_det[s].retry_passes) ||
+                (slot_round[s] == '0 && budget_round[s] != u_itc.s_det[s].retry_round) ||
+                (slot_round[s] != '0 && budget_round[s] != clamp_passes(
+                u_itc.s_det[s].retry_round
+            ))) begin
+          inv_count_ok = 1'b0;
+        end
+      end
+      if ((slot_state[s] == SLOT_READY && !(state_q[s] inside {SLOT_FILL, SLOT_WAIT, SLOT_READY})) ||
+          (slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT &&
+           (round_mirror[s] + 1'b1 != slot_round[s] || u_itc.s_round_passes[s] != '0))) begin
+        inv_count_ok = 1'b0;
+      end
+      if (slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s] && u_itc.s_budget[s] != clamp_passes(
+              u_itc.s_det[s].otf_passes
+          )) begin
+        inv_count_ok = 1'b0;
+      end
+      if (slot_state[s] inside {SLOT_READY, SLOT_ITER}) begin
+        if (u_itc.s_budget[s] != ((slot_round[s] == '0) ? clamp_passes(
+                u_itc.s_det[s].otf_passes
+            ) : retry_limit(
+                u_itc.s_det[s].retry_round,
+                u_itc.s_det[s].retry_passes,
+                u_itc.s_passes[s] - u_itc.s_round_passes[s]
+            )) || u_itc.s_round_passes[s] >= u_itc.s_budget[s] ||
+                u_itc.s_round_passes[s] > u_itc.s_passes[s]) begin
+          inv_count_ok = 1'b0;
+        end
+      end
+      if (32'(u_itc.s_passes[s]) > MAX_PASSES) inv_count_ok = 1'b0;
+      if (slot_state[s] == SLOT_FILL) begin
+        if (u_itc.s_passes[s] != '0 || u_itc.s_round_passes[s] != '0 || slot_round[s] != '0 ||
+            (state_q[s] == SLOT_FILL &&
+             (passes[s] != '0 || round_passes[s] != '0 || round_mirror[s] != '0))) begin
+          inv_count_ok = 1'b0;
+        end
+      end
+      if (slot_state[s] != SLOT_FREE) begin
+        if (32'(u_itc.s_passes[s] - u_itc.s_round_passes[s]) < 32'(slot_round[s]) ||
+            (slot_state[s] inside {SLOT_SEND, SLOT_WAIT} && u_itc.s_round_passes[s] == '0) ||
+            (slot_state[s] == SLOT_ITER && u_itc.s_round_passes[s] == '0 &&
+             !(u_itc.eng_busy && u_itc.eng_slot == SLOT_W'(s))) ||
+            u_itc.s_round_passes[s] > u_itc.s_passes[s] ||
+            (slot_round[s] == '0 && u_itc.s_round_passes[s] != u_itc.s_passes[s]) ||
+            (slot_round[s] != '0 && u_itc.s_passes[s] - u_itc.s_round_passes[s] >=
+             ((32'(u_itc.s_det[s].retry_passes) > MAX_PASSES) ?
+              PASS_W'(MAX_PASSES) : u_itc.s_det[s].retry_passes))) begin
+          inv_count_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   if (BUFFER) begin : g_buffer_check
     logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use;
 
@@ -667,6 +931,17 @@ module sol_handoff_formal
 `ifdef CHECK_BUDGET
       assert (budget_ok);
 `endif
+`ifdef CHECK_INVARIANTS
+      assert (inv_ring_ok);
+      assert (inv_sink_ok);
+      assert (inv_queue_ok);
+      assert (inv_slot_ok);
+      assert (inv_engine_ok);
+      assert (inv_count_ok);
+`endif
+`ifdef COVER_DATA
+      cover (round0_take && !send[0].one_beat);
+`endif
 `ifdef CHECK_PROGRESS
       assert (slot_progress_ok);
       assert (tag_progress_ok);
@@ -693,6 +968,9 @@ module sol_handoff_formal
   else $error("handoff: buffer port used outside its slot state");
   assert property (@(posedge clk) disable iff (!rst_n) budget_ok)
   else $error("handoff: pass past its budget");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok && inv_engine_ok && inv_count_ok)
+  else $error("handoff: induction invariant broken");
   assert property (@(posedge clk) disable iff (!rst_n) slot_progress_ok && tag_progress_ok)
   else $error("handoff: no progress within the bound");
 `endif

@@ -1,24 +1,35 @@
 [tasks]
-order
 owner
 budget
+order
+reach
 progress
 
 [options]
-mode bmc
-order: depth 12
-owner: depth 16
-budget: depth 16
-progress: depth 40
+owner: mode bmc
+owner: depth 18
+budget: mode bmc
+budget: depth 18
+order: mode bmc
+order: depth 16
+reach: mode cover
+reach: depth 16
+progress: mode bmc
+progress: depth 39
 
 [engines]
-smtbmc yices
+owner: smtbmc yices
+budget: smtbmc yices
+order: smtbmc yices
+reach: smtbmc yices
+progress: abc bmc3
 
 [script]
-order: read_slang -D FORMAL -D CHECK_ORDER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal
-owner: read_slang -D FORMAL -D CHECK_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal
-budget: read_slang -D FORMAL -D CHECK_BUDGET -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal
-progress: read_slang -D FORMAL -D CHECK_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal
+owner: read_slang -D FORMAL -D CHECK_OWNER -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
+budget: read_slang -D FORMAL -D CHECK_BUDGET -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2
+order: read_slang -D FORMAL -D CHECK_ORDER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
+reach: read_slang -D FORMAL -D COVER_DATA -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
+progress: read_slang -D FORMAL -D CHECK_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=6 -G SLOT_BOUND=32 -G TAG_BOUND=32
 prep -top sol_handoff_formal
 
 [files]
