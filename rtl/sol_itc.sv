@@ -545,7 +545,10 @@ module sol_itc
         if (round_end) begin
           state[eng_slot] <= SLOT_SEND;
         end
-      end else if (idle_cut) begin
+      end
+
+      // Send an idle cut slot whenever its message is queued, even in a pass's last clock
+      if (idle_cut && !(eng_end && round_end)) begin
         state[idle_cut_slot] <= SLOT_SEND;
       end
 

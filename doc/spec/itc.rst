@@ -93,6 +93,10 @@ because a sector that has been delivered must never cause an overrun. If no
 slot is ``FREE`` or in ``WAIT``, the sector becomes a one-beat ``overrun``
 sector and ``fill.valid`` stays low.
 
+A sector's ``wr.first`` must come at least 4 clocks after the previous
+sector's ``wr.last``, so that the previous slot has left ``FILL``. The gap that
+``sol_sync`` keeps between sectors guarantees this.
+
 The segment size ``S = ceil(N / 32 / WINDOWS)`` is counted from
 ``N = set.det.sector_bits`` as follows. In the ``wr.first`` clock ``S`` is set
 to 1 and an accumulator to ``WINDOWS``. In every later clock in which the
