@@ -1,0 +1,3 @@
+rtl/sol_pkg.sv
+rtl/sol_regs.sv
+dv/unit/regs/sol_regs_tb.sv

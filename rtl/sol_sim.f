@@ -1,0 +1,1 @@
+-f rtl/macros/macros.f
