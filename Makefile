@@ -1,6 +1,7 @@
 # Solingen-TDMR build and test
 
 include tools/tools.mk
+include tools/synth.mk
 
 SEED ?= 1
 BUILD ?= build
