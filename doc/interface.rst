@@ -56,10 +56,11 @@ sector pulse starts a sector and, at the same time, selects the setting bank
 for it (see `Setting banks`_).
 
 A sector pulse starts a sector only when ``read_gate`` is high in the same
-clock, which the formatter rules ensure. A read-gate fall and a sector pulse
-sampled in the same clock produce both markers. The fall belongs to the sector
-before the pulse, and the pulse gets no tag, because the gate is already low.
-The setting banks are switched by every pulse, whatever the read gate.
+clock, which the formatter rules ensure. A pulse sampled while the gate is low
+is ignored everywhere: it gets no tag, makes no start marker and switches no
+setting bank. A read-gate fall and a sector pulse sampled in the same clock
+therefore produce only the fall marker, which belongs to the sector before
+the pulse.
 
 LLR stream
 ----------

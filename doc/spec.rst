@@ -126,8 +126,9 @@ Markers and setting banks
 The sector pulse and a falling read gate act at the ADC ports while up to about
 150 bits of the previous sector are still in the pipeline. Both therefore enter
 the sample stream as markers that travel with the samples (``sol_marker_t``):
-``start`` for the pulse and ``fall`` for the gate. A pulse and a fall in one
-clock produce both markers, and the fall belongs to the sector before the pulse.
+``start`` for the pulse and ``fall`` for the gate. A pulse counts only while
+the read gate is high, so a pulse in the clock in which the gate falls is
+ignored and only the fall marker is made.
 
 The per-sector settings (``sol_set_t``) are double-banked. ``sol_regs`` copies
 an armed shadow set into the next bank at the sector pulse and tags the start
@@ -236,9 +237,10 @@ Instance in ``sol_top``          Unit
 ``u_sync``                       sync and deskew
 ``g_track[t].u_eq2d``            equalizer of track ``t``
 ``g_track[t].u_sbuf``            sector buffer of track ``t``
-``g_track[t].u_iti``             ITI canceller of track ``t`` (TRACKS > 1)
+``g_track[t].g_2d.u_iti``        ITI canceller of track ``t`` (TRACKS > 1)
+``g_track[t].g_1d.u_pass1d``     lane glue of track ``t`` (TRACKS = 1)
 ``g_track[t].u_row``             row detector of track ``t``
-``u_col``                        column stage (TRACKS > 1)
+``g_2d.u_col``                   column stage (TRACKS > 1)
 ``u_itc``                        scheduler
 ``g_track[t].u_llr``             streams of track ``t``
 ``u_regs``                       registers

@@ -37,6 +37,7 @@ module sol_top
   // Formatter and ADC registers
   logic                                                   read_gate_q;
   logic                                                   sector_pulse_q;
+  logic                                                   sector_start;
   logic            [NREADERS-1:0][  LANES-1:0][ADC_W-1:0] adc_q;
 
   // Settings
@@ -114,6 +115,9 @@ module sol_top
 
   always_ff @(posedge clk) adc_q <= adc_data;
 
+  // Count a sector pulse only while the gate is high, as the scheduler does
+  assign sector_start = sector_pulse_q && read_gate_q;
+
   // Registers
   sol_regs #(
       .CFG(CFG)
@@ -130,7 +134,7 @@ module sol_top
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .pulse(sector_pulse_q),
+      .pulse(sector_start),
       .bank(bank),
       .start_bank(start_bank),
       .stat_valid(stat_valid),
@@ -164,7 +168,7 @@ module sol_top
         .rst_n(rst_n),
         .adc(adc_q[r]),
         .read_gate(read_gate_q),
-        .sector_pulse(sector_pulse_q),
+        .sector_pulse(sector_start),
         .start_bank(start_bank),
         .set_bank(fe_bank),
         .loop_err(loop_err),
