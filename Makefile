@@ -21,7 +21,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all lint elab test test-units test-top vtest-top test-long unit-% vunit-% mutants clean
+.PHONY: all check lint elab test test-units test-top vtest-top test-long unit-% vunit-% mutants formal coverage clean
 
 all: lint elab test
 
@@ -77,6 +77,16 @@ vunit-%:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+formal:
+	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
+	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/formal/run_formal.py --sim --build $(BUILD)/formal-sim
+
+coverage:
+	VERILATOR=verilator $(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage
+
+# Everything that CI runs
+check: lint elab test mutants formal coverage
 
 clean:
 	rm -rf $(BUILD)
