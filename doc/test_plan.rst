@@ -1,0 +1,180 @@
+Test plan
+=========
+
+Solingen-TDMR is verified by unit testbenches for the hardest units and by one
+top-level testbench that drives ``sol_top`` through bus-functional models of
+the ADCs, the formatter, the LDPC decoder and APB. Expected values come from
+the bit-exact NumPy model in ``dv/model`` or, in the unit testbenches, from an
+independent implementation written from the unit's specification section. Every
+test runs on a fixed seed in the simulator and under Verilator, prints its
+progress and ends with a ``N passed, N failed`` line.
+
+This plan maps each feature, corner case and design review finding to the test
+that exercises it and to a named cover point (``COVER_*``). The design review
+table refers to these names. A cover point is reached when its test runs the
+stated scenario and the test's own checks pass on it.
+
+Tests
+-----
+
+You run the unit testbenches with ``make test-units`` (or ``make unit-NAME`` and
+``make vunit-NAME`` for one of them) and the top-level suite with
+``make test-top``. The row detector's build corners run with
+``dv/unit/row/run.sh``.
+
+====================  ==============================  =============================================
+Test                  Where                           What it drives
+====================  ==============================  =============================================
+``unit sync``         ``dv/unit/sync``                mark errors at every lane offset, skews,
+                                                      missing readers, sync failures, resets
+``unit itr``          ``dv/unit/itr``                 front end and timing recovery acquisition
+                                                      at both rate ends, offsets and 16 phases
+``unit row``          ``dv/unit/row``                 row lanes against the model's vectors, six
+                                                      build corners, random initial state
+``unit col``          ``dv/unit/col``                 canceller and column stage, tap adaptation
+                                                      and convergence
+``unit itc``          ``dv/unit/itc``                 scheduler and sector buffer handoff, cuts,
+                                                      overruns, merging, retry rounds, resets
+``unit regs``         ``dv/unit/regs``                reset values, strobes, errors, banks,
+                                                      interrupts, statistics queue, reset
+``single``            top, every build of the suite   one sector, one pass
+``back_to_back``      top                             four sectors with their own settings, sink
+                                                      ready 60%
+``rate_050``          top                             rate ratio 0.5
+``rate_094``          top                             rate ratio 0.94
+``skew_limit``        top                             reader skews 0, 32 and 64 bits
+``asperity``          top                             200-bit thermal asperity in mid-sector
+``gate_after_last``   top                             gate falls 16 bits after the last data bit
+``gate_mid``          top                             gate falls in mid-sector, next sector follows
+``sync_fail``         top                             a sector whose mark no reader matches
+``merge_stall``       top                             ten sync failures while the sink stalls
+``reset_mid``         top                             reset in mid-traffic, pulse in the first
+                                                      clock after it
+``two_pass_w*``       top, WINDOWS 2, 7 and 8         two passes with ITI taps loaded
+``full_sector``       top, long suite                 one 36,864-bit sector, two passes
+====================  ==============================  =============================================
+
+Features
+--------
+
+=======================================  ==================================  ================  ===============
+Feature                                  Test                                Cover point       Status
+=======================================  ==================================  ================  ===============
+ADC input, four samples per reader       every top-level test                COVER_ADC         covered
+Asymmetry, gain and baseline loops       ``unit itr``, top-level tests       COVER_FE          covered
+Thermal asperity erasure                 ``asperity``                        COVER_TA          covered
+Farrow interpolation, loop, pull-in      ``unit itr``                        COVER_8           covered
+Sync mark with up to two bit errors      ``unit sync``                       COVER_SYNC        covered
+Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
+Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
+Two-dimensional equalizer and LMS        top-level tests                     COVER_EQ          partly
+GPR target adaptation                    top-level tests                     COVER_GPR         partly
+Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
+Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
+ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered
+Column trellis, one-sided boundaries     ``unit col``, ``two_pass_w*``       COVER_COL         covered
+Two passes on the fly, early stop        ``unit itc``, ``two_pass_w*``       COVER_OTF         covered
+Retry rounds from the buffer             ``unit itc``                        COVER_RETRY       unit only
+Syndrome-pass stop                       ``unit itc``                        COVER_PASS        unit only
+LLR stream, tags, backpressure           ``back_to_back``, ``reset_mid``     COVER_LLR         covered
+Verdict stream at the top level          none                                COVER_EXT         not covered
+APB registers and banks                  ``unit regs``                       COVER_REGS        covered
+Interrupt line                           ``unit regs``, top-level tests      COVER_IRQ         covered
+Statistics queue                         ``unit regs``                       COVER_STAT        unit only
+Budget cut of the oldest sector          ``unit itc``                        COVER_CUT         unit only
+Overrun message                          ``unit itc``                        COVER_OVERRUN     unit only
+Merged one-beat messages                 ``unit itc``, ``merge_stall``       COVER_11          covered
+Reset in mid-traffic, first access       ``reset_mid``, ``unit regs``        COVER_RESET       covered
+Every build parameter value              top-level suite builds              COVER_BUILD       partly
+=======================================  ==================================  ================  ===============
+
+The status says whether a test drives the scenario. Whether that test passes
+today is recorded in ``dv/known_issues.txt`` and in the coverage report.
+
+The top-level suite runs one test per value of READERS, TRACKS, ISI_MEM and
+LLR_W and WINDOWS 2, 7 and 8. WINDOWS 3 to 6 are linted and elaborated but not
+run at the top level.
+
+Corner cases and targets
+------------------------
+
+============================================  =============================  ==============  ===============
+Case                                          Test                           Cover             point     Status
+============================================  =============================  ==============  ===============
+Skew at the deskew limit                      ``skew_limit``, ``unit sync``  COVER_S5          covered
+Thermal asperity of 200 bits in mid-sector    ``asperity``                   COVER_TA        covered
+Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``     COVER_RATE        covered
+Periodic or all-ones data, LMS frozen         none                           COVER_FREEZE      not covered
+Gate dropped mid-iteration, next sector in    ``gate_mid``, ``unit itc``     COVER_1         partly
+Path-metric spread in the modulo range        row assertions, ``unit row``   COVER_10          covered
+Every sector leaves once, in order            top scoreboard, ``unit itc``   COVER_ORDER       covered
+Passes never exceed the budget                itc assertion, ``unit itc``    COVER_5           covered
+Throughput, three tracks at 1.5 Gb/s          none                           COVER_9           not covered
+Accuracy within 0.3 dB of the float model     none                           COVER_BER       not covered
+Acquisition within 100 bits, RMS phase error  ``unit itr``                   COVER_8         covered
+Latency under two sector times                none                           COVER_LAT         not covered
+============================================  =============================  ==============  ===============
+
+The gate test drops the gate while the sector is still in FILL and the previous
+sector is in its passes. A fall while the aborted sector itself iterates
+cannot happen, because a fall only aborts a sector that has not finished FILL.
+
+Design review findings
+----------------------
+
+===========  ====================================================  =====================================  ===============
+Cover point  Scenario                                              Test                        Status
+===========  ====================================================  =====================================  ===============
+COVER_1      gate fall right after the last bit completes the      ``gate_after_last``, ``gate_mid``,     partly
+             sector, a fall in mid-sector aborts it, and back-to-  ``back_to_back``
+             back sectors change every per-sector setting
+COVER_2      one reader's mark erased, after reset and after a     ``unit sync``                          unit only
+             sector that measured the skew
+COVER_3      retry on, back-to-back, older sector fails and        ``unit itc``                           unit only
+             younger passes, order and verdict matching checked
+COVER_4      track 0 fails in full, the others pass in one beat,   ``unit itc``                           partly
+             matched bit-exactly from random RAM contents
+COVER_5      every verdict fails, R does not divide the budget     ``unit itc``                           unit only
+COVER_6      bit-exact LLRs at WINDOWS 2, 7 and 8, two passes      ``two_pass_w2``, ``two_pass_w7``,      covered
+                                                                   ``two_pass_w8``
+COVER_7      ITI taps start at zero and converge over sectors      ``unit col``                           unit only
+COVER_8      acquisition at rate 0.5 and 0.94, offsets of ±0.5%,   ``unit itr``                           covered
+             16 start phases
+COVER_9      throughput on back-to-back sectors, sink ready 90%    none                                   not covered
+COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)              covered
+COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``          covered
+COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``    partly
+COVER_S2     retry on, slot in WAIT released when a sector would   none                                   not covered
+             overrun
+COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``                           unit only
+COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                           covered
+COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``                          unit only
+===========  ====================================================  =====================================  ===============
+
+"Unit only" means the scenario runs in a unit testbench but in no top-level
+test, so the message stream is not matched against the model for it. The gaps
+that remain are these:
+
+* No top-level case drives the verdict stream, so retry rounds, syndrome-pass
+  stops and the decoder-plane valid bits (COVER_3, COVER_4, COVER_EXT) are not
+  matched bit-exactly at the top level.
+* COVER_1 changes only the LLR scale between sectors, not every per-sector
+  setting.
+* No test measures throughput, latency or accuracy (COVER_9, COVER_LAT,
+  COVER_BER).
+* No case sends periodic or all-ones data with adaptation frozen
+  (COVER_FREEZE).
+* COVER_S2 needs a sector that arrives while every slot is in WAIT.
+* Only the cover points that can be seen at the ports of ``sol_top`` are
+  written as ``cover property`` statements (``dv/coverage/sol_cover_top.sv``,
+  bound into the top level in the coverage build). The others are reached by
+  running their test, whose checks must pass, and are not counted.
+
+Code coverage
+-------------
+
+Line and branch coverage of the RTL is measured under Verilator by
+``dv/coverage/run_coverage.py``, which ``make coverage`` runs. The target is
+90% of the lines and 90% of the branches over every RTL file. Excluded lines
+are listed in ``dv/coverage/exclusions.txt``, each with its reason.
+``dv/coverage/README.rst`` describes the run and its latest figures.

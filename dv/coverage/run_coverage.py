@@ -1,0 +1,450 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL"""
+
+import argparse
+import fnmatch
+import itertools
+import json
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from collections import defaultdict
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, ROOT)
+
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
+COVER_BIND = os.path.join("dv", "coverage", "sol_cover_top.sv")
+FATAL_HOOK = os.path.join("dv", "coverage", "sol_cover_fatal.cpp")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
+RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+TARGET = 90.0
+UNITS = ["sync", "row", "itc", "col", "itr", "regs"]
+TOP_TESTS = ["single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "reset_mid", "tracks_1"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL"]
+BUILD_FLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint",
+               "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique"]
+BRANCH_KINDS = ("if", "elsif", "else", "cond_then", "cond_else", "case", "default")
+GAPS_SHOWN = 10
+ERROR_LIMIT = "+verilator+error+limit+100000"
+
+
+def log(message):
+    print(f"coverage: {message}", flush=True)
+
+
+def known_issues():
+    issues = {}
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(":")
+                    issues[name.strip()] = reason.strip()
+    return issues
+
+
+def verilator():
+    return shlex.split(os.environ.get("VERILATOR", "verilator"))
+
+
+def verilator_coverage():
+    tool = os.environ.get("VERILATOR_COVERAGE")
+    if tool:
+        return shlex.split(tool)
+    first = verilator()[0]
+    if os.sep in first:
+        return [os.path.join(os.path.dirname(first), "verilator_coverage")]
+    return ["verilator_coverage"]
+
+
+# Build one coverage model, or reuse it when its command is the same and its sources are older
+def build_model(name, file_list, top, obj_dir, jobs, defines=(), extra=()):
+    binary = os.path.join(obj_dir, "sim")
+    stamp = os.path.join(obj_dir, "command.txt")
+    extra = [FATAL_HOOK] + list(extra)
+    sources = [os.path.join(ROOT, file_list)] + list_sources(file_list) + [os.path.join(ROOT, e) for e in extra]
+    command = (verilator() + BUILD_FLAGS + COVERAGE_FLAGS + ["-j", str(jobs)] + list(defines)
+               + ["-f", file_list] + extra + ["--top-module", top, "-Mdir", obj_dir, "-o", "sim"])
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            same = handle.read() == shlex.join(command)
+        if same and all(os.path.getmtime(source) <= os.path.getmtime(binary) for source in sources):
+            log(f"{name}: coverage model is up to date")
+            return binary
+    log(f"{name}: building coverage model")
+    started = time.time()
+    os.makedirs(obj_dir, exist_ok=True)
+    done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    with open(os.path.join(obj_dir, "build.log"), "w") as handle:
+        handle.write(done.stdout + done.stderr)
+    if done.returncode != 0:
+        raise RuntimeError(f"build failed, see {os.path.relpath(obj_dir, ROOT)}/build.log")
+    with open(stamp, "w") as handle:
+        handle.write(shlex.join(command))
+    log(f"{name}: built in {time.time() - started:.0f} s")
+    return binary
+
+
+def list_sources(file_list):
+    found = []
+    with open(os.path.join(ROOT, file_list)) as handle:
+        for line in handle:
+            words = line.split("//")[0].split()
+            if len(words) == 2 and words[0] == "-f":
+                found += list_sources(words[1])
+            elif len(words) == 1 and not words[0].startswith(("+", "-")):
+                found.append(os.path.join(ROOT, words[0]))
+    return found
+
+
+# Run one test and keep its coverage data
+def run_test(name, command, data, log_path):
+    started = time.time()
+    if os.path.exists(data):
+        os.remove(data)
+
+    # Keep running past a failed check, because a run that stops writes no coverage data
+    command = command + [ERROR_LIMIT, f"+verilator+coverage+file+{data}"]
+    with open(log_path, "w") as handle:
+        done = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    with open(log_path) as handle:
+        found = RESULT.findall(handle.read())
+    ok = done.returncode == 0 and bool(found) and int(found[-1][1]) == 0 and int(found[-1][0]) > 0
+    detail = f"{found[-1][0]} passed, {found[-1][1]} failed" if found else "no result line"
+    detail += f", exit {done.returncode}, {time.time() - started:.0f} s"
+    if not os.path.exists(data):
+        ok = False
+        detail += ", no coverage data"
+    return ok, detail
+
+
+def unit_runs(args, build):
+    for unit in args.units:
+        file_list = os.path.join("dv", "unit", unit, "tb.f")
+        if not os.path.exists(os.path.join(ROOT, file_list)):
+            yield f"vunit-{unit}", None, None, "no file list"
+            continue
+        try:
+            binary = build_model(f"unit {unit}", file_list, f"sol_{unit}_tb", os.path.join(build, "unit", unit),
+                                 args.jobs)
+        except RuntimeError as error:
+            yield f"vunit-{unit}", None, None, str(error)
+            continue
+        command = [binary, f"+verilator+seed+{args.seed}"]
+        yield f"vunit-{unit}", command, os.path.join(build, "unit", unit), None
+
+
+def top_runs(args, build):
+    if not args.top:
+        return
+    from dv import run_tests
+    from dv.model import run_case
+
+    suite = {entry["name"]: entry for entry in run_tests.DEFAULT_SUITE + run_tests.LONG_SUITE}
+    for name in args.top:
+        entry = suite.get(name)
+        if entry is None:
+            yield name, None, None, "not in the top-level suites"
+            continue
+        key = "_".join(f"{k}{v}" for k, v in sorted(entry["build"].items())) or "default"
+        defines = [f"+define+SOL_{k}={v}" for k, v in sorted(entry["build"].items())]
+        out_dir = os.path.join(build, "top", name)
+        try:
+            binary = build_model(f"top {key}", run_tests.TB_LIST[0], "sol_tb", os.path.join(build, "top", "obj", key),
+                                 args.jobs, defines, [COVER_BIND])
+            log(f"{name}: writing stimulus and expected messages")
+            os.makedirs(out_dir, exist_ok=True)
+            with open(os.path.join(out_dir, "model.log"), "w") as handle:
+                stdout, sys.stdout = sys.stdout, handle
+                try:
+                    run_case.build(os.path.join(run_tests.CASES, entry["case"]), out_dir, entry["build"],
+                                   seed=entry["seed"])
+                finally:
+                    sys.stdout = stdout
+            with open(os.path.join(out_dir, "plusargs.txt")) as handle:
+                plusargs = shlex.split(handle.read()) + shlex.split(entry["plusargs"])
+        except Exception as error:  # a test that cannot run fails
+            yield name, None, None, f"could not run: {error}"
+            continue
+        command = [binary] + plusargs + [f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2"]
+        yield name, command, out_dir, None
+
+
+# Find the lines of a named function or task, or of the simulation-only blocks
+def region_lines(path, name):
+    spans = []
+    with open(os.path.join(ROOT, path)) as handle:
+        text = handle.read().splitlines()
+    if name == "assertions":
+        depth = 0
+        for number, line in enumerate(text, 1):
+            word = line.strip()
+            if word.startswith("`ifndef SYNTHESIS") and depth == 0:
+                depth, first = 1, number
+            elif depth and word.startswith(("`ifdef", "`ifndef")):
+                depth += 1
+            elif depth and word.startswith("`endif"):
+                depth -= 1
+                if depth == 0:
+                    spans.append((first, number))
+        return spans
+    start = re.compile(rf"\b(function|task)\b.*\b{re.escape(name)}\s*\(")
+    for number, line in enumerate(text, 1):
+        if start.search(line):
+            for end in range(number, len(text) + 1):
+                if re.match(r"\s*end(function|task)\b", text[end - 1]):
+                    spans.append((number, end))
+                    break
+    return spans
+
+
+def read_exclusions():
+    rules = []
+    with open(EXCLUSIONS) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            words = line.split(None, 1)
+            if len(words) < 2:
+                raise ValueError(f"exclusions.txt line {number} gives no reason")
+            pattern, first, last = words[0], 0, sys.maxsize
+            if "@" in pattern:
+                pattern, name = pattern.split("@", 1)
+                paths = [p for p in list_sources(os.path.join("rtl", "sol.f"))
+                         if fnmatch.fnmatch(os.path.relpath(p, ROOT), pattern)]
+                spans = [(os.path.relpath(p, ROOT), span) for p in paths
+                         for span in region_lines(os.path.relpath(p, ROOT), name)]
+                if not spans:
+                    raise ValueError(f"exclusions.txt line {number}: {name} is not found in {pattern}")
+                rules += [(path, first, last) for path, (first, last) in spans]
+                continue
+            if ":" in pattern:
+                pattern, span = pattern.split(":", 1)
+                first, _, last = span.partition("-")
+                first = int(first)
+                last = int(last) if last else first
+            rules.append((pattern, first, last))
+    return rules
+
+
+def excluded(rules, path, line):
+    return any(fnmatch.fnmatch(path, pattern) and first <= line <= last for pattern, first, last in rules)
+
+
+# Collect lines and branches per RTL file from the merged lcov data
+def read_info(path, rules):
+    files = defaultdict(lambda: dict(lines={}, branches=defaultdict(int), skipped=0))
+    current = None
+    with open(path) as handle:
+        for raw in handle:
+            raw = raw.strip()
+            if raw.startswith("SF:"):
+                name = os.path.relpath(os.path.join(ROOT, raw[3:]), ROOT)
+                current = files[name] if name.startswith("rtl" + os.sep) else None
+            elif current is None:
+                continue
+            elif raw.startswith("DA:"):
+                line, count = (int(x) for x in raw[3:].split(",")[:2])
+                if excluded(rules, name, line):
+                    current["skipped"] += 1
+                else:
+                    current["lines"][line] = max(current["lines"].get(line, 0), count)
+            elif raw.startswith("BRDA:"):
+                line, block, kind, count = raw[5:].split(",")
+                if kind not in BRANCH_KINDS:
+                    continue
+                if not excluded(rules, name, int(line)):
+                    key = (int(line), block, kind)
+                    current["branches"][key] += 0 if count == "-" else int(count)
+    return files
+
+
+# Sum the user cover points by label over instances
+def read_cover_points(path):
+    points = defaultdict(int)
+    with open(path) as handle:
+        for raw in handle:
+            if not raw.startswith("C '"):
+                continue
+            key, _, count = raw.rstrip().rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key[3:].split("\x01") if "\x02" in item)
+            if fields.get("page", "").startswith("v_user"):
+                points[fields.get("o", "?")] += int(count)
+    return points
+
+
+# A file of assigns and instances only gets no coverage points
+def has_procedural_code(path):
+    with open(os.path.join(ROOT, path)) as handle:
+        return re.search(r"\b(always\w*|initial|function|task)\b", handle.read()) is not None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def unit_of(path):
+    stem = os.path.splitext(os.path.basename(path))[0]
+    parts = stem.split("_")
+    return parts[1] if len(parts) > 1 else stem
+
+
+def gaps(name, data):
+    missed = sorted({line for line, count in data["lines"].items() if count == 0}
+                    | {line for (line, _, _), count in data["branches"].items() if count == 0})
+    runs = []
+    for line in missed:
+        if runs and line - runs[-1][1] <= 2:
+            runs[-1][1] = line
+            runs[-1][2] += 1
+        else:
+            runs.append([line, line, 1])
+    return [(points, name, first, last) for first, last, points in runs]
+
+
+def report(files, out_path, runs, cover_points, rules):
+    rows = []
+    total = dict(lines=0, lines_hit=0, branches=0, branches_hit=0)
+    by_unit = defaultdict(list)
+    for name in sorted(files):
+        data = files[name]
+        lines = len(data["lines"])
+        lines_hit = sum(1 for c in data["lines"].values() if c > 0)
+        branches = len(data["branches"])
+        branches_hit = sum(1 for c in data["branches"].values() if c > 0)
+        if not lines and not branches:
+            continue
+        rows.append((name, lines_hit, lines, branches_hit, branches, data["skipped"]))
+        total["lines"] += lines
+        total["lines_hit"] += lines_hit
+        total["branches"] += branches
+        total["branches_hit"] += branches_hit
+        by_unit[unit_of(name)] += gaps(name, data)
+
+    line_pct = percent(total["lines_hit"], total["lines"])
+    branch_pct = percent(total["branches_hit"], total["branches"])
+    text = ["Line and branch coverage of the RTL", "",
+            f"{'file':30} {'lines':>11} {'%':>6} {'branches':>11} {'%':>6} {'excluded':>8}"]
+    for name, lines_hit, lines, branches_hit, branches, skipped in rows:
+        text.append(f"{name:30} {f'{lines_hit}/{lines}':>11} {percent(lines_hit, lines):6.1f} "
+                    f"{f'{branches_hit}/{branches}':>11} {percent(branches_hit, branches):6.1f} {skipped:>8}")
+    measured = {row[0] for row in rows}
+    unmeasured = [os.path.relpath(f, ROOT) for f in list_sources(os.path.join("rtl", "sol.f"))
+                  if os.path.relpath(f, ROOT) not in measured and f.endswith(".sv") and not f.endswith("_pkg.sv")
+                  and not excluded(rules, os.path.relpath(f, ROOT), sys.maxsize)]
+    wiring = [name for name in unmeasured if not has_procedural_code(name)]
+    unmeasured = [name for name in unmeasured if name not in wiring]
+    for name in wiring:
+        text.append(f"{name:30} {'no points':>11}")
+    for name in unmeasured:
+        text.append(f"{name:30} {'no data':>11}")
+    line_count = f"{total['lines_hit']}/{total['lines']}"
+    branch_count = f"{total['branches_hit']}/{total['branches']}"
+    text.append(f"{'total':30} {line_count:>11} {line_pct:6.1f} {branch_count:>11} {branch_pct:6.1f}")
+    verdict = "met" if line_pct >= TARGET and branch_pct >= TARGET and not unmeasured else "NOT met"
+    text += ["", f"target {TARGET:.0f}% of lines and of branches: {verdict}"]
+    if unmeasured:
+        text.append(f"  files without data: {len(unmeasured)}, so the total is incomplete")
+    if wiring:
+        text.append(f"  files of assigns and instances only, which get no coverage points: {len(wiring)}")
+    text.append("")
+
+    text.append("Largest gaps per unit (missed lines and branches within two lines of each other)")
+    for unit in sorted(by_unit):
+        largest = sorted(by_unit[unit], key=lambda gap: (-gap[0], gap[1], gap[2]))[:GAPS_SHOWN]
+        if not largest:
+            continue
+        text.append(f"  {unit}")
+        for points, name, first, last in largest:
+            span = f"{first}" if first == last else f"{first}-{last}"
+            text.append(f"    {name}:{span}  {points} missed")
+    text += ["", "Cover points (hits summed over tracks)"]
+    for label, count in sorted(cover_points.items()):
+        text.append(f"  {label:16} {count:>8}" + ("" if count else "  not hit"))
+    if not cover_points:
+        text.append("  none in the data")
+    text += ["", "Runs"] + [f"  {name}: {'pass' if ok else 'FAIL'} ({detail})" for name, ok, detail in runs]
+
+    with open(out_path, "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    print("\n".join(text), flush=True)
+    return line_pct, branch_pct, not unmeasured
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Measure line and branch coverage of the RTL")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
+    parser.add_argument("--units", nargs="*", default=UNITS, help="unit testbenches to run")
+    parser.add_argument("--top", nargs="*", default=TOP_TESTS, help="top-level tests to run")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--keep", action="store_true", help="keep the data of runs not repeated now")
+    parser.add_argument("--report-only", action="store_true", help="merge and report the data already there")
+    args = parser.parse_args()
+
+    build = os.path.abspath(args.build)
+    data_dir = os.path.join(build, "data")
+    os.makedirs(data_dir, exist_ok=True)
+    rules = read_exclusions()
+    issues = known_issues()
+    started = time.time()
+
+    # Run the testbenches
+    runs = []
+    failed = 0
+    if not args.report_only:
+        for old in os.listdir(data_dir) if not args.keep else []:
+            os.remove(os.path.join(data_dir, old))
+        for name, command, out_dir, error in itertools.chain(unit_runs(args, build), top_runs(args, build)):
+            if error is None:
+                log(f"{name}: running")
+                data = os.path.join(data_dir, f"{name}.dat")
+                ok, detail = run_test(name, command, data, os.path.join(out_dir, f"{name}.log"))
+            else:
+                ok, detail = False, error
+            runs.append((name, ok, detail))
+            known = name in issues or name.replace("vunit-", "unit-") in issues
+            log(f"{name}: {'pass' if ok else 'known issue' if known else 'FAIL'} ({detail})")
+            failed += 0 if ok or known else 1
+
+    # Keep the results of earlier runs whose data is kept
+    results = os.path.join(data_dir, "runs.json")
+    if os.path.exists(results) and (args.keep or args.report_only):
+        with open(results) as handle:
+            earlier = [tuple(run) for run in json.load(handle)]
+        runs = [run for run in earlier if run[0] not in {name for name, _, _ in runs}] + runs
+    with open(results, "w") as handle:
+        json.dump(runs, handle)
+    failed = sum(1 for name, ok, _ in runs
+                 if not ok and name not in issues and name.replace("vunit-", "unit-") not in issues)
+
+    # Merge the data and write lcov and annotated sources
+    merged = os.path.join(build, "merged.dat")
+    info = os.path.join(build, "merged.info")
+    inputs = sorted(os.path.join(data_dir, f) for f in os.listdir(data_dir) if f.endswith(".dat"))
+    if not inputs:
+        log("no coverage data")
+        print("0 passed, 1 failed", flush=True)
+        return 1
+    log(f"merging {len(inputs)} data files")
+    subprocess.run(verilator_coverage() + ["--write", merged] + inputs, cwd=ROOT, check=True)
+    subprocess.run(verilator_coverage() + ["--write-info", info, merged], cwd=ROOT, check=True)
+    subprocess.run(verilator_coverage() + ["--annotate", os.path.join(build, "annotated"), merged], cwd=ROOT,
+                   check=True, stdout=subprocess.DEVNULL)
+
+    line_pct, branch_pct, complete = report(read_info(info, rules), os.path.join(build, "report.txt"), runs,
+                                  read_cover_points(merged), rules)
+    log(f"report in {os.path.relpath(os.path.join(build, 'report.txt'), ROOT)}, {time.time() - started:.0f} s")
+    checks = [failed == 0, complete, line_pct >= TARGET, branch_pct >= TARGET]
+    print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed", flush=True)
+    return 0 if all(checks) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
