@@ -26,20 +26,43 @@ module sol_ram_sp #(
     return ((DEPTH + MACRO_DEPTH[m] - 1) / MACRO_DEPTH[m]) *
         ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]);
   endfunction
+
+  function automatic longint unsigned macro_bits(int unsigned m);
+    return longint'(macro_count(m)) * MACRO_DEPTH[m] * MACRO_WIDTH[m];
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pick the shape with the fewest total bits, then the fewest instances
+  // Pick the shape with the fewest instances, then the fewest total bits
   function automatic int unsigned pick_macro();
     int unsigned best = 0;
-    longint unsigned best_bits = longint'(macro_count(0)) * MACRO_DEPTH[0] * MACRO_WIDTH[0];
     for (int unsigned m = 1; m < NMACROS; m++) begin
-      longint unsigned bits = longint'(macro_count(m)) * MACRO_DEPTH[m] * MACRO_WIDTH[m];
-      if (bits < best_bits || (bits == best_bits && macro_count(m) < macro_count(best))) begin
+      int unsigned count = macro_count(m);
+      int unsigned best_count = macro_count(best);
+      if (count < best_count || (count == best_count && macro_bits(m) < macro_bits(best))) begin
         best = m;
-        best_bits = bits;
       end
     end
     return best;
+  endfunction
+
+  // Compare only the row bits that tell a row apart from the other valid rows.
+  // Row indices past ROWS - 1 never occur, and the shorter compare keeps the
+  // decode in front of ce_in shallow.
+  function automatic int unsigned row_care(int unsigned row, int unsigned rows, int unsigned bits);
+    int unsigned care = (1 << bits) - 1;
+    for (int bit_index = int'(bits) - 1; bit_index >= 0; bit_index--) begin
+      int unsigned trial = care & ~(1 << bit_index);
+      bit distinct = 1'b1;
+      for (int unsigned other = 0; other < rows; other++) begin
+        if (other != row && ((other ^ row) & trial) == 0) begin
+          distinct = 1'b0;
+        end
+      end
+      if (distinct) begin
+        care = trial;
+      end
+    end
+    return care;
   endfunction
 
   if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flops
@@ -68,8 +91,12 @@ module sol_ram_sp #(
 
     logic [COLS*MW-1:0] wdata_wide;
     logic [ROWS-1:0][COLS*MW-1:0] rdata_row;
+    // The pad bits of the last macro column are read but never used
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COLS*MW-1:0] rdata_wide;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] row_q;
+    logic [ROWS-1:0] row_enable;
     logic [MAW-1:0] macro_addr;
 
     // Split the address into row select and macro address
@@ -83,17 +110,37 @@ module sol_ram_sp #(
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        row_q <= row;
-      end
+    // Decode the row enables
+    for (genvar r = 0; r < ROWS; r++) begin : g_enable
+      localparam logic [ROW_W-1:0] CARE = ROW_W'(row_care(r, ROWS, ROW_W));
+      assign row_enable[r] = en && ((row ^ ROW_W'(r)) & CARE) == '0;
     end
 
-    assign rdata = rdata_row[row_q][WIDTH-1:0];
+    // Select the row of the last read
+    if (ROWS > 1) begin : g_read_select
+      logic [ROWS-1:0] read_row_q;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row_q <= row_enable;
+        end
+      end
+
+      always_comb begin
+        rdata_wide = '0;
+        for (int r = 0; r < ROWS; r++) begin
+          rdata_wide |= rdata_row[r] & {(COLS * MW) {read_row_q[r]}};
+        end
+      end
+    end else begin : g_single_row
+      assign rdata_wide = rdata_row[0];
+    end
+
+    assign rdata = rdata_wide[WIDTH-1:0];
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic ce;
-      assign ce = en && (row == ROW_W'(r));
+      assign ce = row_enable[r];
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [MW-1:0] wd;
         logic [MW-1:0] rd;

@@ -33,12 +33,28 @@ plane is its own ``sol_ram_sp``, so there are ``3 * 3 * WINDOWS`` RAMs per
 track.
 
 ``sol_ram_sp`` keeps an array of up to 4,096 bits in flops. A larger array is
-tiled from the ASAP7 fakeram macro that needs the fewest total bits, taken
-from ``fakeram7_2048x39``, ``fakeram7_256x256``, ``fakeram_256x128``,
+tiled from one ASAP7 fakeram shape, which is chosen when the design is
+elaborated. The shape that needs the fewest instances is taken, and among
+those the one with the fewest total bits. The candidates are, in order,
+``fakeram7_2048x39``, ``fakeram7_256x256``, ``fakeram_256x128``,
 ``fakeram_256x64``, ``fakeram7_64x256``, ``fakeram7_128x64`` and
-``fakeram7_256x32``, with ties going to the macro that needs fewer instances.
-Read data appears one clock after the read. A word is never read and written
-in the same clock, and contents are undefined until written.
+``fakeram7_256x32``, and a shape that ties on both counts loses to the earlier
+one. The sector buffer banks map as follows.
+
+=========  ======  ===========================  ===========================
+Plane      Width   Default (288 words)          ``WINDOWS`` 2 (1,152 words)
+=========  ======  ===========================  ===========================
+sample     144     2 ``fakeram7_256x256``       4 ``fakeram7_2048x39``
+working    192     2 ``fakeram7_256x256``       5 ``fakeram7_256x256``
+decoder    96      2 ``fakeram_256x128``        3 ``fakeram7_2048x39``
+=========  ======  ===========================  ===========================
+
+Read data appears one clock after the read. The macro enables, address and
+write data go to the macro pins without a register, because a register there
+would add a clock of read latency. Your address logic therefore shares its
+clock with the row decode of the wrapper, which is one or two gates. A word
+is never read and written in the same clock, and contents are undefined until
+written.
 
 Ports
 -----
