@@ -28,7 +28,7 @@ First review
        double-banked and each stage switches as the start marker passes. A fall
        aborts only if it reaches the sync unit before every reader has
        delivered the sector's bits.
-     - COVER_1
+     - ``gate_after_last`` (completes) and ``gate_mid`` (aborts). A test that changes every per-sector setting between back-to-back sectors is not written yet.
    * - 2
      - A thermal asperity over one reader's sync mark leaves that reader with
        no start position, so the deskew rings overflow.
@@ -36,63 +36,63 @@ First review
      - Rings are written from the opening of the search. A reader without a
        mark 64 bits after the earliest is read from the earliest mark plus its
        last skew. Stored skews reset to zero.
-     - COVER_2
+     - ``unit-sync`` (missing reader after reset and after a measured sector). No top-level test erases a mark yet.
    * - 3
      - Sending strictly in tag order deadlocks with retry rounds, and verdicts
        carried no round.
      - high
      - One send queue in completion order. TUSER carries the round on both
        streams.
-     - COVER_3
+     - ``unit-itc`` (older sector fails, younger passes) and the ``sched_order`` proof. No top-level retry test yet.
    * - 4
      - A retry round reads a decoder plane that holds a previous sector's or
        never-written values for a track whose verdict was a one-beat pass.
      - high
      - A decoder-plane valid bit per slot and track. Le_dec reads zero while it
        is clear.
-     - COVER_4
+     - ``unit-itc`` (track 0 fails in full, the others pass in one beat). Not yet run from random RAM contents at the top level.
    * - 5
      - Retry rounds of R passes overrun the budget (2 + 4 + 4 > 8).
      - medium
      - A round runs min(R, B_retry - passes used) passes, and an assertion
        checks the count at every pass start.
-     - COVER_5
+     - ``unit-itc`` (every verdict fails, R does not divide the budget), the scheduler's budget assertion and the ``sched_budget`` proof.
    * - 6
      - A lane needs this pass's values outside its segment that do not exist
        yet or were already overwritten.
      - high
      - Outside its segment a lane uses the previous pass's values (zero in the
        first pass), fetched at pass start into a boundary buffer.
-     - COVER_6
+     - ``two_pass_w2``, ``two_pass_w7`` and ``two_pass_w8``, bit-exact against the model.
    * - 7
      - Adapted ITI taps never reach a pass on the fly.
      - medium
      - Running taps per track, written back at each pass boundary. The slot
        descriptor keeps each sector's own taps for retry rounds.
-     - COVER_7
+     - ``unit-col`` (taps converge from zero over eight passes). No top-level convergence test yet.
    * - 8
      - The timing loop's latency keeps it from acquiring within 100 bits.
      - high
      - Feed-forward acquisition from two DFT phase estimates on the preamble.
-     - COVER_8
+     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases. The 100-bit target is missed in 23 of 64 runs (known issue).
    * - 9
      - The row lane's state-metric store and input line need more ports than
        one-port macros give.
      - high
      - Two ping-pong state-metric banks and an input line in flops.
-     - COVER_9
+     - Not covered. No throughput test and no synthesis of the default build after the row rework.
    * - 10
      - The LLR combine's spread exceeds the modulo range of the path metrics.
      - medium
      - Metrics are taken relative to state 0 before the combine, which adds in
        two more bits. A second assertion checks the combine's spread.
-     - COVER_10
+     - ``unit-row`` at ISI_MEM 4 and LLR_W 7 with the largest a-priori values, both spread assertions on.
    * - 11
      - One-beat messages pile up without bound while the sink stalls.
      - medium
      - A small queue, and consecutive one-beat sectors merge into one message
        with the first tag and a count when it is full.
-     - COVER_11
+     - ``merge_stall`` and ``unit-itc``.
 
 Second review
 -------------
@@ -114,32 +114,32 @@ Second review
      - The formatter times the pulse and the gate fall for the whole head:
        the pulse comes while the latest reader is in the preamble, and the
        gate stays high 16 bits past the latest reader's last data bit.
-     - COVER_S1
+     - ``skew_limit`` and ``gate_after_last``, with stimulus made to the formatter rule.
    * - S2
      - With retry on, a delivered sector holds its slot in WAIT while a new
        sector overruns, because only the oldest sector is cut.
      - high
      - Under pressure the oldest slot in WAIT is released at once, and no new
        retry round starts until a slot is free.
-     - COVER_S2
+     - Not covered. The rule is built in the scheduler, but no test drives it.
    * - S3
      - One unmatched entry at the head of a verdict FIFO blocks every later
        verdict.
      - high
      - Verdicts are matched by tag and round against the slot descriptors. A
        verdict that matches none is consumed and counted.
-     - COVER_S3
+     - ``unit-itc`` (a verdict that matches no slot).
    * - S4
      - Acquisition presets the frequency but leaves up to 0.45 bit of phase
        error until the slow loop removes it.
      - high
      - The second estimate also corrects the NCO phase, extrapolated to the
        clock in which the correction takes effect.
-     - COVER_S4
+     - ``unit-itr``.
    * - S5
      - A leading reader that misses its mark is read from a ring position that
        was already overwritten.
      - medium
      - Each deskew ring holds 128 bit times plus slack, and the skew limit
        stays at 64 bits.
-     - COVER_S5
+     - ``unit-sync`` (a leading reader that misses its mark).
