@@ -9,17 +9,16 @@ module fakeram7_128x64 (
     output logic [63:0] rd_out
 );
 
-  logic [63:0] mem[128];
-
-  // Read data holds until the next read
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
-    end
-  end
+  sol_macro_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

@@ -1,3 +1,4 @@
+rtl/macros/sol_macro_model.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
