@@ -12,6 +12,9 @@ EQ_W = 8
 APRI_W_EXTRA = 1
 GPR_COEF_W = 8
 ITI_COEF_W = 8
+ITI_TAPS = 5
+ITI_ERR_W = 10
+ITI_SHIFT_BASE = 8
 TARGET_ONE = 32
 CH_SHIFT = 12
 COL_SHIFT = 16
@@ -91,22 +94,69 @@ def neighbours(cfg, track):
     return result
 
 
+def iti_residual(cfg, z, soft_prev, taps):
+    """Unsaturated residual r = z - est per lane stream, shape [TRACKS][WINDOWS][E]."""
+    entries = z.shape[2]
+    padded = np.pad(soft_prev, ((0, 0), (0, 0), (2, 2)))
+    residual = np.empty_like(z)
+    for t in range(cfg["TRACKS"]):
+        total = np.zeros(z.shape[1:], dtype=np.int64)
+        for n, other in neighbours(cfg, t):
+            for k in range(ITI_TAPS):
+                coef = int(signed_coef(taps[t][n][k], ITI_COEF_W))
+                total += coef * padded[other, :, k:k + entries]
+        residual[t] = z[t] - rnd(total, 6)
+    return residual
+
+
 def iti_cancel(cfg, z, void, soft_prev, taps, first_pass):
     """Canceller output z' per lane stream, shape [TRACKS][WINDOWS][E]."""
     if first_pass or cfg["TRACKS"] == 1:
         return z.copy()
-    tracks = cfg["TRACKS"]
-    entries = z.shape[2]
-    padded = np.pad(soft_prev, ((0, 0), (0, 0), (2, 2)))
-    out = np.empty_like(z)
-    for t in range(tracks):
-        total = np.zeros(z.shape[1:], dtype=np.int64)
-        for n, other in neighbours(cfg, t):
-            for k in range(5):
-                coef = int(signed_coef(taps[t][n][k], ITI_COEF_W))
-                total += coef * padded[other, :, k:k + entries]
-        out[t] = sat(z[t] - rnd(total, 6), EQ_W)
+    out = sat(iti_residual(cfg, z, soft_prev, taps), EQ_W)
     return np.where(void[None], 0, out)
+
+
+def iti_adapt(cfg, z, erase, void, part, soft_prev, l_out_prev, taps, target, setting, first_pass):
+    """Taps c' after a pass, shape [TRACKS][2][5], from the LMS sums over the segment entries."""
+    taps = signed_coef(np.asarray(taps, dtype=np.int64), ITI_COEF_W)
+    if first_pass or cfg["TRACKS"] == 1:
+        return taps.copy()
+    mem = cfg["ISI_MEM"]
+    entries = z.shape[2]
+    residual = iti_residual(cfg, z, soft_prev, taps)
+    decision = np.where(l_out_prev > 0, 1, -1)
+    g = signed_coef(np.asarray(target, dtype=np.int64), GPR_COEF_W)
+
+    # Entries that take part
+    history_ok = np.ones(void.shape, dtype=bool)
+    for k in range(1, mem + 1):
+        history_ok[:, k:] &= ~void[:, :-k]
+        history_ok[:, :k] = False
+    base_use = (part == 1) & ~void & history_ok
+
+    padded = np.pad(soft_prev, ((0, 0), (0, 0), (2, 2)))
+    updated = taps.copy()
+    for t in range(cfg["TRACKS"]):
+        if int(setting[t]["freeze"]):
+            continue
+
+        # Error against the previous-pass decisions
+        ref = TARGET_ONE * decision[t]
+        for k in range(1, mem + 1):
+            shifted = np.zeros_like(decision[t])
+            shifted[:, k:] = decision[t][:, :-k]
+            ref = ref + int(g[t, k - 1]) * shifted
+        use = base_use & ~erase[t]
+        error = np.where(use, sat(residual[t] - ref, ITI_ERR_W), 0)
+
+        # Accumulate and step
+        shift = ITI_SHIFT_BASE + int(setting[t]["shift"])
+        for n, other in neighbours(cfg, t):
+            for k in range(ITI_TAPS):
+                total = int((error * padded[other, :, k:k + entries]).sum())
+                updated[t, n, k] = sat(int(taps[t, n, k]) + rnd(total, shift), ITI_COEF_W)
+    return updated
 
 
 def branch_table(cfg, target):
@@ -261,8 +311,8 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
     return le_col, l_out, changed
 
 
-def run_pass(cfg, sector, prev, first_pass):
-    """One row-column pass over a whole sector. prev holds the working and decoder planes."""
+def run_pass(cfg, sector, prev, first_pass, taps):
+    """One row-column pass over a whole sector with pass taps c. prev holds the working and decoder planes."""
     n = sector["n"]
     llr_w = cfg["LLR_W"]
     aw = apri_w(cfg)
@@ -279,7 +329,6 @@ def run_pass(cfg, sector, prev, first_pass):
 
     # Canceller
     soft_prev = np.where(void[None], 0, soft_symbol(sat(l_out_prev + le_dec, aw), llr_w))
-    taps = np.asarray(sector["iti"], dtype=np.int64)
     z_cancel = iti_cancel(cfg, z, void, soft_prev, taps, first_pass)
     apriori = np.where(void[None], 0, sat(le_col_prev + le_dec, aw))
 
@@ -304,6 +353,9 @@ def run_pass(cfg, sector, prev, first_pass):
     result["changed"] = bool(changed.any())
     result["changed_count"] = int(changed.sum())
     result["row_in"] = dict(z=z_cancel, erase=erase, apriori=apriori, void=void)
+    result["taps"] = np.asarray(taps, dtype=np.int64)
+    result["taps_next"] = iti_adapt(cfg, z, erase, void, part, soft_prev, l_out_prev, taps, sector["target"],
+                                    iti_settings(cfg, sector), first_pass)
     return result
 
 
@@ -312,18 +364,42 @@ def round_budget(det):
     return passes if passes > 0 else 1
 
 
-def detect_sector(cfg, sector, le_dec=None):
-    """Round 0 of one sector with early stop. Returns the final planes and the pass records."""
+def iti_settings(cfg, sector):
+    """Canceller settings per track. A sector given bare taps loads them and never adapts."""
+    if "iti_set" in sector:
+        return sector["iti_set"]
+    return [dict(taps=taps, load=1, shift=0, freeze=1) for taps in sector["iti"]][:cfg["TRACKS"]]
+
+
+def first_pass_taps(cfg, sector, running):
+    """Pass taps of a first pass: the sector's own taps where load is set, else the running taps."""
+    taps = np.zeros((cfg["TRACKS"], 2, ITI_TAPS), dtype=np.int64)
+    for t, setting in enumerate(iti_settings(cfg, sector)):
+        source = setting["taps"] if int(setting["load"]) else running[t]
+        taps[t] = signed_coef(np.asarray(source, dtype=np.int64).reshape(2, ITI_TAPS), ITI_COEF_W)
+    return taps
+
+
+def detect_sector(cfg, sector, le_dec=None, running=None):
+    """Round 0 of one sector with early stop. Returns the final planes, the pass records and the running taps.
+
+    running holds the canceller's running taps per track before the sector and is zero after reset.
+    Passes after the first resume from the taps that the sector's previous pass wrote back.
+    """
     n = sector["n"]
+    if running is None:
+        running = np.zeros((cfg["TRACKS"], 2, ITI_TAPS), dtype=np.int64)
     budget = round_budget(sector["det"])
     prev = dict(l_out=np.zeros((cfg["TRACKS"], n), dtype=np.int64),
                 le_col=np.zeros((cfg["TRACKS"], n), dtype=np.int64),
                 le_dec=np.zeros((cfg["TRACKS"], n), dtype=np.int64) if le_dec is None else le_dec)
     passes = []
+    taps = first_pass_taps(cfg, sector, running)
     for index in range(budget):
-        result = run_pass(cfg, sector, prev, first_pass=(index == 0))
+        result = run_pass(cfg, sector, prev, first_pass=(index == 0), taps=taps)
+        taps = result["taps_next"]
         passes.append(result)
         prev = result
         if index >= 1 and not result["changed"]:
             break
-    return dict(l_out=prev["l_out"], le_col=prev["le_col"], passes=len(passes), trace=passes)
+    return dict(l_out=prev["l_out"], le_col=prev["le_col"], passes=len(passes), trace=passes, running=taps)

@@ -190,6 +190,7 @@ def detect_records(cfg, records, tag_start, gates):
     """Run the detection model on every sector record and give the round-0 outcomes in tag order."""
     outcomes = []
     tag = tag_start
+    running = np.zeros((cfg["TRACKS"], 2, detect.ITI_TAPS), dtype=np.int64)
     for record, gate in zip(records, gates):
         if not gate:
             continue
@@ -199,9 +200,10 @@ def detect_records(cfg, records, tag_start, gates):
             sector = dict(n=record["n"], z=np.asarray(record["z"]), erase=np.asarray(record["erase"]),
                           target=np.asarray(record["target"]).reshape(cfg["TRACKS"], cfg["ISI_MEM"]),
                           det=record["det"], iti=[np.asarray(x["taps"]).reshape(2, 5) for x in record["iti"]],
-                          sync_pattern=record["sync_pattern"])
+                          iti_set=record["iti"], sync_pattern=record["sync_pattern"])
             started = time.time()
-            result = detect.detect_sector(cfg, sector)
+            result = detect.detect_sector(cfg, sector, running=running)
+            running = result["running"]
             outcome["l_out"] = result["l_out"]
             outcome["trace"] = result["trace"]
             outcome["passes"] = result["passes"]
