@@ -14,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
 RESULT = re.compile(r"^\d+ passed, \d+ failed", re.MULTILINE)
 
 
@@ -64,6 +65,13 @@ def judge(row, build, waived):
         return "unbuilt", "no verdict, the mutant did not build or run (the row leaves the table)"
     if code != 0:
         return "killed", "killed"
+    if any((EQUIV / f"{row['id']}{suffix}").exists() for suffix in (".eqy", ".sby")):
+        proof = subprocess.run([sys.executable, str(EQUIV / "run_equiv.py"), "--build",
+                                str(build / "equiv" / row["id"]), row["id"]],
+                               cwd=ROOT, capture_output=True, text=True)
+        (build / f"{row['id']}.equiv.log").write_text(proof.stdout + proof.stderr)
+        if proof.returncode == 0:
+            return "proved", "survived, proved equivalent"
     if row["id"] in waived:
         return "waived", "survived, waived"
     return "survived", "survived"
@@ -80,7 +88,7 @@ def main():
     enabled = listed(ENABLED)
     waived = listed(WAIVED)
     rows = [r for r in read_rows() if not args.only or r["id"] in args.only]
-    counts = {"killed": 0, "survived": 0, "unbuilt": 0, "gone": 0, "waived": 0}
+    counts = {"killed": 0, "proved": 0, "survived": 0, "unbuilt": 0, "gone": 0, "waived": 0}
     active = []
     for row in rows:
         if row["unit"] in enabled:
@@ -95,10 +103,11 @@ def main():
             status, text = future.result()
             counts[status] += 1
             print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {text}", flush=True)
-    print("mutants: {killed} killed, {survived} survived, {waived} waived, {unbuilt} without a verdict, "
+    print("mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {waived} waived, "
+          "{unbuilt} without a verdict, "
           "{gone} with their line gone".format(**counts) + f", {len(rows) - len(active)} not enabled")
     failed = counts["survived"] + counts["unbuilt"] + counts["gone"]
-    print(f"{counts['killed'] + counts['waived']} passed, {failed} failed")
+    print(f"{counts['killed'] + counts['proved'] + counts['waived']} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 

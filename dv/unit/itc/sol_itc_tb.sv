@@ -172,6 +172,7 @@ module sol_itc_tb;
   int data_seen = 0;
   int mismatches = 0;
   int retry_rounds_seen = 0;
+  int dec_before = 0;
 
   function automatic void plan_rounds(int tag, bit early);
     int used, budget, round;
@@ -210,6 +211,7 @@ module sol_itc_tb;
   int stream_entry[2][NTRK][NWIN];
   sol_wb_t wb_pipe[NTRK][NWIN][WB_DELAY];
   int lane_errors = 0;
+  int dec_checks = 0;
 
   task automatic check_entry(int copy, int t, int w, sol_lane_rd_t e, int index);
     int pos;
@@ -220,9 +222,9 @@ module sol_itc_tb;
     void_exp = (pos < 0) || (pos >= int'(pass_desc.bits));
     tag = int'(pass_desc.tag);
     pi = int'(pass_desc.pass_index);
-    if (e.head != (index < int'(SUB_BLOCK)) ||
-        e.tail != (index >= int'(SUB_BLOCK * (pass_desc.seg + 1))) ||
-        e.void_pos != void_exp || e.first_pass != pass_desc.first_pass) begin
+    if (e.head !== (index < int'(SUB_BLOCK)) ||
+        e.tail !== (index >= int'(SUB_BLOCK * (pass_desc.seg + 1))) ||
+        e.void_pos !== void_exp || e.first_pass !== pass_desc.first_pass) begin
       lane_errors++;
       if (lane_errors < 10)
         $error(
@@ -238,7 +240,7 @@ module sol_itc_tb;
       return;
     end
     if (void_exp) begin
-      if (e.z != 0 || e.erase != 0 || e.le_col != 0 || e.l_out != 0 || e.le_dec != 0) begin
+      if (e.z !== '0 || e.erase !== 1'b0 || e.le_col !== '0 || e.l_out !== '0 || e.le_dec !== '0) begin
         lane_errors++;
         if (lane_errors < 10) $error("void entry carries data");
       end
@@ -254,8 +256,11 @@ module sol_itc_tb;
       dec_exp = (round > 0 && pi > 0 && dec_full[tag][t][round-1]) ?
           le_dec_of(tag, t, pos, round - 1) : '0;
       out_exp = (pi == 0) ? '0 : l_out_of(tag, t, pos, pi - 1);
-      if (e.z != EQ_W'(smp) || e.erase != smp[EQ_W] || e.le_col != col_exp ||
-          e.l_out != out_exp || e.le_dec != dec_exp) begin
+      if (dec_exp != '0) dec_checks++;
+
+      // Compare four-state so that a read of a never-written word fails
+      if (e.z !== EQ_W'(smp) || e.erase !== smp[EQ_W] || e.le_col !== col_exp ||
+          e.l_out !== out_exp || e.le_dec !== dec_exp) begin
         lane_errors++;
         if (lane_errors < 10)
           $error(
@@ -795,14 +800,19 @@ module sol_itc_tb;
     sector(KIND_GOOD, 50, 0);
     drain("retry older", 60000);
     check(retry_rounds_seen == 1, $sformatf("%0d retry rounds, expected 1", retry_rounds_seen));
+    check(dec_checks > 0, "retry round read no decoder values");
+    $display("[%0t] retry older: %0d decoder values checked", $time, dec_checks);
 
     $display("[%0t] retry: track 0 fails in full, the others pass in one beat", $time);
     retry_rounds_seen = 0;
+    dec_before = dec_checks;
     next_fail[0] = 1;
     sector(KIND_GOOD, 50, 0);
     next_fail[0] = 0;
     drain("retry mixed", 60000);
     check(retry_rounds_seen == 1, $sformatf("%0d retry rounds, expected 1", retry_rounds_seen));
+    check(dec_checks > dec_before, "mixed retry round read no decoder values");
+    $display("[%0t] retry mixed: %0d decoder values checked", $time, dec_checks - dec_before);
 
     $display("[%0t] retry: every verdict fails, R 4 against 5 passes left", $time);
     retry_rounds_seen = 0;
@@ -839,7 +849,8 @@ module sol_itc_tb;
       end
     join
     begin
-      int busy_slots = 0;
+      int busy_slots;
+      busy_slots = 0;
       for (int s = 0; s < SLOTS; s++) busy_slots += int'(slot_state[s] != SLOT_FREE);
       check(busy_slots > 0, "reset came with every slot free");
       $display("[%0t] reset with %0d slots in use", $time, busy_slots);
