@@ -48,7 +48,7 @@ elab-%:
 test: test-units test-top
 
 test-units:
-	$(PYTHON) dv/run_units.py --build $(BUILD)/units $(UNITS)
+	$(PYTHON) dv/run_units.py --jobs $(JOBS) --build $(BUILD)/units $(UNITS)
 
 test-top:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
@@ -85,8 +85,15 @@ formal:
 coverage:
 	VERILATOR=verilator $(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage
 
-# Everything that CI runs
-check: lint elab test mutants formal coverage
+# Everything that CI runs, each step parallel inside
+JOBS ?= $(shell nproc)
+
+check:
+	$(MAKE) --no-print-directory -j$(JOBS) lint elab
+	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory mutants
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory coverage
 
 clean:
 	rm -rf $(BUILD)

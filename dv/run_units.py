@@ -2,6 +2,7 @@
 """Unit testbench runner"""
 
 import argparse
+import concurrent.futures
 import os
 import re
 import subprocess
@@ -44,22 +45,26 @@ def run(target, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/units")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     issues = known_issues()
     passed = failed = known = 0
-    for unit in args.units:
-        for target in (f"unit-{unit}", f"vunit-{unit}"):
-            ok, detail = run(target, args.build)
-            if ok:
-                passed += 1
-                log(f"{target}: pass ({detail})")
-            elif target in issues or f"unit-{unit}" in issues:
-                known += 1
-                log(f"{target}: known issue ({detail}); {issues.get(target) or issues.get(f'unit-{unit}')}")
-            else:
-                failed += 1
-                log(f"{target}: FAIL ({detail})")
+    targets = [f"{prefix}unit-{unit}" for unit in args.units for prefix in ("", "v")]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(zip(targets, pool.map(lambda target: run(target, args.build), targets)))
+    for target in targets:
+        ok, detail = results[target]
+        unit_name = target.lstrip("v")
+        if ok:
+            passed += 1
+            log(f"{target}: pass ({detail})")
+        elif target in issues or unit_name in issues:
+            known += 1
+            log(f"{target}: known issue ({detail}); {issues.get(target) or issues.get(unit_name)}")
+        else:
+            failed += 1
+            log(f"{target}: FAIL ({detail})")
     if known:
         log(f"{known} known issues ran and failed as listed in dv/known_issues.txt")
     print(f"{passed} passed, {failed} failed", flush=True)
