@@ -9,6 +9,8 @@ import subprocess
 import sys
 import time
 
+import yaml
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, ROOT)
 
@@ -73,6 +75,7 @@ def known_issues():
 
 
 BOUNDARY = []
+BUILD_JOBS = [0]
 
 
 def defines(build):
@@ -98,16 +101,21 @@ def verilator_build(entry, build_root):
     obj_dir = os.path.join(build_root, "obj", key)
     binary = os.path.join(obj_dir, "sim")
     if not os.path.exists(binary):
-        command = (verilator + ["--binary", "-j", "2", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal",
-                                "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial",
+        # Create the whole path, because Verilator makes only the last folder of -Mdir
+        os.makedirs(obj_dir, exist_ok=True)
+        command = (verilator + ["--binary", "-j", str(BUILD_JOBS[0]), "--timing", "--assert", "--timescale",
+                                "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial",
                                 "unique"] + defines(entry["build"])
                    + ["-f", TB_LIST[0], "--top-module", "sol_tb", "-Mdir", obj_dir, "-o", "sim"])
         log(f"building {key} under Verilator")
+        started = time.time()
         done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-        if done.returncode != 0:
-            with open(os.path.join(build_root, f"verilator_{key}.log"), "w") as handle:
-                handle.write(done.stdout + done.stderr)
-            raise RuntimeError(f"Verilator build {key} failed, see verilator_{key}.log")
+        build_log = os.path.join(build_root, f"verilator_{key}.log")
+        with open(build_log, "w") as handle:
+            handle.write(done.stdout + done.stderr)
+        if done.returncode != 0 or not os.path.exists(binary):
+            raise RuntimeError(f"Verilator build {key} failed, see {build_log}")
+        log(f"built {key} in {time.time() - started:.0f} s")
     return [binary]
 
 
@@ -125,6 +133,12 @@ def run_one(entry, build_root, use_verilator):
             sys.stdout = stdout
     with open(os.path.join(out_dir, "plusargs.txt")) as handle:
         plusargs = shlex.split(handle.read()) + shlex.split(entry["plusargs"])
+
+    # Compare the boundary traces of a reset case only from its reset on
+    with open(os.path.join(CASES, entry["case"])) as handle:
+        has_reset = bool((yaml.safe_load(handle) or {}).get("reset"))
+    if BOUNDARY and has_reset:
+        plusargs.append("+traces_after_reset")
     if use_verilator:
         command = verilator_build(entry, build_root) + plusargs + [
             f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2"]
@@ -155,6 +169,8 @@ def main():
                         help="also compare the row and column outputs inside the design with the model")
     parser.add_argument("--tb-list", help="file list of the testbench and design, relative to the top")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("-j", "--jobs", type=int, default=0,
+                        help="compile jobs for each Verilator build, 0 for every core")
     args = parser.parse_args()
 
     if args.tb_list:
@@ -162,13 +178,21 @@ def main():
     if args.boundary:
         BOUNDARY.append("+define+SOL_TB_BOUNDARY")
     suite = {"default": DEFAULT_SUITE, "long": LONG_SUITE, "all": DEFAULT_SUITE + LONG_SUITE}[args.suite]
+    BUILD_JOBS[0] = args.jobs
+    unknown = sorted(set(args.only) - {entry["name"] for entry in suite})
+    if unknown:
+        log(f"no test named {', '.join(unknown)} in the {args.suite} suite")
+        print("0 passed, 1 failed", flush=True)
+        return 1
     if args.only:
         suite = [entry for entry in suite if entry["name"] in args.only]
     issues = known_issues()
     build_root = os.path.join(args.build_dir, "verilator" if args.verilator else "sim")
     os.makedirs(build_root, exist_ok=True)
 
-    passed = failed = known = 0
+    passed = failed = 0
+    known = []
+    stale = []
     for number, entry in enumerate(suite, 1):
         log(f"[{number}/{len(suite)}] {entry['name']} ({entry['case']}, seed {entry['seed']}, "
             f"build {entry['build'] or 'default'})")
@@ -179,14 +203,20 @@ def main():
         if ok:
             passed += 1
             log(f"  PASS {entry['name']}: {detail}")
+            if entry["name"] in issues:
+                stale.append(entry["name"])
         elif entry["name"] in issues:
-            known += 1
+            known.append(entry["name"])
             log(f"  KNOWN {entry['name']}: {detail} ({issues[entry['name']]})")
         else:
             failed += 1
             log(f"  FAIL {entry['name']}: {detail}")
+
+    # Keep known issues out of the closing line, which counts only passed and unexpected failures
+    if stale:
+        log(f"passed although listed in dv/known_issues.txt: {', '.join(stale)}")
     if known:
-        log(f"{known} known issues ran and failed as listed in dv/known_issues.txt")
+        print(f"{len(known)} known issues failed as listed in dv/known_issues.txt: {', '.join(known)}", flush=True)
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
 

@@ -48,6 +48,12 @@ module sol_tb;
   int                                               board_failed  [NTRACKS];
   int                                               board_extra   [NTRACKS];
 
+  int                                               reset_passed;
+  int                                               reset_failed;
+  int                                               resets;
+  logic                                             was_in_reset;
+  logic                                             in_wait_state;
+
   int                                               timeout;
   int                                               drain;
   int                                               total_passed;
@@ -297,10 +303,64 @@ module sol_tb;
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else $error("irq unknown");
 
+  // Check the ports in and after reset
+  // An access that is in its access phase at the first clock after reset must see one wait state and
+  // then complete, which is how the block holds an access that was started in reset.
+  initial begin
+    reset_passed  = 0;
+    reset_failed  = 0;
+    resets        = 0;
+    was_in_reset  = 1'b0;
+    in_wait_state = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      if ({pready, pslverr, irq, llr_tvalid, ext_tready} !== '0) begin
+        if (reset_failed < 4) begin
+          $display("tb: FAIL port active in reset at cycle %0d (pready %b pslverr %b irq %b)",
+                   cycle, pready, pslverr, irq);
+          $display("tb:   llr_tvalid %b ext_tready %b", llr_tvalid, ext_tready);
+        end
+        reset_failed++;
+      end
+    end
+    was_in_reset <= (rst_n === 1'b0);
+  end
+
+  always @(posedge clk) begin
+    in_wait_state <= 1'b0;
+    if (rst_n === 1'b1 && was_in_reset) begin
+      resets++;
+      if (psel && penable) begin
+        if (pready !== 1'b0) begin
+          $display("tb: FAIL no wait state for the access to %h in the first clock after reset %0d",
+                   paddr, resets);
+          reset_failed++;
+        end
+        in_wait_state <= 1'b1;
+      end else begin
+        $display("tb: reset %0d ended at cycle %0d with %s", resets, cycle,
+                 psel ? "an access in its setup phase" : "the register bus idle");
+      end
+    end
+    if (in_wait_state) begin
+      if (psel && penable && pready === 1'b1) begin
+        $display("tb: access to %h in the first clock after reset %0d completed at cycle %0d",
+                 paddr, resets, cycle);
+        reset_passed++;
+      end else begin
+        $display("tb: FAIL access to %h in the first clock after reset %0d did not complete",
+                 paddr, resets);
+        reset_failed++;
+      end
+    end
+  end
+
   // Report the results
   task automatic report(input bit timed_out);
-    total_passed = apb_passed;
-    total_failed = apb_failed;
+    total_passed = apb_passed + reset_passed;
+    total_failed = apb_failed + reset_failed;
 `ifdef SOL_TB_BOUNDARY
     for (int k = 0; k < BOUNDARIES * NTRACKS; k++) begin
       if (boundary_passed[k] + boundary_failed[k] != 0) begin

@@ -13,6 +13,7 @@ module sol_tb_adc
 );
 
   localparam int unsigned ADC_WORD_W = NREADERS * LANES * ADC_W;
+  localparam realtime RESET_AT = 0.5ns;
 
   string                  path;
   int                     fd;
@@ -22,9 +23,17 @@ module sol_tb_adc
   logic                   line_pulse;
   logic  [ADC_WORD_W-1:0] line_adc;
 
+  // Assert reset before the first clock edge
+  // Drive rst_n high first and then low, because a register that starts from a random two-state value
+  // sees no falling edge when rst_n merely starts at 0.
+  initial begin
+    rst_n = 1'b1;
+    #(RESET_AT);
+    rst_n = 1'b0;
+  end
+
   // Open the stimulus
   initial begin
-    rst_n        = 1'b0;
     adc_data     = '0;
     read_gate    = 1'b0;
     sector_pulse = 1'b0;

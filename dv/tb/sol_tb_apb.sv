@@ -41,6 +41,8 @@ module sol_tb_apb
   logic  [APB_DATA_W-1:0] rdata;
   logic                   error;
   int                     tries;
+  logic                   held;
+  logic  [APB_DATA_W-1:0] readback;
 
   // Drive one access and return the read data
   task automatic access (input logic write, input logic [APB_ADDR_W-1:0] address,
@@ -55,6 +57,7 @@ module sol_tb_apb
     pstrb   <= write ? 4'hf : 4'h0;
     pprot   <= 3'b000;
     @(posedge clk);
+    held = !rst_n;
     penable <= 1'b1;
     waits = 0;
     @(posedge clk);
@@ -69,7 +72,10 @@ module sol_tb_apb
     result      = prdata;
     slave_error = pslverr;
     if (!rst_n) begin
-      $display("apb: access to %h ended in reset at cycle %0d", address, cycle);
+      $display("apb: FAIL access to %h completed in reset at cycle %0d", address, cycle);
+      failed++;
+    end else if (held) begin
+      $display("apb: access to %h started in reset completed at cycle %0d", address, cycle);
     end
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -136,7 +142,22 @@ module sol_tb_apb
         end
 
         case (op)
-          OP_WRITE: write_reg(addr, data);
+          OP_WRITE: begin
+            write_reg(addr, data);
+
+            // Read back a write that was held through reset
+            // The target must be a plain read-write register for the comparison to hold.
+            if (held) begin
+              read_reg(addr, readback);
+              if (readback == data) begin
+                passed++;
+              end else begin
+                $display("apb: FAIL write %h = %h held through reset reads back %h at cycle %0d",
+                         addr, data, readback, cycle);
+                failed++;
+              end
+            end
+          end
           OP_CHECK: begin
             read_reg(addr, rdata);
             if ((rdata & mask) == (data & mask)) begin
@@ -164,7 +185,7 @@ module sol_tb_apb
             read_reg(addr, rdata);
             $display("apb: read %h = %h at cycle %0d", addr, rdata, cycle);
           end
-          default:  $fatal(1, "apb: unknown operation %0d", op);
+          default: $fatal(1, "apb: unknown operation %0d", op);
         endcase
       end
       $fclose(fd);

@@ -17,20 +17,24 @@ module sol_tb_lane_monitor
 
   localparam int unsigned SHOW_LIMIT = 4;
 
-  logic  [VALUE_W-1:0] expected[NWINDOWS] [$];
+  logic  [VALUE_W-1:0] expected    [NWINDOWS] [$];
   string               dir;
   string               path;
   int                  fd;
   int                  lane;
   logic  [VALUE_W-1:0] word;
   bit                  active;
-  int                  seen    [NWINDOWS];
+  bit                  after_reset;
+  bit                  operating;
+  int                  seen        [NWINDOWS];
 
   // Load the model trace when one is given
   initial begin
     passed = 0;
     failed = 0;
     active = 1'b0;
+    operating = 1'b0;
+    after_reset = $test$plusargs("traces_after_reset");
     for (int w = 0; w < NWINDOWS; w++) begin
       seen[w] = 0;
     end
@@ -50,9 +54,18 @@ module sol_tb_lane_monitor
     end
   end
 
+  // Skip the outputs before a reset in mid-traffic when the trace starts after it
+  always @(posedge clk) begin
+    if (after_reset && rst_n === 1'b0 && operating) begin
+      after_reset = 1'b0;
+      $display("%s: comparing from the reset at this clock on", NAME);
+    end
+    operating = operating || rst_n === 1'b1;
+  end
+
   // Compare every valid lane output in order
   always @(posedge clk) begin
-    if (active && rst_n) begin
+    if (active && rst_n && !after_reset) begin
       for (int w = 0; w < NWINDOWS; w++) begin
         if (valid[w] === 1'b1) begin
           if (expected[w].size() == 0) begin
