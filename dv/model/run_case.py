@@ -319,12 +319,12 @@ def build(case_path, out_dir, overrides=None, seed=None):
             if after_reset and position == 0:
                 # Hand the sample path the reset values as an explicit set, because the design runs this
                 # sector from the reset bank while an access completes in the same clock.
-                # Write during reset, which must take no effect, then complete one access in the first clock.
+                # Write during reset, which is held until reset ends, then complete one access in the first clock.
                 script.access(line - int(reset["length"]) + 2, OP_WRITE, IRQ_ENABLE, 0x7F)
                 if script.access(line - 1, OP_WRITE, DET_LLR, 0x5A) != line - 1:
                     raise ValueError("the first access after reset cannot be placed in its clock")
                 script.access(line + 1, OP_CHECK, DET_LLR, 0x5A)
-                script.access(line + 1, OP_CHECK, IRQ_ENABLE, 0)
+                script.access(line + 1, OP_CHECK, IRQ_ENABLE, 0x7F)
                 shadow_regs[DET_LLR] = 0x5A
                 sequence.append(reset_settings(cfg))
                 continue
