@@ -44,6 +44,7 @@ module sol_fe #(
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
   localparam int unsigned FE_LAT = 6;
+  localparam int unsigned FILL_STAGES = 4;
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
@@ -77,6 +78,17 @@ module sol_fe #(
       raw_prev2   <= raw_prev;
       for (int k = 0; k < LANES; k++) raw1[k] <= adc_t'(adc[k]);
     end
+  end
+
+  // Stages loaded since reset
+  // The datapath stages below have no reset. A reset that spans fewer clock edges than the pipeline
+  // leaves them unknown, and the loops downstream would hold that forever, so their first results
+  // are read as zeros, which is what a long reset leaves in them.
+  logic [FILL_STAGES-1:0] loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded <= '0;
+    else loaded <= {loaded[FILL_STAGES-2:0], 1'b1};
   end
 
   // Square and window sums
@@ -145,10 +157,12 @@ module sol_fe #(
       logic [HANG_W-1:0] count;
       count = hang;
       for (int k = 0; k < LANES; k++) begin
-        logic [TA_SUM_W-1:0] magnitude;
-        logic                raw_flag;
-        magnitude = ta_sum2[k][TA_SUM_W-1] ? TA_SUM_W'(-ta_sum2[k]) : TA_SUM_W'(ta_sum2[k]);
-        raw_flag  = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
+        logic        [TA_SUM_W-1:0] magnitude;
+        logic                       raw_flag;
+        logic signed [TA_SUM_W-1:0] window_sum;
+        window_sum = loaded[0] ? ta_sum2[k] : '0;
+        magnitude  = window_sum[TA_SUM_W-1] ? TA_SUM_W'(-window_sum) : TA_SUM_W'(window_sum);
+        raw_flag   = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
         erase3[k] <= raw_flag || (count != '0);
         if (raw_flag) count = set2.ta_hangover;
         else if (count != '0) count = count - 1'b1;
@@ -285,7 +299,9 @@ module sol_fe #(
       for (int k = 0; k < LANES; k++) begin
         logic signed [RESULT_W-1:0] scaled;
         logic signed [RESULT_W-1:0] shifted;
-        scaled  = RESULT_W'((p5[k] + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
+        logic signed [P_W-1:0] product;
+        product = loaded[FILL_STAGES-1] ? p5[k] : '0;
+        scaled  = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
         shifted = scaled - RESULT_W'(base_use);
         if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
         else if (shifted < -(2 ** (FE_W - 1))) out.x[k] <= fe_t'(-(2 ** (FE_W - 1)));

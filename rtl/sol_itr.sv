@@ -142,6 +142,24 @@ module sol_itr #(
     for (int i = 0; i < LANES + 2; i++) step_mult[i] <= (PH_W + 2)'(i) * step_now;
   end
 
+  // Step multiples of the first block after reset
+  // The multiples above have no reset and are unknown after a reset that spans no clock edge. The
+  // phase register would keep that forever, so the first block takes bank 0's step directly, which
+  // is what the register holds after a longer reset.
+  logic            step_loaded;
+  logic [PH_W+1:0] step_use    [LANES+2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_loaded <= 1'b0;
+    else step_loaded <= 1'b1;
+  end
+
+  always_comb begin
+    for (int i = 0; i < LANES + 2; i++) begin
+      step_use[i] = step_loaded ? step_mult[i] : (PH_W + 2)'(i) * (PH_W + 2)'({1'b0, set_bank[0].step});
+    end
+  end
+
   // NCO
   logic [ PH_W-1:0] phase;
   logic [IDX_W-1:0] bit_count;
@@ -167,7 +185,7 @@ module sol_itr #(
     nco_slip = q < 0 && acquiring_done;
     if (q < 0 && !acquiring_done) q = '0;
     for (int j = 0; j <= LANES; j++) begin
-      position[j] = q + ph_t'(step_mult[q<0?j+1 : j]);
+      position[j] = q + ph_t'(step_use[q<0?j+1 : j]);
     end
     nco_count = '0;
     for (int i = 0; i < LANES; i++) begin

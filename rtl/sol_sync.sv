@@ -210,6 +210,7 @@ module sol_sync #(
     logic [SYNC_W-1:0] candidate;
     apos_t mark;
     logic [DIST_W-1:0] distance;
+    int lane;
     result = init;
     avail = lanes - low;
     skipped = (init.skip < SETTING_W'(avail)) ? lane_t'(init.skip) : avail;
@@ -219,9 +220,12 @@ module sol_sync #(
     result.length = resolved ? lane_min(rest, init.owed) : rest;
     if (resolved) result.owed = init.owed - OWED_W'(result.length);
     history = {init.hist, LANES'(0)};
+    // The scanned lanes end at or below the clock's bit count, which is at most LANES, so neither
+    // the guard on dec nor the shift below ever drops a bit. They keep every read inside its vector.
     for (int j = 0; j < LANES; j++) begin
       if (j < int'(result.length)) begin
-        history[LANES-1-j] = dec[int'(result.first_lane)+j];
+        lane = int'(result.first_lane) + j;
+        history[LANES-1-j] = (lane < LANES) ? dec[lane] : 1'b0;
         candidate = history[HIST_W+LANES-1-j-:SYNC_W];
         distance = DIST_W'($countones(candidate ^ mark_pattern));
         mark = init.pos + apos_t'(j + 1);
@@ -232,7 +236,7 @@ module sol_sync #(
         end
       end
     end
-    result.hist = history[HIST_W+LANES-1-int'(result.length)-:HIST_W];
+    result.hist = HIST_W'(history >> (lane_t'(LANES) - result.length));
     if (APOS_MAX - init.pos < apos_t'(result.length)) result.pos = APOS_MAX;
     else result.pos = init.pos + apos_t'(result.length);
     return result;
@@ -366,12 +370,18 @@ module sol_sync #(
     end
   end
 
+  // Stored skew of the earliest reader
+  // res_earliest always names a reader (a_earliest), and the guard keeps the read inside the array
+  // for reader counts that are not a power of two.
+  logic signed [SKEW_W-1:0] earliest_skew;
+  assign earliest_skew = (int'(res_earliest) < READERS) ? stored_skew[res_earliest] : '0;
+
   // Place missing readers from the stored skews
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       calc_t offset;
       calc_t place;
-      offset = calc_t'(stored_skew[r]) - calc_t'(stored_skew[res_earliest]);
+      offset = calc_t'(stored_skew[r]) - calc_t'(earliest_skew);
       if (offset > calc_t'(SKEW_LIMIT)) offset = calc_t'(SKEW_LIMIT);
       if (offset < -calc_t'(SKEW_LIMIT)) offset = -calc_t'(SKEW_LIMIT);
       place = calc_t'(res_min) + offset;
@@ -651,6 +661,8 @@ module sol_sync #(
     out.valid |-> !out.aborted && (!out.last || out.data));
   a_handover :
   assert property (@(posedge clk) disable iff (!rst_n) handover |-> !d_active);
+  a_earliest :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(res_earliest) < READERS);
 `endif
 
 endmodule

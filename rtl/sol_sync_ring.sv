@@ -46,8 +46,14 @@ module sol_sync_ring #(
   end
 
   // Read four consecutive bits
+  // The index is below DEPTH whenever rd_idx is (a_depth), so the guard never acts. It only keeps
+  // a read past the end of the ring out of the netlist.
   always_comb begin
-    for (int i = 0; i < PORTS; i++) rd_data[i] = mem[wrap({1'b0, rd_idx}+(IDX_W+1)'(i))];
+    for (int i = 0; i < PORTS; i++) begin
+      logic [IDX_W-1:0] index;
+      index = wrap({1'b0, rd_idx} + (IDX_W + 1)'(i));
+      rd_data[i] = (index < IDX_W'(DEPTH)) ? mem[index] : '0;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -156,3 +156,9 @@ Reset
 ``rst_n`` clears the active bank, the previous read gate, the hangover counter
 and the loops' state as stated above. ``out`` carries zeros and no marker
 until the first block has passed the pipeline.
+
+This holds for a reset of any length, including a pulse that spans no clock
+edge. Until a stage has been loaded after reset, ``p`` reads as 0 in the
+computation of ``x`` and every window sum reads as 0, so ``x`` is
+``sat(-bl, FE_W)`` in those clocks and no erasure is flagged. These are the
+values that a reset of six clocks or more leaves in the pipeline.

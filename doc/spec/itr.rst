@@ -70,6 +70,10 @@ Bit ``i < count`` of the block has base ``n_i = p_i >> 16`` (0 to 3) and
 fraction ``mu_i = (p_i >> 8) & 255``. Its instant lies at time
 ``4c + p_i / 2^16``. After reset ``p`` is 0.
 
+The samples that the unit holds in reset form a block of zeros with bank 0
+and no marker. The NCO resamples it in the first clock after reset with
+``step`` of bank 0, also when the reset pulse spans no clock edge.
+
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
 block's bank and ``F`` the frequency integrator as it is in clock ``c``. If
 block ``c`` carries a start marker and its bank has ``acq_enable`` set, ``s``
@@ -240,6 +244,11 @@ error of a bit is the time of its instant minus the nearest true bit centre,
 in bits. A run is acquired at the first bit after which every phase error
 stays within 0.05 bit, and this must happen within 100 bits of the start
 marker. The RMS phase error from bit 400 on must stay under 0.02 bit.
+
+Before these runs the test drives zero samples from power-up, with a reset
+pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
+clocks the NCO phase must stay known and below ``4 * 2^16``, and every output
+and loop state must stay known.
 
 The test uses ``kp_shift`` 4 with ``ki_shift`` 4 at a ratio of 0.5, and
 ``kp_shift`` 4 with ``ki_shift`` 3 at 0.94, with a nominal target of

@@ -25,6 +25,8 @@ module sol_itr_tb;
   localparam int NOMINAL_H0 = 16;
   localparam int NOMINAL_H1 = 32;
   localparam int NOMINAL_H2 = 16;
+  localparam int unsigned ZERO_CLOCKS = 1500;
+  localparam int unsigned PHASE_LIMIT = 4 << 16;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -41,6 +43,7 @@ module sol_itr_tb;
   int                                   passed;
   int                                   failed;
   int                                   cycle;
+  bit                                   zero_input;
 
   // Stimulus state of the current run
   real                                  bit_period;
@@ -160,7 +163,7 @@ module sol_itr_tb;
   // Drive the ADC lanes for one clock
   always @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      adc[k] <= quantize(channel(4.0 * cycle + k));
+      adc[k] <= zero_input ? '0 : quantize(channel(4.0 * cycle + k));
     end
     cycle <= rst_n ? cycle + 1 : 0;
   end
@@ -194,6 +197,53 @@ module sol_itr_tb;
     fe_set[0].baseline_freeze = 1'b1;
     itr_set[0].loop_freeze = 1'b1;
     itr_set[1].acq_enable = 1'b1;
+  endtask
+
+  // All-zero samples from power-up through a sector pulse
+  // The reset pulse falls between two clock edges, so the unreset pipeline stages still hold their
+  // power-up values when the loops start. Every loop state must stay known and the NCO phase below
+  // four samples.
+  task automatic zero_run();
+    int bad_phase;
+    int unknown_out;
+    int markers;
+
+    $display("zero input: reset without a clock edge, sector pulse at cycle %0d", PULSE_CLOCK);
+    configure(0.94, 4, 3);
+    zero_input = 1'b1;
+    sector_pulse = 1'b0;
+    read_gate = 1'b0;
+    start_bank = 1'b0;
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+    #0.4 rst_n = 1'b1;
+    read_gate = 1'b1;
+
+    bad_phase = 0;
+    unknown_out = 0;
+    markers = 0;
+    for (int c = 0; c < ZERO_CLOCKS; c++) begin
+      @(negedge clk);
+      sector_pulse = cycle == PULSE_CLOCK;
+      start_bank   = sector_pulse;
+      if (cycle == PULSE_CLOCK + FALL_AFTER) read_gate = 1'b0;
+
+      // Check the loop state and the outputs every clock
+      if ($isunknown(u_itr.phase) || u_itr.phase >= PHASE_LIMIT) bad_phase++;
+      if ($isunknown({fe_out, bits, loop_err, u_itr.freq, u_itr.kick})) unknown_out++;
+      if (bits.start != '0) markers++;
+      if (c % 500 == 0) $display("zero input: clock %0d, phase 0x%05h", c, u_itr.phase);
+    end
+    check(bad_phase == 0, $sformatf(
+          "zero input: NCO phase unknown or out of range in %0d clocks", bad_phase));
+    check(unknown_out == 0, $sformatf(
+          "zero input: unknown outputs or loop state in %0d clocks", unknown_out));
+    check(markers == 1, $sformatf("zero input: %0d start markers", markers));
+
+    // Clear the cycle count in reset before noise returns, so the later runs draw the same stimulus
+    rst_n = 1'b0;
+    @(posedge clk);
+    #0.1 zero_input = 1'b0;
   endtask
 
   // One acquisition run
@@ -296,6 +346,9 @@ module sol_itr_tb;
     worst_rms = 0.0;
     adc = '0;
     build_pulse();
+
+    // Run the zero case first, while the datapath still holds its power-up values
+    zero_run();
     for (int r = 0; r < 2; r++) begin
       for (int o = 0; o < 2; o++) begin
         for (int p = 0; p < PHASES; p++) begin
