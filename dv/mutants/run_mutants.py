@@ -34,8 +34,12 @@ def apply(row, copy):
     target = copy / row["file"]
     text = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if row["old"] not in text[index]:
-        return False
+    if index >= len(text) or row["old"] not in text[index]:
+        # Follow a line that edits above it have moved, as long as its text is unique
+        places = [i for i, line in enumerate(text) if line.strip().split("//")[0].strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        index = places[0]
     text[index] = text[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(text))
     return True
