@@ -15,6 +15,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
+# Top-level tests that the mutants of units without a testbench of their own run against
+TOP_TESTS = ("single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "tracks_1", "two_pass_w8")
 RESULT = re.compile(r"^\d+ passed, \d+ failed", re.MULTILINE)
 
 
@@ -50,7 +52,8 @@ def run_test(row, copy, build):
     if test.startswith("unit-"):
         command = ["make", "--no-print-directory", test, f"BUILD={build}"]
     else:
-        command = ["make", "--no-print-directory", "test-top", f"BUILD={build}", "TOP_ARGS=--quick"]
+        command = ["make", "--no-print-directory", "test-top", f"BUILD={build}",
+                   "TOP_ARGS=" + " ".join(f"--only {name}" for name in TOP_TESTS)]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=1800)
     return result.returncode, result.stdout + result.stderr
 
