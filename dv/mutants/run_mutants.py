@@ -101,7 +101,7 @@ def main():
         if row["unit"] in enabled:
             active.append(row)
         else:
-            print(f"mutant {row['id']} ({row['unit']}): not enabled, its unit's tests do not pass yet", flush=True)
+            print(f"mutant {row['id']} ({row['unit']}): not enabled, see dv/mutants/enabled_units.txt", flush=True)
     print(f"mutants: running {len(active)} of {len(rows)} with {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(judge, row, build, waived): row for row in active}
