@@ -143,9 +143,8 @@ module sol_itr #(
   end
 
   // Step multiples of the first block after reset
-  // The multiples above have no reset and are unknown after a reset that spans no clock edge. The
-  // phase register would keep that forever, so the first block takes bank 0's step directly, which
-  // is what the register holds after a longer reset.
+  // The multiples above have no reset and are unknown after a reset that spans no clock edge. Bank
+  // 0's step stands in for them in the first clock, which the NCO skips, to keep the lane positions known.
   logic            step_loaded;
   logic [PH_W+1:0] step_use    [LANES+2];
 
@@ -195,6 +194,13 @@ module sol_itr #(
     // Park the phase when the step is below one sample, which is outside the legal range
     if (position[nco_count] < ph_t'(PH_FOUR)) phase_next = '0;
     else phase_next = PH_W'(position[nco_count] - ph_t'(PH_FOUR));
+
+    // Skip the reset value of in_q, which is no block on in, so that block 0 starts at p = 0
+    if (!step_loaded) begin
+      nco_count  = '0;
+      phase_next = '0;
+    end
+
     nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
     nco_base_bit = nco_first ? '0 : bit_count;
     nco_block = nco_first ? '0 : block_count;

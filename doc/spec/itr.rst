@@ -68,11 +68,16 @@ can move the instants by a whole bit, and that happens on the preamble.
 
 Bit ``i < count`` of the block has base ``n_i = p_i >> 16`` (0 to 3) and
 fraction ``mu_i = (p_i >> 8) & 255``. Its instant lies at time
-``4c + p_i / 2^16``. After reset ``p`` is 0.
+``4c + p_i / 2^16``.
 
-The samples that the unit holds in reset form a block of zeros with bank 0
-and no marker. The NCO resamples it in the first clock after reset with
-``step`` of bank 0, also when the reset pulse spans no clock edge.
+Block 0 is the first block on ``in`` after reset, and it starts at ``p = 0``.
+The front end's pipeline fill blocks (zeros with bank 0 and no marker) come
+first on ``in``, and they advance the NCO and the loops like any other block.
+In the top level seven blocks come before the first ADC block. Six are the
+front end's latency and read as zeros. The seventh is the front end's result
+for the block that the unreset ADC input register holds when reset ends, which
+is zero after power-up but is the last ADC block of the reset after a reset in
+mid-traffic.
 
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
 block's bank and ``F`` the frequency integrator as it is in clock ``c``. If

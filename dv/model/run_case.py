@@ -336,7 +336,9 @@ def build(case_path, out_dir, overrides=None, seed=None):
             log(f"sector {index}: {count} register writes before line {line}")
             sequence.append(entry)
         started = time.time()
-        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence)
+        held = adc[first - 1] if after_reset else None
+        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence,
+                                              held=held)
         log(f"sample path: {len(records)} records in {time.time() - started:.1f} s")
         gates = [bool(gate[pulse_clocks[index]]) for index in indices]
         outcomes = detect_records(cfg, records, 0, gates)

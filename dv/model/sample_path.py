@@ -11,6 +11,8 @@ from .sync import LANES, Sync
 
 GAIN_SUM_DELAY = 10
 BASE_SUM_DELAY = 9
+# Zero blocks ahead of the first ADC block: the ADC input register and the front end's latency
+FILL_BLOCKS = 1 + FE_LAT
 
 CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTOR_BITS=36864)
 
@@ -69,13 +71,14 @@ def step_for_rate(rate):
 FIXED_UNITS = dict(front_end=FrontEnd, timing=TimingRecovery, equalizer=Equalizer, dtype=np.int64)
 
 
-def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None):
+def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None):
     """Run the sample path over a whole stimulus.
 
     settings_sequence holds one entry per sector pulse: None leaves the
     shadow set disarmed, and a dict (possibly empty) writes those fields into
     the shadow set and arms it. units swaps in other unit models, such as the
-    double-precision ones.
+    double-precision ones. held is the ADC block that the unreset input
+    register holds when reset ends (zeros if None).
     """
     units = FIXED_UNITS if units is None else units
     value = units["dtype"]
@@ -101,13 +104,27 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     timers = [units["timing"]() for _ in range(readers)]
     fe_x = np.zeros((clocks, readers, LANES), dtype=value)
     fe_erase = np.zeros((clocks, readers, LANES), dtype=bool)
-    gain_sums = np.zeros((clocks + 1, readers), dtype=value)
-    base_sums = np.zeros((clocks + 1, readers), dtype=value)
+    gain_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
+    base_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
     itr_blocks = [[None] * readers for _ in range(clocks)]
-    flat_x = [[0] for _ in range(readers)]
-    flat_e = [[False] for _ in range(readers)]
+    flat_x = [[0] * (1 + LANES * FILL_BLOCKS) for _ in range(readers)]
+    flat_e = [[False] * (1 + LANES * FILL_BLOCKS) for _ in range(readers)]
     fall = np.zeros(clocks, dtype=bool)
     previous_gate = False
+
+    # Pass the input register's block through the front end as the last fill block
+    fill_settings = banks[0]
+    held = np.zeros((readers, LANES), dtype=value) if held is None else np.asarray(held, dtype=value)
+    for r in range(readers):
+        x, erase = fronts[r].block(held[r], False, fill_settings["fe"], 0, 0)
+        flat_x[r][-LANES:] = x
+        flat_e[r][-LANES:] = erase
+
+    # Resample the fill blocks, whose loop errors reach the front end like any other block's
+    fill_blocks = [[None] * readers for _ in range(FILL_BLOCKS)]
+    for c in range(-FILL_BLOCKS, -1):
+        _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
+                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
 
     for n in range(clocks):
         # Form the block's markers and bank
@@ -130,8 +147,8 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         for r in range(readers):
             g_index = n - GAIN_SUM_DELAY
             b_index = n - BASE_SUM_DELAY
-            sg = gain_sums[g_index, r].item() if g_index >= 0 else 0
-            sb = base_sums[b_index, r].item() if b_index >= 0 else 0
+            sg = gain_sums[g_index + FILL_BLOCKS, r].item() if g_index >= -FILL_BLOCKS else 0
+            sb = base_sums[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
             x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], sg, sb)
             fe_x[n, r] = x
             fe_erase[n, r] = erase
@@ -141,8 +158,11 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         # Timing recovery of block n - 1, whose window reaches into block n
         c = n - 1
         if c >= 0:
-            _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings,
-                       itr_blocks, gain_sums, base_sums, int(block_bank[c]))
+            _itr_block(c, readers, timers, flat_x, flat_e, bool(pulse[c]), bool(fall[c]),
+                       block_settings[c], itr_blocks[c], gain_sums, base_sums, int(block_bank[c]))
+        else:
+            _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
+                       fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
 
     # Align the readers
     sync = Sync(readers)
@@ -172,23 +192,25 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     events = [(clock + offset, index, outcome) for clock, index, outcome in sync.events]
     return records, dict(
         fe_x=fe_x, fe_erase=fe_erase, fall=fall, bank=block_bank,
-        itr=itr_blocks, aligned=aligned, events=events,
+        itr=itr_blocks, fill=fill_blocks, aligned=aligned, events=events,
         latency=dict(fe=FE_LAT, itr=offset),
     )
 
 
-def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, itr_blocks,
+def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, block_out,
                gain_sums, base_sums, bank):
-    settings = block_settings[c]["itr"]
+    settings = block_settings["itr"]
+    first = LANES * (c + FILL_BLOCKS)
+    row = c + FILL_BLOCKS
     for r in range(readers):
         # Take the window from the last sample of block c - 1 to the second of block c + 1
-        window = flat_x[r][4 * c:4 * c + 7]
-        erase_window = flat_e[r][4 * c:4 * c + 7]
-        bits, (start, fall_mark) = timers[r].block(c, window, erase_window, bool(pulse[c]), bool(fall[c]), settings)
+        window = flat_x[r][first:first + 7]
+        erase_window = flat_e[r][first:first + 7]
+        bits, (start, fall_mark) = timers[r].block(c, window, erase_window, pulse, fall, settings)
         for i, bit in enumerate(bits):
             bit["start"] = start and i == 0
             bit["fall"] = fall_mark and i == 0
-        itr_blocks[c][r] = dict(bits=bits, bank=bank)
+        block_out[r] = dict(bits=bits, bank=bank)
         sg = 0
         sb = 0
         for bit in bits:
@@ -196,8 +218,8 @@ def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, 
                 sign = (bit["level"] > 0) - (bit["level"] < 0)
                 sg += sign * bit["err"]
                 sb += bit["err"]
-        gain_sums[c, r] = sg
-        base_sums[c, r] = sb
+        gain_sums[row, r] = sg
+        base_sums[row, r] = sb
 
 
 def _record(cfg, start, sector, equalizer, value):

@@ -555,6 +555,8 @@ def test_path_front_end_loop_delays():
                 if bit["valid"]:
                     sg[n] += int(np.sign(bit["level"])) * bit["err"]
                     sb[n] += bit["err"]
+        fs = [sum(int(np.sign(b["level"])) * b["err"] for b in blk[r]["bits"] if b["valid"]) for blk in trace["fill"]]
+        fb = [sum(b["err"] for b in blk[r]["bits"] if b["valid"]) for blk in trace["fill"]]
         gain_acc, base_acc = 1 << 18, 0
         for n in range(clocks):
             bank = settings if n >= np.argmax(pulse) else sample_path.default_settings(cfg)
@@ -569,8 +571,12 @@ def test_path_front_end_loop_delays():
             if pulse[n]:
                 gain_acc, base_acc = fe["gain"] * 256, 0
             else:
+                if n - 10 < 0 and n - 10 >= -7:
+                    gain_acc = min(max(gain_acc - ((fs[n - 10 + 7] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
                 if n >= 10:
                     gain_acc = min(max(gain_acc - ((sg[n - 10] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
+                if n - 9 < 0 and n - 9 >= -7:
+                    base_acc = min(max(base_acc + ((fb[n - 9 + 7] * 256) >> fe["baseline_shift"]), -32768), 32767)
                 if n >= 9:
                     base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
 
