@@ -74,7 +74,7 @@ First review
      - The timing loop's latency keeps it from acquiring within 100 bits.
      - high
      - Feed-forward acquisition from two DFT phase estimates on the preamble.
-     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases. The 100-bit target is missed in 23 of 64 runs (known issue).
+     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases. The 100-bit target is missed in 22 of 64 runs (known issue).
    * - 9
      - The row lane's state-metric store and input line need more ports than
        one-port macros give.

@@ -75,15 +75,16 @@ The tool bindings are in `tools/`.
 
 ## Measured results
 
-Each figure names the target that measured it. The runs were made on the
-revision that this README describes.
+Each figure names the target that measured it. The synthesis figures were
+measured on the revision before the last change to the timing recovery, which
+gates the NCO in the first clock after reset.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 14,183 checks, row 2,092, itc 616, col 189,063, regs 754, all passing in the simulator and Verilator; itr 428 passed and 23 failed on the acquisition target (known issue) |
-| `make test-top` | 22 of 24 top-level tests match the bit-exact model, from a random start state; 2 fail as known issues |
+| `make test-units` | sync 14,183 checks, row 2,092, itc 616, col 189,063, regs 754, all passing in the simulator and Verilator; itr 429 passed and 22 failed on the acquisition target (known issue) |
+| `make test-top` | 27 of 28 top-level tests match the bit-exact model, from a random start state; `reset_mid` fails as a known issue |
 | `make vtest-top` | the 12 default-build tests under Verilator: 10 pass, 2 fail as the same known issues |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model (6 bit errors in 110,592) |
 | `make mutants` | 19 of 30 drawn mutants run: 16 killed, 2 proved equivalent, 1 waived |
@@ -91,7 +92,7 @@ revision that this README describes.
 | `make coverage` | 99.0% of RTL lines and 97.2% of branches |
 | `make synth` | default build: 1,733,293 cells and 480 macros, 1.32 mm2, 24 ps of setup slack at 2.5 ns at the slow corner after the repair estimate |
 | `make synth-units` | every unit meets 2.5 ns alone except sol_itc, which misses by 14 ps on an input-port path (see `syn/README.rst`) |
-| `unit-itr` (the acquisition target) | 41 of 64 runs acquire within 100 bit times; every run stays under 2% RMS phase error |
+| `unit-itr` (the acquisition target) | 42 of 64 runs acquire within 100 bit times; every run stays under 2% RMS phase error |
 
 ## Known issues
 
@@ -105,11 +106,14 @@ The failing tests stay in the suites and are listed, with their reasons, in
   track comes out with about half its bits wrong. Design and model agree bit for
   bit. Feeding the known preamble symbols to the slicer until the sync mark is
   the likely fix and is not built. The accuracy target is therefore not met.
-- Acquisition within 100 bit times is missed in 23 of 64 unit runs, worst 699
+- Acquisition within 100 bit times is missed in 22 of 64 unit runs, worst 695
   bits (rate 0.94, offset -0.5%).
-- `skew_limit` and `reset_mid` fail because the model does not advance the
-  timing recovery over the seven pipeline fill blocks after reset that the
-  design runs, so the NCO phase differs by 2 LSB.
+- `reset_mid` fails: after a reset in mid-traffic the next two messages of every
+  track differ from the model, from state that the model does not yet carry
+  across the reset.
+- Two self-tests of the sample-path model fail (the timing target, and a
+  missing reader realigned one bit off after a change of start phase), and the
+  model self-tests do not run in CI.
 - The throughput, latency and accuracy targets are not measured by any test,
   and no top-level test checks a bit-error limit, only the match with the model.
 - Retry rounds, verdict matching and pressure cuts are tested in the scheduler
