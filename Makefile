@@ -79,11 +79,11 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
 
 formal:
-	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
+	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/formal/run_formal.py --jobs 4 --build $(BUILD)/formal
 	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/formal/run_formal.py --sim --build $(BUILD)/formal-sim
 
 coverage:
-	VERILATOR=verilator $(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/coverage
+	VERILATOR=verilator $(PYTHON) dv/coverage/run_coverage.py --jobs 4 --build $(BUILD)/coverage
 
 # Everything that CI runs, each step parallel inside
 JOBS ?= $(shell nproc)
@@ -92,8 +92,7 @@ check:
 	$(MAKE) --no-print-directory -j$(JOBS) lint elab
 	$(MAKE) --no-print-directory test
 	$(MAKE) --no-print-directory mutants
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory coverage
+	$(MAKE) --no-print-directory -j2 formal coverage
 
 clean:
 	rm -rf $(BUILD)
