@@ -89,7 +89,7 @@ gates the NCO in the first clock after reset.
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model (6 bit errors in 110,592) |
 | `make mutants` | 19 of 30 drawn mutants run: 16 killed, 2 proved equivalent, 1 waived |
 | `make formal` | 6 bounded proofs pass at depths 16 to 39 (see `dv/formal/README.rst`), and the harness passes in both simulators |
-| `make coverage` | 99.0% of RTL lines and 97.2% of branches |
+| `make coverage` | 99.0% of RTL lines and 97.2% of branches, measured on an earlier revision without the single-track build (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,733,293 cells and 480 macros, 1.32 mm2, 24 ps of setup slack at 2.5 ns at the slow corner after the repair estimate |
 | `make synth-units` | every unit meets 2.5 ns alone except sol_itc, which misses by 14 ps on an input-port path (see `syn/README.rst`) |
 | `unit-itr` (the acquisition target) | 42 of 64 runs acquire within 100 bit times; every run stays under 2% RMS phase error |
