@@ -20,6 +20,8 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 TB_LIST = [os.path.join("dv", "tb", "tb.f")]
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+BIT_ERRORS = re.compile(r"^bit errors of track (\d+): (\d+) in (\d+) bits over (\d+) data messages, "
+                        r"limit (\d+) \((\w+)\)", re.MULTILINE)
 
 
 def test(name, case, seed=1, build=None, plusargs=""):
@@ -155,9 +157,16 @@ def run_one(entry, build_root, use_verilator):
         text = handle.read()
     found = RESULT.findall(text)
     passed, failed = (int(found[-1][0]), int(found[-1][1])) if found else (0, 0)
-    ok = done.returncode == 0 and bool(found) and failed == 0
+    # Report the hard-decision errors of every track, which a run without them fails
+    tracks = BIT_ERRORS.findall(text)
+    ok = done.returncode == 0 and bool(found) and failed == 0 and bool(tracks)
+    if tracks:
+        counts = "/".join(track[1] for track in tracks)
+        bit_detail = f"bit errors {counts} per track (limit {tracks[0][4]}, {tracks[0][5]})"
+    else:
+        bit_detail = "no bit-error count"
     if found:
-        detail = f"{passed} checks passed, {failed} failed"
+        detail = f"{passed} checks passed, {failed} failed, {bit_detail}"
     else:
         errors = [line for line in text.splitlines() if "error" in line.lower()]
         detail = "no result line" + (f" ({errors[0].strip()})" if errors else "")

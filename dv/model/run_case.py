@@ -255,6 +255,25 @@ def bit_errors(outcomes, truth):
     return report
 
 
+def write_written_bits(cfg, out_dir, truth, segments, gate, pulse_clocks):
+    """Data bits of every sector that takes a tag, per track, keyed by reset epoch and tag."""
+    pulsed = [sector for sector in truth if sector["pulse_clock"] is not None]
+    if len(pulsed) != len(pulse_clocks):
+        raise ValueError(f"{len(pulse_clocks)} sector pulses for {len(pulsed)} pulsed sectors")
+    for t in range(cfg["TRACKS"]):
+        with open(os.path.join(out_dir, f"bits_t{t}.txt"), "w") as handle:
+            for epoch, (_, _, indices) in enumerate(segments):
+                tag = 0
+                for index in indices:
+                    if not gate[pulse_clocks[index]]:
+                        continue
+                    data = np.asarray(pulsed[index]["data"][t], dtype=np.int64).reshape(-1, messages.BEAT_LLRS)
+                    handle.write(f"S {epoch} {tag % 256} {len(data)}\n")
+                    for row in data:
+                        handle.write(f"{int(sum(int(b) << i for i, b in enumerate(row))):02x}\n")
+                    tag += 1
+
+
 def build(case_path, out_dir, overrides=None, seed=None):
     with open(case_path) as handle:
         case = yaml.safe_load(handle) or {}
@@ -382,6 +401,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
                         if m != "reset" and not m.one_beat]
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
+    write_written_bits(cfg, out_dir, generated["sectors"], segments, gate, pulse_clocks)
     if not reset:
         write_traces(cfg, all_outcomes, out_dir)
 
@@ -390,6 +410,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
     plusargs = [f"+stim={out_dir}/stim.txt", f"+apb={out_dir}/apb.txt", f"+expected={out_dir}",
                 f"+verdicts={out_dir}", f"+traces={out_dir}", f"+ready_pct={int(sink.get('ready_pct', 100))}",
                 f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
+    if "bit_errors" in case:
+        plusargs.append(f"+bit_errors={int(case['bit_errors'])}")
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")

@@ -47,6 +47,12 @@ module sol_tb;
   int                                               board_passed  [NTRACKS];
   int                                               board_failed  [NTRACKS];
   int                                               board_extra   [NTRACKS];
+  int                                               bit_errors    [NTRACKS];
+  int                                               bits_checked  [NTRACKS];
+  int                                               bit_messages  [NTRACKS];
+  int                                               bit_unmatched [NTRACKS];
+  int                                               bit_limit;
+  string                                            bit_limit_from;
 
   int                                               reset_passed;
   int                                               reset_failed;
@@ -169,6 +175,23 @@ module sol_tb;
         .passed   (board_passed[t]),
         .failed   (board_failed[t]),
         .extra    (board_extra[t])
+    );
+
+    sol_tb_bit_check #(
+        .TRACK(t)
+    ) u_bit_check (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .cycle    (cycle),
+        .tvalid   (llr_tvalid[t]),
+        .tready   (llr_tready[t]),
+        .tdata    (llr_tdata[t]),
+        .tuser    (llr_tuser[t]),
+        .tlast    (llr_tlast[t]),
+        .errors   (bit_errors[t]),
+        .bits     (bits_checked[t]),
+        .messages (bit_messages[t]),
+        .unmatched(bit_unmatched[t])
     );
 
     sol_tb_axis_check #(
@@ -380,6 +403,18 @@ module sol_tb;
         total_failed++;
       end
     end
+
+    // Hold every track's hard-decision errors to the case limit
+    for (int t = 0; t < NTRACKS; t++) begin
+      $display("bit errors of track %0d: %0d in %0d bits over %0d data messages, limit %0d (%s)%s",
+               t, bit_errors[t], bits_checked[t], bit_messages[t], bit_limit, bit_limit_from,
+               (bit_errors[t] > bit_limit) ? ", FAIL" : "");
+      if (bit_errors[t] > bit_limit || bit_unmatched[t] != 0) begin
+        total_failed++;
+      end else begin
+        total_passed++;
+      end
+    end
     if (timed_out) begin
       total_failed++;
     end
@@ -394,6 +429,12 @@ module sol_tb;
   initial begin
     timeout = DEFAULT_TIMEOUT;
     drain   = DEFAULT_DRAIN;
+    bit_limit      = 0;
+    bit_limit_from = "default";
+    if ($value$plusargs("bit_errors=%d", bit_limit)) begin
+      bit_limit_from = "case";
+    end
+    $display("tb: at most %0d bit errors per track (%s limit)", bit_limit, bit_limit_from);
     void'($value$plusargs("timeout=%d", timeout));
     void'($value$plusargs("drain=%d", drain));
     wait (stim_done && apb_done && (&board_done) && (&verdicts_done));

@@ -4,6 +4,7 @@ dv/tb/sol_tb_adc.sv
 dv/tb/sol_tb_apb.sv
 dv/tb/sol_tb_decoder.sv
 dv/tb/sol_tb_scoreboard.sv
+dv/tb/sol_tb_bit_check.sv
 dv/tb/sol_tb_axis_check.sv
 dv/tb/sol_tb_lane_monitor.sv
 dv/tb/sol_tb.sv

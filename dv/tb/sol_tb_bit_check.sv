@@ -1,0 +1,138 @@
+// Hard-decision check against the written bits for one track
+
+module sol_tb_bit_check
+  import sol_pkg::*;
+#(
+    parameter int unsigned TRACK = 0
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [          31:0] cycle,
+    input  logic                  tvalid,
+    input  logic                  tready,
+    input  logic [    BEAT_W-1:0] tdata,
+    input  logic [LLR_USER_W-1:0] tuser,
+    input  logic                  tlast,
+    output int                    errors,
+    output int                    bits,
+    output int                    messages,
+    output int                    unmatched
+);
+
+  localparam int unsigned EPOCH_KEYS = 1 << TAG_W;
+
+  logic          [7:0] written    [  $];
+  int                  first_beat [int];
+  int                  sector_beats[int];
+  string               dir;
+  string               path;
+  string               token;
+  int                  fd;
+  int                  epoch;
+  int                  tag;
+  int                  beats;
+  logic          [7:0] beat_bits;
+  bit                  in_reset;
+  bit                  skipping;
+  int                  key;
+  int                  beat;
+  int                  message_errors;
+  sol_llr_user_t       user;
+  logic signed   [LLRW-1:0] llr;
+
+  // Load the written bits of every sector, keyed by reset epoch and tag
+  initial begin
+    errors    = 0;
+    bits      = 0;
+    messages  = 0;
+    unmatched = 0;
+    epoch     = 0;
+    beat      = 0;
+    skipping  = 1'b0;
+    in_reset  = 1'b1;
+    if (!$value$plusargs("expected=%s", dir)) begin
+      $fatal(1, "bit check %0d: no +expected folder given", TRACK);
+    end
+    path = $sformatf("%s/bits_t%0d.txt", dir, TRACK);
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "bit check %0d: cannot open %s", TRACK, path);
+    end
+    while ($fscanf(
+        fd, "%s", token
+    ) == 1) begin
+      if (token != "S" || $fscanf(fd, "%d %d %d\n", epoch, tag, beats) != 3) begin
+        $fatal(1, "bit check %0d: %s is malformed near sector %0d", TRACK, path, first_beat.num());
+      end
+      key               = epoch * EPOCH_KEYS + tag;
+      first_beat[key]   = written.size();
+      sector_beats[key] = beats;
+      for (int k = 0; k < beats; k++) begin
+        if ($fscanf(fd, "%h\n", beat_bits) != 1) begin
+          $fatal(1, "bit check %0d: %s ends inside a sector", TRACK, path);
+        end
+        written.push_back(beat_bits);
+      end
+    end
+    $fclose(fd);
+    epoch = 0;
+    $display("bit check %0d: written bits of %0d sectors loaded", TRACK, first_beat.num());
+  end
+
+  // Count the wrong hard decisions of every data message
+  always @(posedge clk) begin
+
+    // Start a new epoch of tags at every reset and drop a partly seen message
+    if (!rst_n && !in_reset) begin
+      epoch++;
+      beat     = 0;
+      skipping = 1'b0;
+    end
+    in_reset = !rst_n;
+
+    if (rst_n && tvalid && tready) begin
+      if (beat == 0) begin
+        user           = sol_llr_user_t'(tuser);
+        key            = epoch * EPOCH_KEYS + int'(user.tag);
+        message_errors = 0;
+        skipping       = user.aborted || user.sync_fail || user.overrun;
+        if (!skipping && !first_beat.exists(key)) begin
+          $display("bit check %0d: FAIL tag %0d round %0d has no written sector", TRACK, user.tag,
+                   user.round);
+          unmatched++;
+          skipping = 1'b1;
+        end
+      end
+
+      if (!skipping && beat < sector_beats[key]) begin
+        beat_bits = written[first_beat[key]+beat];
+        for (int i = 0; i < BEAT_LLRS; i++) begin
+          llr = tdata[LLRW*i+:LLRW];
+          if ((llr > 0) != beat_bits[i]) begin
+            message_errors++;
+          end
+        end
+      end
+
+      if (tlast) begin
+        if (!skipping) begin
+          if (beat + 1 != sector_beats[key]) begin
+            $display("bit check %0d: FAIL tag %0d round %0d has %0d beats, the written sector %0d",
+                     TRACK, user.tag, user.round, beat + 1, sector_beats[key]);
+            unmatched++;
+          end
+          $display("bit check %0d: tag %0d round %0d, %0d bit errors in %0d bits at cycle %0d", TRACK,
+                   user.tag, user.round, message_errors, BEAT_LLRS * (beat + 1), cycle);
+          errors += message_errors;
+          bits += BEAT_LLRS * (beat + 1);
+          messages++;
+        end
+        beat     = 0;
+        skipping = 1'b0;
+      end else begin
+        beat++;
+      end
+    end
+  end
+
+endmodule
