@@ -21,7 +21,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-top vtest-top test-long unit-% vunit-% mutants formal coverage clean
+.PHONY: all check lint elab test test-units test-model test-top vtest-top test-long unit-% vunit-% mutants formal coverage clean
 
 all: lint elab test
 
@@ -45,10 +45,15 @@ elab-%:
 	@$(ELAB_CMD) $(call sdefs,$*) > $(BUILD)/elab-$*.log 2>&1 \
 	  || { cat $(BUILD)/elab-$*.log; exit 1; }
 
-test: test-units test-top
+test: test-units test-model test-top
 
 test-units:
 	$(PYTHON) dv/run_units.py --jobs $(JOBS) --build $(BUILD)/units $(UNITS)
+
+# Run the self-tests of the reference models
+test-model:
+	cd dv && $(PYTHON) model/test_detect.py
+	cd dv && $(PYTHON) model/test_sample_path.py
 
 test-top:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \

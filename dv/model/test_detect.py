@@ -1,11 +1,16 @@
 """Self-tests of the detection and message models"""
 
 import itertools
+import os
+import sys
 
 import numpy as np
-import pytest
 
-from . import detect, messages
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    __package__ = "model"
+
+from model import detect, messages, selftest  # noqa: E402
 
 CFG = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTOR_BITS=36864)
 
@@ -32,15 +37,14 @@ def test_soft_table_matches_listed_entries():
     assert set(detect.SOFT_TABLE[17:].tolist()) == {16}
 
 
-@pytest.mark.parametrize("llr_w,lam,expected", [
-    (5, 3, 10), (5, 40, 16), (6, 5, 9), (6, -4, -7), (7, 3, 4), (7, -1, -2), (7, 127, 16)])
-def test_soft_symbol_index(llr_w, lam, expected):
-    assert int(detect.soft_symbol(lam, llr_w)) == expected
+def test_soft_symbol_index():
+    for llr_w, lam, expected in [(5, 3, 10), (5, 40, 16), (6, 5, 9), (6, -4, -7), (7, 3, 4), (7, -1, -2),
+                                 (7, 127, 16)]:
+        assert int(detect.soft_symbol(lam, llr_w)) == expected, (llr_w, lam)
 
 
 # Segments and lane streams
-@pytest.mark.parametrize("windows,n", [(2, 64), (2, 2048), (7, 1184), (7, 2048), (8, 1600), (8, 36864)])
-def test_segments_cover_sector_once(windows, n):
+def check_segments_cover_sector_once(windows, n):
     cfg = config(WINDOWS=windows)
     pos, void, part = detect.lane_positions(cfg, n)
     seg = detect.segment_size(cfg, n)
@@ -50,6 +54,11 @@ def test_segments_cover_sector_once(windows, n):
     assert void[0, :32].all()
     assert void[-1, -32:].all()
     assert not void[1:, :32].any()
+
+
+def test_segments_cover_sector_once():
+    for windows, n in [(2, 64), (2, 2048), (7, 1184), (7, 2048), (8, 1600), (8, 36864)]:
+        check_segments_cover_sector_once(windows, n)
 
 
 def test_minimum_sector_length():
@@ -108,8 +117,12 @@ def plain_row(cfg, z, erase, apriori, void, target, scale, init_state):
     return out
 
 
-@pytest.mark.parametrize("mem,llr_w", [(2, 5), (3, 6), (4, 7)])
-def test_row_matches_plain_implementation(mem, llr_w):
+def test_row_matches_plain_implementation():
+    for mem, llr_w in [(2, 5), (3, 6), (4, 7)]:
+        check_row_matches_plain_implementation(mem, llr_w)
+
+
+def check_row_matches_plain_implementation(mem, llr_w):
     cfg = config(TRACKS=1, ISI_MEM=mem, LLR_W=llr_w, WINDOWS=2)
     rng = np.random.default_rng(mem)
     n = 64
@@ -146,8 +159,12 @@ def test_row_decides_noiseless_sector():
     assert (decided != bits[0]).sum() == 0
 
 
-@pytest.mark.parametrize("mem,llr_w", [(2, 5), (4, 7)])
-def test_path_metric_spread_within_modulo_bound(mem, llr_w):
+def test_path_metric_spread_within_modulo_bound():
+    for mem, llr_w in [(2, 5), (4, 7)]:
+        check_path_metric_spread(mem, llr_w)
+
+
+def check_path_metric_spread(mem, llr_w):
     cfg = config(TRACKS=1, ISI_MEM=mem, LLR_W=llr_w, WINDOWS=4)
     rng = np.random.default_rng(7)
     n = 32 * 10
@@ -263,8 +280,12 @@ def test_user_layout():
     assert messages.unpack_fields(messages.USER_FIELDS, word)["tag"] == 0xA5
 
 
-@pytest.mark.parametrize("llr_w", [5, 6, 7])
-def test_beats_round_trip(llr_w):
+def test_beats_round_trip():
+    for llr_w in (5, 6, 7):
+        check_beats_round_trip(llr_w)
+
+
+def check_beats_round_trip(llr_w):
     limit = (1 << (llr_w - 1)) - 1
     values = np.random.default_rng(llr_w).integers(-limit, limit + 1, size=64)
     beats = messages.pack_beats(values, llr_w)
@@ -283,5 +304,13 @@ def test_merge_accounts_every_tag_once():
     assert merged[5].aborted == 1 and merged[5].sync_fail == 1
     assert merged[-1].missing == 1
     assert messages.check_accounting(merged) == list(range(10))
-    with pytest.raises(ValueError):
+    try:
         messages.merge_one_beat(per_track, {8: 3})
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a merge past the one-beat run was accepted")
+
+
+if __name__ == "__main__":
+    sys.exit(1 if selftest.run_all(dict(globals()), "test_detect") else 0)

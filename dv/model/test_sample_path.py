@@ -2,7 +2,6 @@
 
 import os
 import sys
-import traceback
 
 import numpy as np
 
@@ -10,7 +9,7 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     __package__ = "model"
 
-from model import chan, float_path, sample_path  # noqa: E402
+from model import chan, float_path, sample_path, selftest  # noqa: E402
 from model.eq2d import Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
@@ -701,23 +700,5 @@ def test_float_path_records():
     assert records[0]["z"].shape == (3, 1024)
 
 
-def run_all():
-    tests = [(name, func) for name, func in list(globals().items()) if name.startswith("test_") and callable(func)]
-    passed = failed = 0
-    for name, func in tests:
-        print(f"running {name}", flush=True)
-        try:
-            func()
-        except Exception:
-            failed += 1
-            print(f"FAIL {name}")
-            traceback.print_exc(limit=2)
-        else:
-            passed += 1
-            print(f"ok   {name}")
-    print(f"{passed} passed, {failed} failed")
-    return failed
-
-
 if __name__ == "__main__":
-    sys.exit(1 if run_all() else 0)
+    sys.exit(1 if selftest.run_all(dict(globals()), "test_sample_path") else 0)
