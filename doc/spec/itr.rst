@@ -3,10 +3,11 @@ Timing recovery (sol_itr)
 
 Each reader has one ``sol_itr``. It resamples the front end's output at the
 bit rate with an NCO and four cubic Farrow interpolators, takes tentative
-decisions with a decision-feedback slicer against a 3-tap nominal target, and
-closes a second-order loop on a Mueller-Muller timing error detector. At the
-start of a sector it acquires phase and frequency feed-forward from two DFT
-estimates on the 2T preamble, so the closed loop only has to track.
+decisions one bit late against a 3-tap nominal target, and closes a
+second-order loop on a Mueller-Muller timing error detector. At the start of a
+sector it acquires phase and frequency feed-forward from two DFT estimates on
+the 2T preamble, so the closed loop only has to track. Until the sync mark can
+arrive, the decisions on the preamble are the known preamble symbols.
 
 Ports
 -----
@@ -23,8 +24,11 @@ Port               Dir  Type                                 Meaning
 =================  ===  ===================================  ===========================================
 
 The samples on ``in`` in clock ``c`` are called block ``c``. Sample ``j`` of
-block ``c`` (lane ``j``) lies at time ``4c + j`` in sample units. The bits
-produced from block ``c`` leave on ``out`` and ``loop_err`` in clock ``c + 7``.
+block ``c`` (lane ``j``) lies at time ``4c + j`` in sample units. The output
+stream runs one bit behind the NCO. In clock ``c + 7``, ``out`` and
+``loop_err`` carry as many bits as block ``c`` produced, and lane ``i`` holds
+the bit before bit ``i`` of block ``c`` (the last bit of an earlier block for
+lane 0).
 
 Settings
 --------
@@ -111,28 +115,54 @@ of ``x[0]`` and ``x[1]``.
 Slicer and loop error
 ---------------------
 
-The slicer takes the bits in lane order and keeps the symbols ``a1`` and
-``a2`` of the two previous bits (both -1 after reset), across blocks. For each
-bit:
+The slicer decides each bit from the sample of the bit after it. With
+``h1 > h0``, the sample ``y[n] = h0*a[n] + h1*a[n-1] + h2*a[n-2]`` has the
+sign of ``h1*a[n-1]`` once ``h2*a[n-2]`` is removed, whatever ``a[n]`` is, so
+a wrong symbol in the history cannot hold the slicer in a shifted state on
+the preamble or on data. Every nominal target in use has ``h1 > h0``. The
+rules below define the decisions for any target, but they are reliable only
+under that condition.
 
-1. ``v = y - h1*a1 - h2*a2`` and the decision is ``dec = (v >= 0)``, with
+The slicer handles the bits in lane order across blocks and keeps this state:
+
+=========  ====================================================  ===========
+State      Meaning                                               After reset
+=========  ====================================================  ===========
+``s1``     symbol of the bit before the pending bit              -1
+``s2``     symbol of the bit before that                         -1
+``yp``     ``y`` of the pending bit, the last bit not decided    0
+``ep``     erasure flag of the pending bit                       0
+=========  ====================================================  ===========
+
+For each bit ``n`` of the block with sample ``y`` and erasure flag ``e``, the
+pending bit ``n - 1`` is decided and sent:
+
+1. If bit ``n`` is aided (see Acquisition), ``s1`` and ``s2`` are replaced by
+   ``P(n - 2 + o)`` and ``P(n - 3 + o)`` and the symbol is
+   ``a = P(n - 1 + o)``.
+2. Otherwise ``v = y - h2*s1`` and the decision is ``dec = (v >= 0)``, with
    symbol ``a = 2*dec - 1``.
-2. ``level = sat(h0*a + h1*a1 + h2*a2, Y_W)`` and
-   ``err = sat(y - level, ERR_W)``.
+3. ``level = sat(h0*a + h1*s1 + h2*s2, Y_W)`` and
+   ``err = sat(yp - level, ERR_W)``.
+4. The lane of bit ``n`` carries ``yp``, ``dec`` (``a = 1``), ``ep``,
+   ``err`` and ``level``.
+5. The state becomes ``s2 = s1``, ``s1 = a``, ``yp = y`` and ``ep = e``.
 
-``loop_err`` carries ``err`` and ``level`` of each bit in its lane, and
-``valid`` is set for a bit that is tracked (see below) and not erased.
+``valid`` of ``loop_err`` is set on a lane when the block of bit ``n`` is
+tracked (see below) and ``ep`` is clear.
 
 Timing error detector and loop filter
 -------------------------------------
 
-For each bit ``i`` with previous bit ``i - 1`` (the last bit of an earlier
-block for lane 0) the detector forms
+The detector works on the output stream, so it sees every bit with the
+decision delay of the slicer. For each output lane ``i`` with previous output
+lane ``i - 1`` (the last lane with a bit of an earlier clock for lane 0), with
+``y`` and ``level`` as sent on ``out`` and ``loop_err``, it forms
 
 ``z = y[i-1] * level[i] - y[i] * level[i-1]``
 
 which is positive when the bits are sampled late. ``z`` counts only if both
-bits are tracked and neither is erased. ``Z`` is the sum of the counted ``z``
+lanes are tracked and neither carries an erased bit. ``Z`` is the sum of the counted ``z``
 of a block (19 bits, signed).
 
 The ``Z`` of block ``c`` is used in clock ``c + 9``, and at the end of that
@@ -195,18 +225,26 @@ from ``c0``. The correction then acts on block ``J = b47 + 14`` (counted from
 ``step`` in these formulas is that of the bank of block ``c0``. A new start
 marker during acquisition restarts it.
 
-On the preamble the decision-feedback slicer has two self-consistent states,
-and only one gives an unbiased timing error, so the unit seeds the slicer with
-the preamble's own symbols. The angle function also returns the quarter turn
-``qt`` that its fold removed (0 for ``re >= 0`` in the first case, 2 for
-``re < 0``, 1 for ``im > 0`` in the second case and 3 otherwise). With
-``qt2`` and ``qtR`` those of window 2 and of the target,
+The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
+of the bits from block ``J`` on follow from the estimate. The angle function
+also returns the quarter turn ``qt`` that its fold removed (0 for ``re >= 0``
+in the first case, 2 for ``re < 0``, 1 for ``im > 0`` in the second case and 3
+otherwise). With ``qt2`` and ``qtR`` those of window 2 and of the target,
 ``k = qt2 - qtR + u + shift`` modulo 4, where ``u`` is 1 when
 ``th2 - thR + 512 >= 512`` and 0 otherwise, and ``shift`` is that of ``C``.
-When block ``J`` reaches the slicer, the two previous symbols are replaced by
-``P(r - 1 + k + sl)`` and ``P(r - 2 + k + sl)``, where ``r`` is the bit number
-of lane 0 modulo 4, ``sl`` is 1 if block ``J`` slipped, and ``P(x)`` is +1
-for ``x mod 4`` of 0 or 1 and -1 otherwise.
+The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
+``J`` slipped, and the preamble symbol of bit ``n`` is ``P(n + o)``, with
+``P(x)`` +1 for ``x mod 4`` of 0 or 1 and -1 otherwise. ``o`` is kept until
+the next acquisition.
+
+A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
+same acquisition and ``n < 128``. The slicer then takes the preamble symbols
+instead of its own decisions (see Slicer and loop error), so the loop tracks
+with an exact reference while the samples are still preamble. Bit 128 lies at
+least 16 bits before the earliest reader's sync mark under the formatter
+timing rules, even when the acquisition kick has moved the instants by a bit.
+After reset, and in the blocks of an acquisition before ``J``, no bit is
+aided.
 
 Angle function
 --------------
@@ -234,9 +272,12 @@ Markers and output
 ------------------
 
 ``out.count`` is the ``count`` of the block, and lanes at or above ``count``
-carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of bit
-``i``. A start or fall marker of block ``c`` is set on lane 0 of block ``c``,
-or, if that block has no bit, on lane 0 of the next block that has one.
+carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of the
+pending bit decided at bit ``i`` (see Slicer and loop error). A start or fall
+marker of block ``c`` is set on lane 0 of block ``c``, or, if that block has
+no bit, on lane 0 of the next block that has one. The marker stays with the
+lane, so the bit that carries a start marker is the bit before the first bit
+of the marker's block.
 ``out.bank`` is the bank of the block.
 
 Performance
@@ -244,11 +285,19 @@ Performance
 
 The unit test drives ``sol_fe`` and ``sol_itr`` with a 2T preamble followed by
 random data through a raised-cosine partial-response pulse, at rate ratios of
-0.5 and 0.94, offsets of -0.5 % and +0.5 %, and 16 start phases. The phase
-error of a bit is the time of its instant minus the nearest true bit centre,
-in bits. A run is acquired at the first bit after which every phase error
-stays within 0.05 bit, and this must happen within 100 bits of the start
-marker. The RMS phase error from bit 400 on must stay under 0.02 bit.
+0.5 and 0.94, offsets of -0.5 % and +0.5 %, and 16 start phases. The preamble
+runs until 144 bits after the sector pulse, the earliest sync mark that the
+formatter timing rules allow. The phase error of a bit is the time of its
+instant minus the nearest true bit centre, in bits. A run is acquired at the
+first bit, counted from bit 0 of the acquisition, after which every phase error
+stays within 0.05 bit, and this must happen within 100 bits. The RMS phase
+error from bit 400 on must stay under 0.02 bit. Every decision on ``out`` from
+bit 128 on must equal the symbol of the nearest true bit.
+
+In one run of every ratio and offset the test forces the slicer's two history
+symbols to those of the bit before, at bit 600 of the acquisition. The decisions must
+be correct again within 4 bits and stay correct, and the phase error must stay
+within 0.05 bit.
 
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
