@@ -19,6 +19,7 @@ ACQ_BIT_A = 40
 ACQ_BIT_B = 47
 ACQ_BLOCKS = 14
 BIT_COUNT_MAX = 255
+AIDED_BITS = 128
 
 RECIP = [((1 << 18) + (128 + i) // 2) // (128 + i) for i in range(128)]
 
@@ -79,42 +80,46 @@ class TimingRecovery:
     def __init__(self):
         self.phase = 0
         self.freq = 0
-        self.a1 = -1
-        self.a2 = -1
+        self.s1 = -1
+        self.s2 = -1
+        self.pending_y = 0
+        self.pending_erase = False
+        self.pending_instant = None
         self.tracking = True
         self.ted_sums = {}
         self.previous = None
         self.pending_start = False
         self.pending_fall = False
         self.acq = None
-        self.seed = None
+        self.number = None
+        self.aiding = False
+        self.offset = 0
 
     def _filter(self, block, start_acq, settings):
-        """Kick for this block, and the frequency the next block will use."""
+        """Kick for this block, the quarter turn k if it is the acquisition's block J, and the next frequency."""
         ted = self.ted_sums.pop(block - KICK_DELAY, 0)
         if start_acq:
             self.freq = 0
-            return 0
+            return 0, None
         acq = self.acq
         if acq is not None:
             rel = block - acq["c0"]
             if acq.get("J") is not None and rel == acq["J"] - 1:
                 self.freq = acq["F"]
-                return 0
+                return 0, None
             if acq.get("J") is not None and rel == acq["J"]:
                 self.acq = None
                 self.tracking = True
-                self.seed = (acq["bit"] % 4, acq["k"])
-                return -acq["C"]
-            return 0
+                return -acq["C"], acq["k"]
+            return 0, None
         if not self.tracking or settings["loop_freeze"]:
-            return 0
+            return 0, None
         kick = min(max(-((ted * 16) >> int(settings["kp_shift"])), -KICK_LIMIT), KICK_LIMIT)
         self.freq = min(max(self.freq - ((ted * 16) >> int(settings["ki_shift"])), -F_LIMIT), F_LIMIT)
-        return kick
+        return kick, None
 
     def block(self, block, window, erase_window, start, fall, settings):
-        """Resample one block.
+        """Resample one block and send the bits one behind the NCO.
 
         window holds the seven samples at times 4c-1 .. 4c+5 and
         erase_window their erasure flags.
@@ -126,14 +131,17 @@ class TimingRecovery:
 
         # Pick the step before this clock's loop update
         s = step if start_acq else step + (self.freq >> 8)
-        kick = self._filter(block, start_acq, settings)
+        kick, turn = self._filter(block, start_acq, settings)
+        at_j = turn is not None
         if start_acq:
             self.tracking = False
-            self.acq = dict(c0=block, bit=0, I=[0, 0], Q=[0, 0], step=step)
+            self.aiding = False
+            self.number = 0
+            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step)
 
         # Advance the NCO, letting only the acquisition kick skip a bit
         q = self.phase + kick
-        slipped = q < 0 and self.seed is not None
+        slipped = q < 0 and at_j
         if slipped:
             q += s
         elif q < 0:
@@ -143,12 +151,10 @@ class TimingRecovery:
         beyond = [p for p in instants if p >= BLOCK]
         self.phase = beyond[0] - BLOCK if beyond else 0
 
-        # Seed the slicer with preamble symbols at the first tracked block
-        if self.seed is not None:
-            r, k = self.seed
-            self.a1 = preamble_symbol(r - 1 + k + slipped)
-            self.a2 = preamble_symbol(r - 2 + k + slipped)
-            self.seed = None
+        # Aid the slicer with the preamble symbols from block J on
+        if at_j:
+            self.offset = (turn + slipped) % 4
+            self.aiding = True
 
         tracked = self.tracking
         out = []
@@ -160,26 +166,35 @@ class TimingRecovery:
             x = [int(v) for v in window[base:base + 4]]
             y = interpolate(x, mu)
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
+            number = self.number
 
-            # Slice against the nominal target
-            v = y - h1 * self.a1 - h2 * self.a2
-            dec = 1 if v >= 0 else 0
-            a = 2 * dec - 1
-            level = sat_int(h0 * a + h1 * self.a1 + h2 * self.a2, Y_W)
-            err = sat_int(y - level, ERR_W)
-            self.a2, self.a1 = self.a1, a
+            # Decide the pending bit from this bit's sample
+            if self.aiding and number is not None and number < AIDED_BITS:
+                self.s1 = preamble_symbol(number - 2 + self.offset)
+                self.s2 = preamble_symbol(number - 3 + self.offset)
+                a = preamble_symbol(number - 1 + self.offset)
+            else:
+                a = 1 if y - h2 * self.s1 >= 0 else -1
+            level = sat_int(h0 * a + h1 * self.s1 + h2 * self.s2, Y_W)
+            err = sat_int(self.pending_y - level, ERR_W)
+            usable = tracked and not self.pending_erase
+            out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
+                            err=err, valid=usable, instant=self.pending_instant,
+                            nco_instant=(block << FRAC) * 4 + position, slipped=slipped))
 
-            # Mueller-Muller timing error
-            usable = tracked and not erased
+            # Mueller-Muller timing error on the output stream
             if usable and self.previous is not None and self.previous[2]:
                 py, plevel, _ = self.previous
-                ted += py * level - y * plevel
-            self.previous = (y, level, usable)
+                ted += py * level - self.pending_y * plevel
+            self.previous = (self.pending_y, level, usable)
+            self.s2, self.s1 = self.s1, a
+            self.pending_y = y
+            self.pending_erase = erased
+            self.pending_instant = (block << FRAC) * 4 + position
 
             # Preamble phase measurement
             acq = self.acq
             if acq is not None:
-                number = acq["bit"]
                 half = None
                 if number < WINDOW_BITS:
                     half = 0
@@ -200,10 +215,8 @@ class TimingRecovery:
                     acq["p40"] = position
                 if number == ACQ_BIT_B:
                     self._resolve_acquisition(block - acq["c0"], h0, h1, h2)
-                acq["bit"] = min(number + 1, BIT_COUNT_MAX)
-
-            out.append(dict(y=y, dec=dec, erase=erased, level=level, err=err,
-                            valid=usable, instant=(block << FRAC) * 4 + position, slipped=slipped))
+            if number is not None:
+                self.number = min(number + 1, BIT_COUNT_MAX)
         self.ted_sums[block] = ted
 
         # Carry markers to the first block that has a bit

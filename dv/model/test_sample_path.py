@@ -77,7 +77,7 @@ def nco_run(settings, blocks, ted=None):
         bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
         if ted and c in ted:
             timer.ted_sums[c] = ted[c]
-        result.append(([b["instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
+        result.append(([b["nco_instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
     return result
 
 
@@ -90,10 +90,11 @@ def test_nco_step_and_count():
 
 
 def test_nco_interpolates_ramp():
-    # The window holds 0 .. 6, so a bit at time p reads p + 1
+    # The window holds 0 .. 6, so a bit at time p reads p + 1, and each lane carries the bit before
     timer = TimingRecovery()
     bits, _ = timer.block(0, list(range(7)), [False] * 7, False, False, dict(ITR_SET, step=0x10000))
-    assert [b["y"] for b in bits] == [1, 2, 3, 4]
+    assert [b["y"] for b in bits] == [0, 1, 2, 3]
+    assert timer.pending_y == 4
 
 
 def test_nco_tracking_kick_clamps_at_zero():
@@ -105,7 +106,7 @@ def test_nco_tracking_kick_clamps_at_zero():
     assert not any(result[9][2])
 
 
-def test_nco_acquisition_kick_slips_and_seeds():
+def test_nco_acquisition_kick_slips_and_aids():
     timer = TimingRecovery()
     settings = dict(ITR_SET, step=0x14000)
     for c in range(8):
@@ -113,20 +114,49 @@ def test_nco_acquisition_kick_slips_and_seeds():
 
     # Make block 9 the acquisition block and give it a kick 100 past the block start
     timer.tracking = False
-    timer.acq = dict(c0=0, bit=30, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
+    timer.number = 30
+    timer.acq = dict(c0=0, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
     previous, _ = timer.block(8, [0] * 7, [False] * 7, False, False, settings)
+    assert not any(b["valid"] for b in previous)
     timer.acq["C"] = timer.phase + 100
     bits, _ = timer.block(9, [0] * 7, [False] * 7, False, False, settings)
     assert bits[0]["slipped"]
-    assert bits[0]["instant"] - (9 << 18) == 0x14000 - 100
+    assert bits[0]["nco_instant"] - (9 << 18) == 0x14000 - 100
     assert timer.tracking and timer.acq is None
+    assert timer.offset == 2 and timer.aiding
 
-    # A zero sample shows the seeded symbols through the first decision
-    r = (30 + len(previous)) % 4
-    a1 = 1 if (r - 1 + 1 + 1) % 4 < 2 else -1
-    a2 = 1 if (r - 2 + 1 + 1) % 4 < 2 else -1
-    a = 1 if -(40 * a1 + 20 * a2) >= 0 else -1
-    assert bits[0]["level"] == 20 * a + 40 * a1 + 20 * a2
+    # Every pending bit takes its preamble symbol, whatever the zero samples say
+    first = 30 + len(previous)
+    for i, bit in enumerate(bits):
+        a, s1, s2 = (1 if (first + i + d + 2) % 4 < 2 else -1 for d in (-1, -2, -3))
+        assert bit["dec"] == (a > 0)
+        assert bit["level"] == 20 * a + 40 * s1 + 20 * s2
+        assert bit["valid"]
+
+    # Aiding ends at bit 128
+    timer.number = 127
+    bits, _ = timer.block(10, [0] * 7, [False] * 7, False, False, settings)
+    assert bits[0]["dec"] == (1 if (127 - 1 + 2) % 4 < 2 else 0)
+    # The slicer then decides alone, and a zero sample leaves v = -h2 * s1
+    s1 = 2 * bits[0]["dec"] - 1
+    for bit in bits[1:]:
+        assert bit["dec"] == (s1 < 0)
+        s1 = 2 * bit["dec"] - 1
+
+
+def test_slicer_decides_from_next_sample():
+    # With h1 > h0 the sample of bit n carries the sign of bit n - 1
+    timer = TimingRecovery()
+    settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16])
+    rng = np.random.default_rng(4)
+    symbols = [-1, -1] + list(2 * rng.integers(0, 2, 40) - 1)
+    ideal = [16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] for n in range(2, len(symbols))]
+    samples = [0] + ideal + [0, 0]
+    decided = []
+    for c in range(len(ideal) // 4):
+        bits, _ = timer.block(c, samples[4 * c:4 * c + 7], [False] * 7, False, False, settings)
+        decided += [2 * b["dec"] - 1 for b in bits]
+    assert decided[2:] == symbols[3:3 + len(decided) - 2]
 
 
 def test_nco_kick_clamp():
