@@ -255,8 +255,33 @@ def bit_errors(outcomes, truth):
     return report
 
 
-def write_written_bits(cfg, out_dir, truth, segments, gate, pulse_clocks):
-    """Data bits of every sector that takes a tag, per track, keyed by reset epoch and tag."""
+def due_sectors(case, truth, settings):
+    """Whether the case means each pulsed sector to deliver decisions, from the case alone.
+
+    A sector is not due when the gate falls before its last bit, when its mark differs from the
+    programmed pattern, or when the stalled sink leaves it no slot.
+    """
+    due = []
+    pattern = None
+    slots_left = SLOTS if case.get("sink", {}).get("holds_every_slot") else None
+    for sector, entry in zip([s for s in truth if s["pulse_clock"] is not None], settings):
+        if entry is not None:
+            pattern = int(entry["sync"]["pattern"])
+        ok = sector["gate_fall"] is None or sector["gate_fall"] >= sector["n"]
+        ok = ok and pattern is not None and sector["sync"] == pattern
+        if ok and slots_left is not None:
+            ok = slots_left > 0
+            slots_left -= 1
+        due.append(ok)
+    return due
+
+
+def write_written_bits(cfg, out_dir, truth, segments, gate, pulse_clocks, due):
+    """Data bits of every sector that takes a tag, per track, keyed by reset epoch and tag.
+
+    A sector is marked due when it must deliver decisions. Sectors before a reset never are,
+    because the reset may cut their messages.
+    """
     pulsed = [sector for sector in truth if sector["pulse_clock"] is not None]
     if len(pulsed) != len(pulse_clocks):
         raise ValueError(f"{len(pulse_clocks)} sector pulses for {len(pulsed)} pulsed sectors")
@@ -264,11 +289,12 @@ def write_written_bits(cfg, out_dir, truth, segments, gate, pulse_clocks):
         with open(os.path.join(out_dir, f"bits_t{t}.txt"), "w") as handle:
             for epoch, (_, _, indices) in enumerate(segments):
                 tag = 0
+                last = epoch == len(segments) - 1
                 for index in indices:
                     if not gate[pulse_clocks[index]]:
                         continue
                     data = np.asarray(pulsed[index]["data"][t], dtype=np.int64).reshape(-1, messages.BEAT_LLRS)
-                    handle.write(f"S {epoch} {tag % 256} {len(data)}\n")
+                    handle.write(f"S {epoch} {tag % 256} {len(data)} {int(last and due[index])}\n")
                     for row in data:
                         handle.write(f"{int(sum(int(b) << i for i, b in enumerate(row))):02x}\n")
                     tag += 1
@@ -401,7 +427,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
                         if m != "reset" and not m.one_beat]
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
-    write_written_bits(cfg, out_dir, generated["sectors"], segments, gate, pulse_clocks)
+    due = due_sectors(case, generated["sectors"], settings)
+    write_written_bits(cfg, out_dir, generated["sectors"], segments, gate, pulse_clocks, due)
     if not reset:
         write_traces(cfg, all_outcomes, out_dir)
 

@@ -51,6 +51,7 @@ module sol_tb;
   int                                               bits_checked  [NTRACKS];
   int                                               bit_messages  [NTRACKS];
   int                                               bit_unmatched [NTRACKS];
+  int                                               bit_missing   [NTRACKS];
   int                                               bit_limit;
   string                                            bit_limit_from;
 
@@ -180,18 +181,19 @@ module sol_tb;
     sol_tb_bit_check #(
         .TRACK(t)
     ) u_bit_check (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .cycle    (cycle),
-        .tvalid   (llr_tvalid[t]),
-        .tready   (llr_tready[t]),
-        .tdata    (llr_tdata[t]),
-        .tuser    (llr_tuser[t]),
-        .tlast    (llr_tlast[t]),
-        .errors   (bit_errors[t]),
-        .bits     (bits_checked[t]),
-        .messages (bit_messages[t]),
-        .unmatched(bit_unmatched[t])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .cycle      (cycle),
+        .tvalid     (llr_tvalid[t]),
+        .tready     (llr_tready[t]),
+        .tdata      (llr_tdata[t]),
+        .tuser      (llr_tuser[t]),
+        .tlast      (llr_tlast[t]),
+        .errors     (bit_errors[t]),
+        .bits       (bits_checked[t]),
+        .messages   (bit_messages[t]),
+        .unmatched  (bit_unmatched[t]),
+        .undelivered(bit_missing[t])
     );
 
     sol_tb_axis_check #(
@@ -409,7 +411,10 @@ module sol_tb;
       $display("bit errors of track %0d: %0d in %0d bits over %0d data messages, limit %0d (%s)%s",
                t, bit_errors[t], bits_checked[t], bit_messages[t], bit_limit, bit_limit_from,
                (bit_errors[t] > bit_limit) ? ", FAIL" : "");
-      if (bit_errors[t] > bit_limit || bit_unmatched[t] != 0) begin
+      if (bit_missing[t] != 0) begin
+        $display("bit check %0d: FAIL %0d written sectors delivered no decisions", t, bit_missing[t]);
+      end
+      if (bit_errors[t] > bit_limit || bit_unmatched[t] != 0 || bit_missing[t] != 0) begin
         total_failed++;
       end else begin
         total_passed++;

@@ -16,40 +16,45 @@ module sol_tb_bit_check
     output int                    errors,
     output int                    bits,
     output int                    messages,
-    output int                    unmatched
+    output int                    unmatched,
+    output int                    undelivered
 );
 
   localparam int unsigned EPOCH_KEYS = 1 << TAG_W;
 
-  logic          [7:0] written    [  $];
-  int                  first_beat [int];
-  int                  sector_beats[int];
-  string               dir;
-  string               path;
-  string               token;
-  int                  fd;
-  int                  epoch;
-  int                  tag;
-  int                  beats;
-  logic          [7:0] beat_bits;
-  bit                  in_reset;
-  bit                  skipping;
-  int                  key;
-  int                  beat;
-  int                  message_errors;
-  sol_llr_user_t       user;
+  logic          [     7:0] written        [$];
+  int                       first_beat     [int];
+  int                       sector_beats   [int];
+  bit                       due            [int];
+  bit                       delivered      [int];
+  int                       due_flag;
+  string                    dir;
+  string                    path;
+  string                    token;
+  int                       fd;
+  int                       epoch;
+  int                       tag;
+  int                       beats;
+  logic          [     7:0] beat_bits;
+  bit                       in_reset;
+  bit                       skipping;
+  int                       key;
+  int                       beat;
+  int                       message_errors;
+  sol_llr_user_t            user;
   logic signed   [LLRW-1:0] llr;
 
   // Load the written bits of every sector, keyed by reset epoch and tag
   initial begin
-    errors    = 0;
-    bits      = 0;
-    messages  = 0;
-    unmatched = 0;
-    epoch     = 0;
-    beat      = 0;
-    skipping  = 1'b0;
-    in_reset  = 1'b1;
+    errors      = 0;
+    bits        = 0;
+    messages    = 0;
+    unmatched   = 0;
+    undelivered = 0;
+    epoch       = 0;
+    beat        = 0;
+    skipping    = 1'b0;
+    in_reset    = 1'b1;
     if (!$value$plusargs("expected=%s", dir)) begin
       $fatal(1, "bit check %0d: no +expected folder given", TRACK);
     end
@@ -61,12 +66,14 @@ module sol_tb_bit_check
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin
-      if (token != "S" || $fscanf(fd, "%d %d %d\n", epoch, tag, beats) != 3) begin
+      if (token != "S" || $fscanf(fd, "%d %d %d %d\n", epoch, tag, beats, due_flag) != 4) begin
         $fatal(1, "bit check %0d: %s is malformed near sector %0d", TRACK, path, first_beat.num());
       end
       key               = epoch * EPOCH_KEYS + tag;
       first_beat[key]   = written.size();
       sector_beats[key] = beats;
+      due[key]          = due_flag != 0;
+      undelivered += due_flag != 0 ? 1 : 0;
       for (int k = 0; k < beats; k++) begin
         if ($fscanf(fd, "%h\n", beat_bits) != 1) begin
           $fatal(1, "bit check %0d: %s ends inside a sector", TRACK, path);
@@ -76,7 +83,8 @@ module sol_tb_bit_check
     end
     $fclose(fd);
     epoch = 0;
-    $display("bit check %0d: written bits of %0d sectors loaded", TRACK, first_beat.num());
+    $display("bit check %0d: written bits of %0d sectors loaded, %0d due to deliver decisions",
+             TRACK, first_beat.num(), undelivered);
   end
 
   // Count the wrong hard decisions of every data message
@@ -121,8 +129,12 @@ module sol_tb_bit_check
                      TRACK, user.tag, user.round, beat + 1, sector_beats[key]);
             unmatched++;
           end
-          $display("bit check %0d: tag %0d round %0d, %0d bit errors in %0d bits at cycle %0d", TRACK,
-                   user.tag, user.round, message_errors, BEAT_LLRS * (beat + 1), cycle);
+          $display("bit check %0d: tag %0d round %0d, %0d bit errors in %0d bits at cycle %0d",
+                   TRACK, user.tag, user.round, message_errors, BEAT_LLRS * (beat + 1), cycle);
+          if (due[key] && !delivered.exists(key)) begin
+            undelivered--;
+          end
+          delivered[key] = 1'b1;
           errors += message_errors;
           bits += BEAT_LLRS * (beat + 1);
           messages++;
