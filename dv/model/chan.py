@@ -36,6 +36,7 @@ class Channel:
     amplitude: float = 22.0
     snr_db: float | None = 30.0
     asym: float = 0.0
+    baseline: float = 0.0
 
     # Wander is a list of (amplitude, period in bits). An asperity is
     # (sector, reader, first bit counted from the first data bit, length in bits, amplitude).
@@ -52,7 +53,9 @@ class Channel:
 
 @dataclass
 class Sector:
-    # gate_fall drops the gate when the latest reader reaches that data bit
+    # gate_fall drops the gate when the latest reader reaches that data bit. gain_db is the
+    # read-back gain error over the sector, and slip delays the sector's writing against the
+    # bit grid of the track by a fraction of a bit, as a write splice does.
     n: int = 2048
     data: np.ndarray | None = None
     preamble: int = 256
@@ -62,6 +65,8 @@ class Sector:
     gate_gap: bool = False
     gate_fall: int | None = None
     pulse: bool = True
+    gain_db: float = 0.0
+    slip: float = 0.0
 
 
 def erf(x):
@@ -117,7 +122,8 @@ def layout(chan, sectors, rng):
         mark = np.tile(sync_bits(sector.sync), (rows, 1))
         post = np.tile(two_t(sector.postamble + sector.gap), (rows, 1))
         pieces += [pre, mark, data, post]
-        marks.append(dict(preamble=pos, sync=pos + sector.preamble,
+        marks.append(dict(preamble=pos, slip=sector.slip, gain=10.0 ** (sector.gain_db / 20.0),
+                          sync=pos + sector.preamble,
                           data=pos + sector.preamble + SYNC_W,
                           end=pos + sector.preamble + SYNC_W + sector.n,
                           bits=data))
@@ -175,6 +181,11 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     weights, reader_pos = cross_track_weights(chan)
     jitter_pos = rng.normal(0.0, chan.jitter, size=track_bits.shape) if chan.jitter else np.zeros(track_bits.shape)
 
+    # Displace each sector's writing from its preamble to the next sector's
+    bounds = [mark["preamble"] for mark in marks] + [track_bits.shape[1]]
+    for mark, begin, end in zip(marks, bounds[:-1], bounds[1:]):
+        jitter_pos[:, begin:end] += mark["slip"]
+
     # Pick sample instants
     bits_per_sample = chan.rate * (1.0 + chan.offset)
     total_bits = track_bits.shape[1] - 8
@@ -194,6 +205,9 @@ def generate(chan, sectors, seed=1, keep_analog=False):
                 signal += weights[r, row] * readback(track_bits[row], jitter_pos[row], u, chan.pw50)
         signal = signal + chan.asym * signal * signal
         level = chan.amplitude * signal
+        for mark, begin, end in zip(marks, bounds[:-1], bounds[1:]):
+            level = np.where((u >= begin) & (u < end), level * mark["gain"], level)
+        level += chan.baseline
         for amplitude, period in chan.wander:
             level += amplitude * np.sin(2.0 * np.pi * u / period + rng.uniform(0, 2 * np.pi))
         for index, reader, first, length, amplitude in chan.asperities:
@@ -229,21 +243,22 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     truth = []
     rise = None
     for i, (sector, mark) in enumerate(zip(sectors, marks)):
-        pulse_clock = last_clock_before(mark["sync"] - chan.pulse_lead)
+        slip = mark["slip"]
+        pulse_clock = last_clock_before(mark["sync"] + slip - chan.pulse_lead)
         if sector.pulse:
             pulse[pulse_clock] = True
         if rise is None:
             rise = max(0, pulse_clock - chan.gate_lead)
         if sector.gate_fall is not None:
-            fall = clock_at(mark["data"] + sector.gate_fall)
+            fall = clock_at(mark["data"] + slip + sector.gate_fall)
         elif sector.gate_gap or i == len(sectors) - 1:
-            fall = clock_at(mark["end"] - 1 + chan.gate_tail)
+            fall = clock_at(mark["end"] + slip - 1 + chan.gate_tail)
         else:
             fall = None
         if fall is not None:
             gate[rise:min(fall, clocks)] = True
             rise = None
-        bit_time = (mark["data"] + np.arange(sector.n)[None, :] + skew[:, None] - chan.phase) / bits_per_sample
+        bit_time = (mark["data"] + slip + np.arange(sector.n)[None, :] + skew[:, None] - chan.phase) / bits_per_sample
         truth.append(dict(
             n=sector.n,
             data=mark["bits"][1:1 + chan.tracks].copy(),
