@@ -52,8 +52,10 @@ def run_test(row, copy, build):
     if test.startswith("unit-"):
         command = ["make", "--no-print-directory", test, f"BUILD={build}"]
     else:
+        # A row that names its own top-level tests runs those instead of the common set
+        names = TOP_TESTS if test == "top" else test.split(",")
         command = ["make", "--no-print-directory", "test-top", f"BUILD={build}",
-                   "TOP_ARGS=" + " ".join(f"--only {name}" for name in TOP_TESTS)]
+                   "TOP_ARGS=" + " ".join(f"--only {name}" for name in names)]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=1800)
     return result.returncode, result.stdout + result.stderr
 
