@@ -300,7 +300,7 @@ Offset       Register             Reset        Fields
                                                ``[24]`` GAIN_FREEZE
 ``0x104``    ``FE_BASELINE``      0x00080000   ``[7:0]`` BASELINE, ``[19:16]`` BASELINE_SHIFT,
                                                ``[24]`` BASELINE_FREEZE
-``0x108``    ``FE_ASYM``          0x00000000   ``[7:0]`` ASYM
+``0x108``    ``FE_ASYM``          0x00000000   ``[7:0]`` ASYM, ``[23:16]`` PREAMBLE_LEVEL
 ``0x10C``    ``FE_TA``            0x001000C8   ``[9:0]`` TA_THRESHOLD, ``[25:16]`` TA_HANGOVER,
                                                ``[31]`` TA_ENABLE
 ``0x120``    ``ITR_STEP``         0x00011111   ``[17:0]`` STEP

@@ -86,6 +86,8 @@ Field                  Format  Meaning
 ``ta_threshold``       u10     thermal-asperity threshold on the window sum
 ``ta_hangover``        u10     samples the erasure flag is held after the sum falls
 ``ta_enable``          1       enables the detector
+``preamble_level``     u8      mean magnitude of the preamble after acquisition, in
+                               output units, 0 turns acquisition off
 =====================  ======  =====================================================
 
 Gain and baseline loops
@@ -127,6 +129,54 @@ The loop error of clock ``m`` therefore first affects the gain of block
 start marker, and ``sol_itr`` clears ``valid`` while it acquires, so the loops
 do not move on the preamble before timing is locked.
 
+Preamble acquisition
+--------------------
+
+The loops alone cannot remove a large gain or baseline error within the
+preamble. Their error comes back through ``sol_itr`` about 11 clocks after the
+block it belongs to, so no loop step makes the error fall faster than about
+e-fold in 12 clocks, and only about 30 clocks of tracked preamble remain at the
+highest bit rate. A gain error of 3 dB would still be about 1 dB at the sync
+mark. The unit therefore measures the preamble itself and sets ``G`` and ``B``
+once per sector from that measurement. The loops then continue from there.
+
+The measurement takes the 16 blocks that begin with the block carrying the
+start marker (block ``s`` to ``s + 15``, 64 samples) and forms, over the ``u``
+of their samples:
+
+* ``S = sum(u)``, signed
+* ``M = sum(|u|)``, unsigned
+* whether any of the samples carries an erasure flag
+
+With ``L`` the ``preamble_level`` of the bank of block ``s``, the gain and
+baseline estimates are
+
+* ``q = 4095`` if ``M <= 16 * L``, otherwise ``q = floor(L * 2^16 / M)``
+* ``b = sat(rnd(S * q, 16), 8)``
+
+``q`` is the gain (Q2.10) that gives the window a mean magnitude of ``L`` in
+output units, and ``b`` is the window's mean in output units at that gain.
+The estimates are used only if ``L`` is not 0, no sample of the window is
+erased and no further start marker arrives in blocks ``s + 1`` to ``s + 31``.
+They then act as follows, and block ``s + 32`` is the first block that uses
+both.
+
+* At the update in which block ``s + 31`` has its ``p`` computed, ``G``
+  becomes ``q * 256`` in place of the loop update, unless ``gain_freeze`` of
+  that block is set.
+* At the update in which block ``s + 31`` has its ``x`` computed, ``B``
+  becomes ``b * 256`` in place of the loop update, unless ``baseline_freeze``
+  of that block is set.
+
+For a 2T preamble through a target with the response ``H`` at a quarter of
+the bit rate, the mean magnitude of the samples is about ``0.90 * |H|``, so
+the nominal target (16, 32, 16) asks for ``L = 29``. You must set ``L`` from
+the target that ``sol_itr`` uses for the zone. The estimate of ``M`` varies by
+about 2% with the sampling phase and the rate, and a baseline offset of a
+third of the amplitude raises it by about 6%. The gain loop removes what
+remains. Block ``s + 32`` comes about 120 bits after the start marker at a
+ratio of 0.94, which is before the earliest reader's sync mark.
+
 Thermal-asperity detector
 -------------------------
 
@@ -154,8 +204,9 @@ Reset
 -----
 
 ``rst_n`` clears the active bank, the previous read gate, the hangover counter
-and the loops' state as stated above. ``out`` carries zeros and no marker
-until the first block has passed the pipeline.
+and the loops' state as stated above, and ends any preamble acquisition.
+``out`` carries zeros and no marker until the first block has passed the
+pipeline.
 
 This holds for a reset of any length, including a pulse that spans no clock
 edge. Until a stage has been loaded after reset, ``p`` reads as 0 in the
