@@ -44,6 +44,21 @@ module sol_fe #(
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
   localparam int unsigned FE_LAT = 6;
+  localparam int unsigned LEVEL_W = 8;
+  localparam int unsigned ACQ_BLOCKS = 16;
+  localparam int unsigned ACQ_COUNT_W = 6;
+  localparam int unsigned ACQ_LOAD = ACQ_BLOCKS;
+  localparam int unsigned QUOT_W = GAIN_W;
+  localparam int unsigned ACQ_PRODUCT = ACQ_LOAD + QUOT_W + 1;
+  localparam int unsigned ACQ_ROUND = ACQ_PRODUCT + 1;
+  localparam int unsigned ACQ_APPLY = ACQ_ROUND + 1;
+  localparam int unsigned ACQ_IDLE = 2 ** ACQ_COUNT_W - 1;
+  localparam int unsigned ACQ_SUM_W = U_W + $clog2(ACQ_BLOCKS * LANES);
+  localparam int unsigned MAG_W = U_W;
+  localparam int unsigned NUM_SHIFT = 16;
+  localparam int unsigned NUM_W = LEVEL_W + NUM_SHIFT;
+  localparam int unsigned DIV_W = ACQ_SUM_W + QUOT_W;
+  localparam int unsigned ACQ_PROD_W = ACQ_SUM_W + QUOT_W + 1;
   localparam int unsigned FILL_STAGES = 4;
 
   typedef logic signed [ADC_W-1:0] adc_t;
@@ -196,6 +211,101 @@ module sol_fe #(
     end
   end
 
+  // Preamble acquisition
+  // verilator lint_off UNUSEDSIGNAL
+  set_t                          set4;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [ACQ_COUNT_W-1:0] acq_count;
+  logic        [ACQ_COUNT_W-1:0] acq_index;
+  logic        [    LEVEL_W-1:0] acq_level;
+  logic                          acq_erased;
+  logic signed [  ACQ_SUM_W-1:0] acq_sum;
+  logic        [  ACQ_SUM_W-1:0] acq_mag;
+  logic        [      NUM_W-1:0] div_rem;
+  logic        [      DIV_W-1:0] div_step;
+  logic        [     QUOT_W-1:0] div_quot;
+  logic                          div_over;
+  logic signed [ ACQ_PROD_W-1:0] acq_product;
+  logic        [     GAIN_W-1:0] acq_gain;
+  logic signed [     BASE_W-1:0] acq_base;
+  logic                          acq_ok;
+  logic                          acq_gain_now;
+  logic                          acq_base_now;
+
+  assign set4 = set_bank[mark4.bank];
+  assign acq_index = mark4.start ? '0 : acq_count;
+  assign acq_ok = acq_level != '0 && !acq_erased;
+  assign acq_gain_now = acq_index == ACQ_COUNT_W'(ACQ_APPLY) && acq_ok;
+
+  // Number the blocks after a start marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_count    <= ACQ_COUNT_W'(ACQ_IDLE);
+      acq_base_now <= 1'b0;
+    end else begin
+      if (acq_index != ACQ_COUNT_W'(ACQ_IDLE)) acq_count <= acq_index + 1'b1;
+      else acq_count <= acq_index;
+      acq_base_now <= acq_gain_now;
+    end
+  end
+
+  // Sum the samples and their magnitudes over the window
+  always_ff @(posedge clk) begin
+    if (acq_index < ACQ_COUNT_W'(ACQ_BLOCKS)) begin
+      logic signed [ACQ_SUM_W-1:0] sum;
+      logic [ACQ_SUM_W-1:0] mag;
+      sum = (acq_index == '0) ? '0 : acq_sum;
+      mag = (acq_index == '0) ? '0 : acq_mag;
+      for (int k = 0; k < LANES; k++) begin
+        logic [MAG_W-1:0] magnitude;
+        magnitude = u4[k][U_W-1] ? MAG_W'(-u4[k]) : MAG_W'(u4[k]);
+        sum = sum + ACQ_SUM_W'(u4[k]);
+        mag = mag + ACQ_SUM_W'(magnitude);
+      end
+      acq_sum <= sum;
+      acq_mag <= mag;
+      acq_erased <= ((acq_index == '0) ? 1'b0 : acq_erased) || erase4 != '0;
+      if (acq_index == '0) acq_level <= set4.preamble_level;
+    end
+  end
+
+  // Divide the level by the mean magnitude, one quotient bit per clock
+  always_ff @(posedge clk) begin
+    if (acq_index == ACQ_COUNT_W'(ACQ_LOAD)) begin
+      div_rem  <= {acq_level, NUM_SHIFT'(0)};
+      div_step <= DIV_W'({acq_mag, (QUOT_W - 1)'(0)});
+      div_quot <= '0;
+      div_over <= (ACQ_SUM_W + 1)'(acq_mag) <= (ACQ_SUM_W + 1)'({acq_level, 4'b0});
+    end else if (acq_index > ACQ_COUNT_W'(ACQ_LOAD) && acq_index < ACQ_COUNT_W'(ACQ_PRODUCT)) begin
+      logic signed [DIV_W:0] trial;
+      trial = (DIV_W + 1)'(div_rem) - (DIV_W + 1)'(div_step);
+      if (!trial[DIV_W]) div_rem <= NUM_W'(trial);
+      div_quot <= {div_quot[QUOT_W-2:0], !trial[DIV_W]};
+      div_step <= div_step >> 1;
+    end
+  end
+
+  // Scale the window's mean by the new gain
+  always_ff @(posedge clk) begin
+    if (acq_index == ACQ_COUNT_W'(ACQ_PRODUCT)) begin
+      logic [GAIN_W-1:0] gain;
+      logic signed [ACQ_PROD_W-1:0] factor;
+      gain   = div_over ? '1 : div_quot;
+      factor = ACQ_PROD_W'({1'b0, gain});
+      acq_gain <= gain;
+      acq_product <= ACQ_PROD_W'(acq_sum) * factor;
+    end
+    if (acq_index == ACQ_COUNT_W'(ACQ_ROUND)) begin
+      logic signed [ACQ_PROD_W-NUM_SHIFT-1:0] mean;
+      mean = (ACQ_PROD_W - NUM_SHIFT)'((acq_product + ACQ_PROD_W'(1 << (NUM_SHIFT - 1))) >>> NUM_SHIFT);
+      if (mean > (ACQ_PROD_W - NUM_SHIFT)'(2 ** (BASE_W - 1) - 1))
+        acq_base <= BASE_W'(2 ** (BASE_W - 1) - 1);
+      else if (mean < -(ACQ_PROD_W - NUM_SHIFT)'(2 ** (BASE_W - 1)))
+        acq_base <= BASE_W'(-(2 ** (BASE_W - 1)));
+      else acq_base <= BASE_W'(mean);
+    end
+  end
+
   // Loop error sums
   logic signed [SUM_W-1:0] gain_sum;
   logic signed [SUM_W-1:0] base_sum;
@@ -226,16 +336,12 @@ module sol_fe #(
   end
 
   // Gain stage
-  // verilator lint_off UNUSEDSIGNAL
-  set_t                     set4;
-  // verilator lint_on UNUSEDSIGNAL
   logic        [   G_W-1:0] gain_acc;
   logic        [GAIN_W-1:0] gain_use;
   logic signed [   P_W-1:0] p5       [LANES];
   logic        [ LANES-1:0] erase5;
   sol_marker_t              mark5;
 
-  assign set4     = set_bank[mark4.bank];
   assign gain_use = mark4.start ? set4.gain : gain_acc[G_W-1-:GAIN_W];
 
   always_ff @(posedge clk) begin
@@ -258,6 +364,8 @@ module sol_fe #(
       mark5  <= mark4;
       if (mark4.start) begin
         gain_acc <= {set4.gain, G_EXTRA'(0)};
+      end else if (acq_gain_now) begin
+        if (!set4.gain_freeze) gain_acc <= {acq_gain, G_EXTRA'(0)};
       end else if (!set4.gain_freeze && erase4 == '0) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [   G_W+1:0] next;
@@ -287,6 +395,8 @@ module sol_fe #(
     end else begin
       if (mark5.start) begin
         base_acc <= {set5.baseline, B_EXTRA'(0)};
+      end else if (acq_base_now) begin
+        if (!set5.baseline_freeze) base_acc <= {acq_base, B_EXTRA'(0)};
       end else if (!set5.baseline_freeze && erase5 == '0) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [  STEP_W:0] next;

@@ -134,6 +134,7 @@ package sol_pkg;
     logic [9:0]        ta_threshold;
     logic [9:0]        ta_hangover;
     logic              ta_enable;
+    logic [7:0]        preamble_level;
   } sol_fe_set_t;
 
   typedef struct packed {

@@ -288,7 +288,10 @@ module sol_regs
         read_data[19:16] = shadow.fe.baseline_shift;
         read_data[24] = shadow.fe.baseline_freeze;
       end
-      FE_ASYM: read_data[7:0] = shadow.fe.asym;
+      FE_ASYM: begin
+        read_data[7:0]   = shadow.fe.asym;
+        read_data[23:16] = shadow.fe.preamble_level;
+      end
       FE_TA: begin
         read_data[9:0] = shadow.fe.ta_threshold;
         read_data[25:16] = shadow.fe.ta_hangover;
@@ -403,7 +406,10 @@ module sol_regs
           shadow.fe.baseline_shift <= merged[19:16];
           shadow.fe.baseline_freeze <= merged[24];
         end
-        FE_ASYM: shadow.fe.asym <= merged[7:0];
+        FE_ASYM: begin
+          shadow.fe.asym <= merged[7:0];
+          shadow.fe.preamble_level <= merged[23:16];
+        end
         FE_TA: begin
           shadow.fe.ta_threshold <= merged[9:0];
           shadow.fe.ta_hangover <= merged[25:16];
