@@ -1,0 +1,229 @@
+// Front-end preamble acquisition testbench
+
+module sol_fe_tb;
+
+  import sol_pkg::*;
+
+  localparam int FE_LAT = 6;
+  localparam int WINDOW = 16;
+  localparam int APPLY = 32;
+  localparam int SECTOR_BLOCKS = 90;
+  localparam int SECTORS = 40;
+  localparam int BLOCKS = (SECTORS + 1) * SECTOR_BLOCKS;
+  localparam int SETTLE = 8;
+  localparam int BURST_BLOCK = 5;
+  localparam int RESTART_AT = 20;
+
+  typedef enum int {
+    CASE_PLAIN,
+    CASE_OFF,
+    CASE_ERASED,
+    CASE_RESTART,
+    CASE_FROZEN
+  } case_e;
+
+  typedef struct {
+    case_e kind;
+    int bank;
+    sol_fe_set_t set;
+  } sector_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [LANES-1:0][ADC_W-1:0] adc = '0;
+  logic read_gate = 1'b1;
+  logic sector_pulse = 1'b0;
+  logic start_bank = 1'b0;
+  sol_fe_set_t set_bank[2];
+  sol_loop_err_t loop_err = '0;
+  sol_fe_out_t out;
+
+  int samples[BLOCKS][LANES];
+  int pulse_bank[BLOCKS];
+  sector_t sectors[SECTORS];
+  int passed = 0;
+  int failed = 0;
+
+  sol_fe u_fe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc(adc),
+      .read_gate(read_gate),
+      .sector_pulse(sector_pulse),
+      .start_bank(start_bank),
+      .set_bank(set_bank),
+      .loop_err(loop_err),
+      .out(out)
+  );
+
+  always #1 clk = !clk;
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic int saturate(longint value, int width);
+    longint top = (longint'(1) <<< (width - 1)) - 1;
+    if (value > top) return int'(top);
+    if (value < -top - 1) return int'(-top - 1);
+    return int'(value);
+  endfunction
+
+  function automatic int corrected(int a, int asym);
+    return 4 * a + int'((longint'(asym) * a * a + 512) >>> 10);
+  endfunction
+
+  // Draw every sector's settings and its preamble tone
+  task automatic build_stimulus();
+    for (int n = 0; n < BLOCKS; n++) begin
+      pulse_bank[n] = -1;
+      for (int k = 0; k < LANES; k++) samples[n][k] = 0;
+    end
+    for (int i = 0; i < SECTORS; i++) begin
+      sector_t sector;
+      real amplitude, offset, rate, phase;
+      int first;
+      first = (i + 1) * SECTOR_BLOCKS;
+      sector.kind = case_e'(i % 5);
+      sector.bank = i % 2;
+      sector.set = '0;
+      sector.set.asym = 8'(random_range(-48, 48));
+      sector.set.gain = 12'(random_range(500, 2000));
+      sector.set.gain_shift = 4'(random_range(0, 15));
+      sector.set.baseline = 8'(random_range(-20, 20));
+      sector.set.baseline_shift = 4'(random_range(0, 15));
+      sector.set.preamble_level = 8'(random_range(8, 60));
+      sector.set.ta_threshold = 10'd100;
+      sector.set.ta_hangover = 10'd4;
+      if (sector.kind == CASE_OFF) sector.set.preamble_level = '0;
+      if (sector.kind == CASE_ERASED) sector.set.ta_enable = 1'b1;
+      if (sector.kind == CASE_FROZEN) begin
+        sector.set.gain_freeze = 1'($urandom_range(1));
+        sector.set.baseline_freeze = !sector.set.gain_freeze;
+      end
+      sectors[i] = sector;
+      pulse_bank[first] = sector.bank;
+      if (sector.kind == CASE_RESTART) pulse_bank[first+RESTART_AT] = sector.bank;
+
+      amplitude = real'(random_range(4, 26));
+      offset = real'(random_range(-8, 8));
+      rate = real'(random_range(500, 940)) / 1000.0;
+      phase = real'(random_range(0, 359)) * 3.14159265 / 180.0;
+      for (int n = first; n < first + SECTOR_BLOCKS; n++) begin
+        for (int k = 0; k < LANES; k++) begin
+          real angle;
+          int value;
+          angle = 2.0 * 3.14159265 * rate * real'(4 * (n - first) + k) / 4.0 + phase;
+          value = $rtoi(amplitude * $sin(angle) + offset + 64.5) - 64;
+          if (value > 31) value = 31;
+          if (value < -32) value = -32;
+          samples[n][k] = value;
+        end
+      end
+      if (sector.kind == CASE_ERASED) begin
+        for (int n = first + BURST_BLOCK; n < first + BURST_BLOCK + 3; n++) begin
+          for (int k = 0; k < LANES; k++) samples[n][k] = 31;
+        end
+      end
+    end
+  endtask
+
+  // Gain and baseline that the specification gives for block n
+  task automatic expected_loop(input int n, output int gain, output int baseline);
+    int start;
+    int index;
+    sector_t sector;
+    longint sum, magnitude;
+    int level;
+    gain = 1024;
+    baseline = 0;
+    start = -1;
+    for (int m = n; m >= 0 && start < 0; m--) if (pulse_bank[m] >= 0) start = m;
+    if (start < 0) return;
+    index = start / SECTOR_BLOCKS - 1;
+    sector = sectors[index];
+    gain = sector.set.gain;
+    baseline = $signed(sector.set.baseline);
+    if (n < start + APPLY) return;
+    level = sector.set.preamble_level;
+    if (level == 0 || sector.kind == CASE_ERASED) return;
+    sum = 0;
+    magnitude = 0;
+    for (int m = start; m < start + WINDOW; m++) begin
+      for (int k = 0; k < LANES; k++) begin
+        int u;
+        u = corrected(samples[m][k], $signed(sector.set.asym));
+        sum += u;
+        magnitude += (u < 0) ? -u : u;
+      end
+    end
+    begin
+      longint quotient;
+      quotient = (magnitude <= 16 * level) ? 4095 : (longint'(level) * 65536) / magnitude;
+      if (!sector.set.gain_freeze) gain = int'(quotient);
+      if (!sector.set.baseline_freeze) baseline = saturate((sum * quotient + 32768) >>> 16, 8);
+    end
+  endtask
+
+  // Compare one output block with the reference
+  task automatic check_block(input int n);
+    int gain, baseline;
+    bit bad;
+    expected_loop(n, gain, baseline);
+    bad = 0;
+    for (int k = 0; k < LANES; k++) begin
+      int u, want;
+      u = corrected(samples[n][k], $signed(set_bank[current_bank(n)].asym));
+      want = saturate(((longint'(u) * gain + 512) >>> 10) - baseline, FE_W);
+      if ($signed(out.x[k]) != want) bad = 1;
+    end
+    if (out.marker.start != (pulse_bank[n] >= 0)) bad = 1;
+    if (bad) begin
+      failed++;
+      if (failed <= 10)
+        $error("block %0d: x %0d %0d %0d %0d, expected gain %0d baseline %0d", n,
+               $signed(out.x[0]), $signed(out.x[1]), $signed(out.x[2]), $signed(out.x[3]), gain,
+               baseline);
+    end else begin
+      passed++;
+    end
+  endtask
+
+  function automatic int current_bank(int n);
+    for (int m = n; m >= 0; m--) if (pulse_bank[m] >= 0) return pulse_bank[m];
+    return 0;
+  endfunction
+
+  initial begin
+    build_stimulus();
+    set_bank[0] = '0;
+    set_bank[1] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int c = 0; c < BLOCKS + FE_LAT; c++) begin
+      @(negedge clk);
+      if (c - FE_LAT >= SETTLE && c - FE_LAT < BLOCKS) check_block(c - FE_LAT);
+
+      // Load a sector's bank ahead of its pulse, while the other bank is in use
+      if (c % SECTOR_BLOCKS == SECTOR_BLOCKS / 2 && c / SECTOR_BLOCKS < SECTORS) begin
+        sector_t next;
+        next = sectors[c/SECTOR_BLOCKS];
+        set_bank[next.bank] = next.set;
+        $display("sol_fe_tb: sector %0d, case %s, level %0d", c / SECTOR_BLOCKS, next.kind.name(),
+                 next.set.preamble_level);
+      end
+      if (c < BLOCKS) begin
+        for (int k = 0; k < LANES; k++) adc[k] = ADC_W'(samples[c][k]);
+        sector_pulse = pulse_bank[c] >= 0;
+        start_bank = (pulse_bank[c] > 0);
+      end else begin
+        adc = '0;
+        sector_pulse = 1'b0;
+      end
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("sol_fe_tb: %0d blocks differ from the reference", failed);
+    $finish;
+  end
+
+endmodule
