@@ -79,6 +79,19 @@ gives ``z = 32``, the scale of the row detector. Decisions before position -8
 are taken as ``b = 0``. The slicer's own decisions on positions -8 to -1 (the
 end of the sync mark) are the history of data bit 0. Nothing here saturates.
 
+The slicer is not free of error propagation. When a target tap after the
+leading one is as large as the leading tap, as in the nominal targets, one
+wrong decision makes the next decision wrong whenever the data change sign,
+so on 1T or 2T data the slicer can hold a state one bit off for as long as the
+pattern lasts, and it can enter that state at the start of a sector. Random
+data end such a state within a few bits. The decisions steer only the
+adaptation and the energies, never ``z``, so a slip costs a burst of wrong
+updates. A periodic pattern that lasted many times the adaptation's time
+constant could still draw the taps to a solution one bit off, which random
+data would then keep. Such a pattern must therefore be excluded by the
+channel code, or adaptation must be frozen over it with ``tap_freeze`` and
+``target_freeze``.
+
 Adaptation
 ----------
 
