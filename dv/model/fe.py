@@ -9,6 +9,9 @@ BASE_ACC_W = 16
 GAIN_START = 1 << 18
 TA_WINDOW = 8
 LANES = 4
+PREAMBLE_BLOCKS = 16
+PREAMBLE_APPLY = 31
+PREAMBLE_GAIN_MAX = 4095
 
 
 def sat_int(value, width):
@@ -30,6 +33,7 @@ class FrontEnd:
         self.base_acc = 0
         self.hangover = 0
         self.previous = [0] * (2 * LANES)
+        self.preamble = None
 
     def block(self, samples, start, settings, gain_sums, base_sums):
         """Return the corrected samples and erasure flags of one block.
@@ -63,11 +67,36 @@ class FrontEnd:
         self.previous = window[LANES:]
         erased = any(erase)
 
+        # Measure the preamble over the 16 blocks from the start marker
+        if start:
+            self.preamble = dict(blocks=0, total=0, magnitude=0, erased=False, level=int(settings["preamble_level"]))
+        preamble = self.preamble
+        apply = False
+        if preamble is not None:
+            if preamble["blocks"] < PREAMBLE_BLOCKS:
+                preamble["total"] += sum(corrected)
+                preamble["magnitude"] += sum(abs(u) for u in corrected)
+                preamble["erased"] |= erased
+            apply = preamble["blocks"] == PREAMBLE_APPLY
+            if apply:
+                self.preamble = None
+                level = preamble["level"]
+                apply = level != 0 and not preamble["erased"]
+                if apply:
+                    magnitude = preamble["magnitude"]
+                    q = PREAMBLE_GAIN_MAX if magnitude <= 16 * level else (level << 16) // magnitude
+                    b = sat_int(rnd(preamble["total"] * q, 16), FE_W)
+            else:
+                preamble["blocks"] += 1
+
         # Apply gain, then update the gain loop
         gain = int(settings["gain"]) if start else self.gain_acc >> 8
         products = [u * gain for u in corrected]
         if start:
             self.gain_acc = int(settings["gain"]) * 256
+        elif apply:
+            if not settings["gain_freeze"]:
+                self.gain_acc = q * 256
         elif not settings["gain_freeze"] and not erased:
             update = (gain_sums * 256) >> int(settings["gain_shift"])
             self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
@@ -77,6 +106,9 @@ class FrontEnd:
         x = [sat_int(rnd(p, 10) - base, FE_W) for p in products]
         if start:
             self.base_acc = to_signed(int(settings["baseline"]), 8) * 256
+        elif apply:
+            if not settings["baseline_freeze"]:
+                self.base_acc = b * 256
         elif not settings["baseline_freeze"] and not erased:
             update = (base_sums * 256) >> int(settings["baseline_shift"])
             self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)

@@ -59,7 +59,7 @@ def reset_settings(cfg):
         eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0, target_freeze=0))
     iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
     return dict(
-        fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+        fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x20, 0x30, 0x10], kp_shift=4, ki_shift=6, loop_freeze=0, acq_enable=1),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
@@ -79,7 +79,7 @@ def register_image(cfg, settings):
     regs = {
         0x100: u(fe["gain"], 12) | u(fe["gain_shift"], 4) << 16 | u(fe["gain_freeze"], 1) << 24,
         0x104: u(fe["baseline"], 8) | u(fe["baseline_shift"], 4) << 16 | u(fe["baseline_freeze"], 1) << 24,
-        0x108: u(fe["asym"], 8),
+        0x108: u(fe["asym"], 8) | u(fe["preamble_level"], 8) << 16,
         0x10C: u(fe["ta_threshold"], 10) | u(fe["ta_hangover"], 10) << 16 | u(fe["ta_enable"], 1) << 31,
         0x120: u(itr["step"], 18),
         0x124: u(itr["nominal"][0], 8) | u(itr["nominal"][1], 8) << 8 | u(itr["nominal"][2], 8) << 16,

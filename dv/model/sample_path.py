@@ -36,7 +36,7 @@ def default_settings(cfg):
                        target_freeze=0))
     iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
     return dict(
-        fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+        fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x10, 0x20, 0x10], kp_shift=4, ki_shift=3,
                  loop_freeze=0, acq_enable=1),

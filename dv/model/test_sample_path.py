@@ -15,7 +15,7 @@ from model.fe import FrontEnd  # noqa: E402
 from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.sync import Sync  # noqa: E402
 
-FE_SET = dict(asym=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
 PATTERN = 0x069D
 
@@ -253,6 +253,32 @@ def test_fe_thermal_asperity_flags():
         count = 3 if r else max(count - 1, 0)
     assert flags == expected
     assert flags[6] and not flags[5]
+
+
+def test_fe_preamble_acquisition():
+    # A 2T tone of +-10 ADC steps on a +2 offset: S = 64 * 8, M = 32 * 48 + 32 * 32
+    settings = dict(FE_SET, preamble_level=29)
+    front = FrontEnd()
+    block = [12, 12, -8, -8]
+    for n in range(32):
+        front.block(block, n == 0, settings, 0, 0)
+        if n < 31:
+            assert front.gain_acc == 1024 * 256 and front.base_acc == 0
+    q = (29 << 16) // (32 * 48 + 32 * 32)
+    assert front.gain_acc == q * 256
+    assert front.base_acc == ((64 * 8 * q + (1 << 15)) >> 16) * 256
+    x, _ = front.block(block, False, settings, 0, 0)
+    assert x[0] == ((48 * q + 512) >> 10) - (front.base_acc >> 8)
+
+    # A second start marker inside the window cancels the estimate, and level 0 never sets one
+    front = FrontEnd()
+    for n in range(40):
+        front.block(block, n in (0, 20), settings, 0, 0)
+    assert front.gain_acc == 1024 * 256
+    front = FrontEnd()
+    for n in range(40):
+        front.block(block, n == 0, FE_SET, 0, 0)
+    assert front.gain_acc == 1024 * 256
 
 
 def test_fe_erasure_freezes_loops():
