@@ -58,6 +58,13 @@ DEFAULT_SUITE = [
     test("two_pass_w7", "two_pass.yaml", seed=13, build=dict(WINDOWS=7)),
     test("two_pass_w8", "two_pass.yaml", seed=14),
     test("eq_fast", "eq_fast.yaml", seed=15),
+    test("fe_loops", "fe_loops.yaml", seed=30),
+    test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
+    test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
+    test("acq_050_minus", "acq_050_minus.yaml", seed=33),
+    test("acq_050_plus", "acq_050_plus.yaml", seed=34),
+    test("acq_094_minus", "acq_094_minus.yaml", seed=35),
+    test("acq_094_plus", "acq_094_plus.yaml", seed=36),
 ]
 
 LONG_SUITE = [
