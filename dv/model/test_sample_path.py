@@ -721,7 +721,8 @@ def test_path_missing_reader_realigned():
     stimulus, records = multi_sector_case(sectors, sequence, snr=30.0, asperities=[(1, 2, -24, 40, 45.0)])
     assert records[0]["missing"] == [False, False, False]
     assert records[1]["missing"] == [False, False, True]
-    assert records[1]["skew"] == records[0]["skew"]
+    # Only the missing reader keeps its stored skew, and the found readers measure theirs again
+    assert records[1]["skew"][2] == records[0]["skew"][2]
     truth = stimulus["sectors"][1]["data"][2]
     assert np.mean(records[1]["decisions"][2][8:-8] != truth[8:-8]) < 0.01
 
