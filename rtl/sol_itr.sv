@@ -44,6 +44,7 @@ module sol_itr #(
   localparam int unsigned FREQ_SHIFT = SPACING_LOG2 + 2;
   localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 10;
   localparam int unsigned JUMP_DELAY = 14;
+  localparam int unsigned AIDED_END = 128;
   localparam int unsigned WINDOW = LANES + 3;
   localparam int unsigned LEVEL_W = Y_W + 3;
   localparam int unsigned Z_W = 2 * Y_W + 1;
@@ -73,8 +74,8 @@ module sol_itr #(
     logic                  tracked;
     logic                  epoch;
     logic                  first;
-    logic                  seed;
-    logic                  slip;
+    logic [1:0]            offset;
+    logic [LANES-1:0]      aided;
     logic [LANES-1:0][1:0] quarter;
     logic [LANES-1:0]      win1;
     logic [LANES-1:0]      win2;
@@ -96,6 +97,12 @@ module sol_itr #(
   // Preamble symbol at a quarter position
   function automatic logic preamble_bit(logic [1:0] position);
     return position < 2'd2;
+  endfunction
+
+  // Signed tap for a symbol
+  function automatic logic signed [LEVEL_W-1:0] tap_term(logic signed [LEVEL_W-1:0] tap,
+                                                         logic symbol);
+    return symbol ? tap : -tap;
   endfunction
 
   logic acq_begin;
@@ -129,6 +136,8 @@ module sol_itr #(
   logic                     acquiring_done;
   logic        [       1:0] seed_turn;
   logic        [       1:0] jump_shift;
+  logic        [       1:0] preamble_turn;
+  logic                     aided_run;
 
   assign acquiring_done = acquiring_q && !acquiring;
   logic [PH_W+1:0] step_mult[LANES+2];
@@ -171,6 +180,8 @@ module sol_itr #(
   logic             nco_first;
   logic [IDX_W-1:0] nco_base_bit;
   logic [IDX_W-1:0] nco_block;
+  logic [      1:0] nco_turn;
+  logic             nco_aided;
 
   logic [ PH_W-1:0] phase_next;
 
@@ -180,7 +191,7 @@ module sol_itr #(
     q = ph_t'({1'b0, phase}) + ph_t'(kick);
 
     // Clamp a negative phase while tracking, so that no bit is dropped. Only the acquisition
-    // kick may move the first instant a whole bit, which the preamble seed accounts for.
+    // kick may move the first instant a whole bit, which the preamble offset accounts for.
     nco_slip = q < 0 && acquiring_done;
     if (q < 0 && !acquiring_done) q = '0;
     for (int j = 0; j <= LANES; j++) begin
@@ -204,6 +215,8 @@ module sol_itr #(
     nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
     nco_base_bit = nco_first ? '0 : bit_count;
     nco_block = nco_first ? '0 : block_count;
+    nco_turn = acquiring_done ? seed_turn + 2'(nco_slip) : preamble_turn;
+    nco_aided = !acquiring && (acquiring_done || aided_run);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,6 +227,8 @@ module sol_itr #(
       start_pending <= 1'b0;
       fall_pending  <= 1'b0;
       epoch         <= 1'b0;
+      preamble_turn <= '0;
+      aided_run     <= 1'b0;
     end else begin
       logic [IDX_W:0] bits_next;
       phase <= phase_next;
@@ -223,6 +238,8 @@ module sol_itr #(
       start_pending <= nco_count == '0 && (start_pending || in_q.marker.start);
       fall_pending <= nco_count == '0 && (fall_pending || in_q.marker.fall);
       if (acq_begin) epoch <= !epoch;
+      preamble_turn <= nco_turn;
+      aided_run <= nco_aided;
     end
   end
 
@@ -248,8 +265,7 @@ module sol_itr #(
       side.count = nco_count;
       side.bank = in_q.marker.bank;
       side.tracked = !acquiring;
-      side.seed = acquiring_done;
-      side.slip = nco_slip;
+      side.offset = nco_turn;
       side.epoch = epoch;
       side.first = nco_first;
       for (int i = 0; i < LANES; i++) begin
@@ -259,6 +275,7 @@ module sol_itr #(
           base1[i] <= BASE_W'(lane_pos[i] >>> PH_FRAC);
           mu1[i]   <= MU_W'(lane_pos[i] >>> (PH_FRAC - MU_W));
           side.quarter[i] = index[1:0];
+          side.aided[i] = nco_aided && index < (IDX_W + 1)'(AIDED_END);
           side.win1[i] = index < (IDX_W + 1)'(WIN_LEN);
           side.win2[i] = index >= (IDX_W + 1)'(WIN2_START) && index <= (IDX_W + 1)'(WIN2_END);
           if (index == (IDX_W + 1)'(WIN_LEN - 1)) side.end1 = 1'b1;
@@ -352,7 +369,10 @@ module sol_itr #(
   end
 
   // Slicer
+  // history[0] is the symbol before the pending bit and history[1] the one before that
   logic [1:0] history;
+  y_t         pending_y;
+  logic       pending_erase;
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
   set_t       set5;
@@ -366,54 +386,75 @@ module sol_itr #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history  <= '0;
-      out      <= '0;
-      loop_err <= '0;
-      side6    <= '0;
+      history       <= '0;
+      pending_y     <= '0;
+      pending_erase <= 1'b0;
+      out           <= '0;
+      loop_err      <= '0;
+      side6         <= '0;
     end else begin
       logic        [        1:0] past;
-      logic signed [LEVEL_W-1:0] feedback;
+      y_t                        held_y;
+      logic                      held_erase;
+      logic        [        1:0] position;
+      logic signed [LEVEL_W-1:0] slice;
       logic signed [LEVEL_W-1:0] level;
       logic signed [LEVEL_W-1:0] error;
       logic                      decision;
       logic signed [LEVEL_W-1:0] h0;
       logic signed [LEVEL_W-1:0] h1;
       logic signed [LEVEL_W-1:0] h2;
-      h0   = LEVEL_W'($signed(set5.nominal[0]));
-      h1   = LEVEL_W'($signed(set5.nominal[1]));
-      h2   = LEVEL_W'($signed(set5.nominal[2]));
+      h0 = LEVEL_W'($signed(set5.nominal[0]));
+      h1 = LEVEL_W'($signed(set5.nominal[1]));
+      h2 = LEVEL_W'($signed(set5.nominal[2]));
       past = history;
-      if (side5.seed) begin
-        past[0] = preamble_bit(side5.quarter[0] - 2'd1 + seed_turn + 2'(side5.slip));
-        past[1] = preamble_bit(side5.quarter[0] - 2'd2 + seed_turn + 2'(side5.slip));
-      end
+      held_y = pending_y;
+      held_erase = pending_erase;
       out <= '0;
       loop_err <= '0;
       out.count <= side5.count;
       out.bank <= side5.bank;
       for (int i = 0; i < LANES; i++) begin
         if (3'(i) < side5.count) begin
-          feedback = (past[0] ? h1 : -h1) + (past[1] ? h2 : -h2);
-          decision = LEVEL_W'(y5[i]) - feedback >= 0;
-          level = (decision ? h0 : -h0) + feedback;
+          // Decide the pending bit, from the preamble while aided
+          position = side5.quarter[i] + side5.offset;
+          if (side5.aided[i]) begin
+            past[0]  = preamble_bit(position - 2'd2);
+            past[1]  = preamble_bit(position - 2'd3);
+            decision = preamble_bit(position - 2'd1);
+          end else begin
+            slice = LEVEL_W'(y5[i]) - tap_term(h2, past[0]);
+            decision = slice >= 0;
+          end
+
+          // Level and error of the pending bit
+          level = tap_term(h0, decision) + tap_term(h1, past[0]) + tap_term(h2, past[1]);
           if (level > 2 ** (Y_W - 1) - 1) level = LEVEL_W'(2 ** (Y_W - 1) - 1);
           else if (level < -(2 ** (Y_W - 1))) level = LEVEL_W'(-(2 ** (Y_W - 1)));
-          error = LEVEL_W'(y5[i]) - level;
+          error = LEVEL_W'(held_y) - level;
           if (error > 2 ** (ERR_W - 1) - 1) error = LEVEL_W'(2 ** (ERR_W - 1) - 1);
           else if (error < -(2 ** (ERR_W - 1))) error = LEVEL_W'(-(2 ** (ERR_W - 1)));
-          out.y[i] <= y5[i];
+
+          // Send the pending bit in this lane
+          out.y[i] <= held_y;
           out.dec[i] <= decision;
-          out.erase[i] <= side5.erase[i];
+          out.erase[i] <= held_erase;
           out.start[i] <= side5.start[i];
           out.fall[i] <= side5.fall[i];
-          loop_err.valid[i] <= side5.tracked && !side5.erase[i];
+          loop_err.valid[i] <= side5.tracked && !held_erase;
           loop_err.err[i] <= ERR_W'(error);
           loop_err.level[i] <= Y_W'(level);
+
+          // Shift the history and hold this bit
           past = {past[0], decision};
+          held_y = y5[i];
+          held_erase = side5.erase[i];
         end
       end
-      history <= past;
-      side6   <= side5;
+      history       <= past;
+      pending_y     <= held_y;
+      pending_erase <= held_erase;
+      side6         <= side5;
     end
   end
 

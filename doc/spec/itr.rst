@@ -285,41 +285,51 @@ Performance
 
 The unit test drives ``sol_fe`` and ``sol_itr`` with a 2T preamble followed by
 random data through a raised-cosine partial-response pulse, at rate ratios of
-0.5 and 0.94, offsets of -0.5 % and +0.5 %, and 16 start phases. The preamble
-runs until 144 bits after the sector pulse, the earliest sync mark that the
-formatter timing rules allow. The phase error of a bit is the time of its
-instant minus the nearest true bit centre, in bits. A run is acquired at the
-first bit, counted from bit 0 of the acquisition, after which every phase error
-stays within 0.05 bit, and this must happen within 100 bits. The RMS phase
-error from bit 400 on must stay under 0.02 bit. Every decision on ``out`` from
-bit 128 on must equal the symbol of the nearest true bit.
+0.5 and 0.94, offsets of -0.5 % and +0.5 %, and 16 start phases. Every symbol
+is displaced by Gaussian jitter of 0.02 bit RMS, and the ADC adds Gaussian
+noise of 0.4 LSB RMS to a signal whose preamble swings about 8 LSB each way.
+The preamble runs until 144 bits after the sector pulse, the earliest sync
+mark that the formatter timing rules allow. The phase error of a bit is the
+time of its instant minus the nearest true bit centre, in bits. A run is
+acquired at the first bit, counted from bit 0 of the acquisition, after which
+every phase error stays within 0.05 bit, and this must happen within 100 bits.
+The RMS phase error from bit 400 on must stay under 0.02 bit. Every decision on
+``out`` from bit 128 on must equal the symbol of the nearest true bit.
 
 In one run of every ratio and offset the test forces the slicer's two history
 symbols to those of the bit before, at bit 600 of the acquisition. The decisions must
-be correct again within 4 bits and stay correct, and the phase error must stay
-within 0.05 bit.
+be correct again within 8 bits and stay correct, and the phase error must stay
+within 0.05 bit. A wrong symbol in the history makes the next decision wrong
+only when the data alternates there, so an error burst ends at the first pair
+of equal symbols.
 
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
 clocks the NCO phase must stay known and below ``4 * 2^16``, and every output
 and loop state must stay known.
 
-The test uses ``kp_shift`` 4 with ``ki_shift`` 4 at a ratio of 0.5, and
-``kp_shift`` 4 with ``ki_shift`` 3 at 0.94, with a nominal target of
-(16, 32, 16). Its results over the 16 start phases are given below.
+The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
+``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
+(16, 32, 16). At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
+a disturbance, and a ``kp_shift`` of 3 is unstable with the loop latency of
+nine clocks. The results of ``make unit-itr`` over the 16 start phases are
+given below.
 
 =====  =======  ===============  =================  ==============
-Ratio  Offset   Runs late        Worst acquisition  Worst RMS
+Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   3 of 16          263 bits           0.0125 bit
-0.5    +0.5 %   5 of 16          363 bits           0.0123 bit
-0.94   -0.5 %   9 of 16          699 bits           0.0185 bit
-0.94   +0.5 %   6 of 16          173 bits           0.0167 bit
+0.5    -0.5 %   12 of 16         134 bits           0.0098 bit
+0.5    +0.5 %   14 of 16         126 bits           0.0119 bit
+0.94   -0.5 %   11 of 16         173 bits           0.0142 bit
+0.94   +0.5 %   8 of 16          181 bits           0.0169 bit
 =====  =======  ===============  =================  ==============
 
-The RMS target is met in every run. The acquisition target is missed in 23 of
-the 64 runs. The runs that meet it acquire at about bit 73 at a ratio of 0.5
-and bit 96 at 0.94. In the late runs the phase error leaves the 0.05 bit band
-for a short time while the loop removes the remaining frequency error. That error
-comes from the noise of the two 16-bit phase estimates, divided by their
-spacing of 32 bits.
+The RMS target is met in every run, and no decision from bit 128 on is wrong.
+The acquisition target is met in 45 of the 64 runs. A run that meets it
+acquires at block ``J``, which is bit 74 at a ratio of 0.5 and bit 98 at 0.94.
+In the late runs the kick of block ``J`` leaves more than 0.05 bit of phase
+error, and the loop then takes tens of bits to remove it. The error of the
+kick comes from the noise of the two 16-bit phase estimates (about 0.01 bit
+each), extrapolated from the centre of window 2 to block ``J``, which lies 34
+bits later at 0.5 and 58 bits later at 0.94 because of the 14 clocks between
+bit 47 and block ``J``.

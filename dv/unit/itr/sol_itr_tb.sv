@@ -11,7 +11,10 @@ module sol_itr_tb;
   localparam real ACQ_THRESHOLD = 0.05;
   localparam real RMS_LIMIT = 0.02;
   localparam int unsigned PULSE_CLOCK = 40;
-  localparam int unsigned PREAMBLE_AFTER = 96;
+  localparam int unsigned PREAMBLE_AFTER = 144;
+  localparam int unsigned DECIDED_FROM = 128;
+  localparam int unsigned FORCE_BIT = 600;
+  localparam int unsigned RECOVER_BITS = 8;
   localparam int unsigned NCO_DELAY = 7;
   localparam int unsigned MARKER_DELAY = 13;
   localparam int unsigned PULSE_SPAN = 10;
@@ -20,6 +23,7 @@ module sol_itr_tb;
   localparam int unsigned TABLE_SIZE = 2 * PULSE_SPAN * TABLE_RES + 1;
   localparam real ROLL_OFF = 0.3;
   localparam real NOISE_SIGMA = 0.4;
+  localparam real JITTER_SIGMA = 0.02;
   localparam real ADC_SCALE = 4.0;
   localparam int unsigned WATCHDOG = 4000;
   localparam int NOMINAL_H0 = 16;
@@ -50,6 +54,7 @@ module sol_itr_tb;
   real                                  first_centre;
   int                                   data_from;
   int                                   symbols      [         $];
+  real                                  jitters      [         $];
   real                                  pulse_table  [TABLE_SIZE];
 
   sol_fe u_fe (
@@ -134,8 +139,13 @@ module sol_itr_tb;
       next = symbols.size();
       if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
       else symbols.push_back(draw(0, 1) ? 1 : -1);
+      jitters.push_back(JITTER_SIGMA * gauss());
     end
     return symbols[m];
+  endfunction
+
+  function automatic real jitter(int m);
+    return m < 0 ? 0.0 : jitters[m];
   endfunction
 
   // Channel output at one sample time
@@ -147,7 +157,9 @@ module sol_itr_tb;
     centre = int'($floor(bit_time));
     value = 0.0;
     for (int m = centre - PULSE_SPAN + 1; m <= centre + PULSE_SPAN; m++) begin
-      value += symbol(m) * pulse(bit_time - m);
+      int a;
+      a = symbol(m);
+      value += a * pulse(bit_time - m - jitter(m));
     end
     return value;
   endfunction
@@ -247,9 +259,13 @@ module sol_itr_tb;
   endtask
 
   // One acquisition run
-  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, output int acquired,
-                     output real rms);
+  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, bit disturb,
+                     output int acquired, output real rms, output int wrong);
     real errors[$];
+    bit truth[$];
+    bit decisions[$];
+    bit sending;
+    int forced_at;
     int bit_number;
     int markers;
     int falls;
@@ -262,6 +278,7 @@ module sol_itr_tb;
     configure(ratio, kp, ki);
     bit_period = (1.0 / ratio) * (1.0 + offset);
     symbols.delete();
+    jitters.delete();
     first_centre = phase_step * bit_period / PHASES - 40.0 * bit_period;
     data_from = int'((4.0 * PULSE_CLOCK - first_centre) / bit_period) + PREAMBLE_AFTER;
     sector_pulse = 1'b0;
@@ -278,6 +295,8 @@ module sol_itr_tb;
     clocks = 0;
     total_bits = 0;
     counting = 1'b0;
+    sending = 1'b0;
+    forced_at = -1;
     while (bit_number < RUN_BITS && clocks < WATCHDOG) begin
       @(negedge clk);
       clocks++;
@@ -294,7 +313,29 @@ module sol_itr_tb;
           instant  = 4.0 * (cycle - 1 - NCO_DELAY) + real'(u_itr.lane_pos[i]) / 65536.0;
           position = (instant - first_centre) / bit_period;
           errors.push_back(position - $floor(position + 0.5));
+          truth.push_back(symbol(int'($floor(position + 0.5))) > 0);
           bit_number++;
+        end
+      end
+
+      // Decisions, one bit behind the NCO from the start marker's lane on
+      if (bits.start[0] && markers == 0) sending = 1'b1;
+      if (sending) begin
+        for (int i = 0; i < int'(bits.count); i++) decisions.push_back(bits.dec[i]);
+      end
+
+      // Shift the slicer history by one bit once, where that makes it wrong
+      if (disturb && forced_at < 0 && decisions.size() >= FORCE_BIT + 3) begin
+        int pending;
+        logic [1:0] shifted;
+        pending = decisions.size() - 1;
+        shifted = {truth[pending-3], truth[pending-2]};
+        if (shifted[0] != truth[pending-1]) begin
+          force u_itr.history = shifted;
+          #1.0 release u_itr.history;
+          check(u_itr.history == shifted, "forced slicer history not held after release");
+          forced_at = pending;
+          $display("slicer history shifted by one bit at bit %0d", pending);
         end
       end
 
@@ -326,7 +367,19 @@ module sol_itr_tb;
       square_sum += errors[b] ** 2;
       square_count++;
     end
-    rms = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
+    rms   = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
+
+    // Compare the decisions with the true symbols, allowing the recovery bits after the shift
+    wrong = 0;
+    for (int k = DECIDED_FROM + 1; k < decisions.size() && k - 1 < truth.size(); k++) begin
+      if (forced_at >= 0 && k - 1 >= forced_at && k - 1 < forced_at + RECOVER_BITS) continue;
+      if (decisions[k] != truth[k-1]) begin
+        if (wrong < 4) $display("ERROR: wrong decision at bit %0d", k - 1);
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("%0d wrong decisions from bit %0d", wrong, DECIDED_FROM));
+    if (disturb) check(forced_at >= 0, "slicer history never shifted");
     if ($test$plusargs("trace")) begin
       for (int b = 0; b < errors.size(); b += 4) $display("trace %0d %0.4f", b, errors[b]);
     end
@@ -335,14 +388,16 @@ module sol_itr_tb;
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
-    automatic int kp_shifts[2] = '{4, 4};
-    automatic int ki_shifts[2] = '{4, 3};
+    automatic int kp_shifts[2] = '{4, 5};
+    automatic int ki_shifts[2] = '{3, 4};
     int worst_acquired;
     real worst_rms;
+    int acquired_runs;
 
     passed = 0;
     failed = 0;
     worst_acquired = 0;
+    acquired_runs = 0;
     worst_rms = 0.0;
     adc = '0;
     build_pulse();
@@ -354,17 +409,22 @@ module sol_itr_tb;
         for (int p = 0; p < PHASES; p++) begin
           int  acquired;
           real rms;
-          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], acquired, rms);
-          $display("ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit",
-                   ratios[r], offsets[o], p, acquired, rms);
+          int  wrong;
+          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], p == 0, acquired, rms, wrong);
+          $display(
+              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions",
+              ratios[r], offsets[o], p, acquired, rms, wrong);
           check(acquired <= ACQ_LIMIT, $sformatf("acquisition took %0d bits", acquired));
           check(rms < RMS_LIMIT, $sformatf("steady-state rms %0.4f bit", rms));
+          if (acquired <= ACQ_LIMIT) acquired_runs++;
           if (acquired > worst_acquired) worst_acquired = acquired;
           if (rms > worst_rms) worst_rms = rms;
         end
       end
     end
-    $display("worst acquisition %0d bits, worst rms %0.4f bit", worst_acquired, worst_rms);
+    $display(
+        "%0d of 64 runs acquired within %0d bits, worst acquisition %0d bits, worst rms %0.4f bit",
+        acquired_runs, ACQ_LIMIT, worst_acquired, worst_rms);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
