@@ -86,7 +86,8 @@ mid-traffic.
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
 block's bank and ``F`` the frequency integrator as it is in clock ``c``. If
 block ``c`` carries a start marker and its bank has ``acq_enable`` set, ``s``
-is ``step`` alone.
+is ``step`` alone. Block ``J`` of an acquisition uses the preset ``F`` (see
+Acquisition).
 
 Interpolator
 ------------
@@ -191,9 +192,11 @@ switches the bank.
 Bits are numbered from 0 at the first bit of block ``c0``, and the number
 saturates at 255. The preamble ``1100`` repeated gives a pure tone at a
 quarter of the bit rate, which the unit measures with a 4-point DFT over two
-windows of 16 bits: window 1 holds bits 0 to 15, window 2 bits 32 to 47. The
-sums are 13-bit signed values. With
-``r`` the bit number modulo 4, each window sums
+windows: window 1 holds the 28 bits 0 to 27, window 2 the 16 bits 38 to 53.
+Their centres (bits 13.5 and 45.5) lie 32 bits apart. Window 1 is the longer
+one because the extrapolation to block ``J`` below weighs its noise less than
+that of window 2. The sums are 13-bit signed values. With ``r`` the bit number
+modulo 4, each window sums
 
 * ``I = sum(y, r = 0) - sum(y, r = 2)``
 * ``Q = sum(y, r = 3) - sum(y, r = 1)``
@@ -206,14 +209,15 @@ modulo one bit, and are held as 10-bit two's complement values
 * ``m2 = wrap(th2 - thR + 512)``, the phase error of window 2, positive when late
 * ``dm = wrap(th2 - th1)``, the phase drift over 32 bits
 
-The unit records the block ``b40`` and the position ``p40`` (the ``p_i`` of
-the bit) of bit 40, and the block ``b47`` of bit 47, as block numbers counted
-from ``c0``. The correction then acts on block ``J = b47 + 14`` (counted from
+The unit records the block ``b46`` and the position ``p46`` (the ``p_i`` of
+the bit) of bit 46, and the block ``b53`` of bit 53, as block numbers counted
+from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 ``c0``) as follows.
 
 * ``F`` is set to ``clamp(-rnd(dm * step, 7), -2^20, 2^20)`` at the end of clock
-  ``c0 + J - 1``, so ``s`` of block ``J`` already contains it.
-* ``dist = 4 * (J - b40) * 2^16 + step - p40``, the time in Q16 samples from
+  ``c0 + J``, and ``s`` of block ``J`` already uses this value in place of
+  ``F``.
+* ``dist = 4 * (J - b46) * 2^16 + step - p46``, the time in Q16 samples from
   the centre of window 2 to the middle of block ``J``'s first bit period.
 * ``C = rnd(m2 * step, 10) + rnd(dm * dist, 15)``. If ``C > step >> 1`` it is
   reduced by ``step`` (shift +1), and if ``C < -(step >> 1)`` it is increased by
