@@ -108,7 +108,10 @@ Field      Set on
 
 A word is popped in a clock when the sector is being delivered and every
 reader's ring holds the next four bits of the sector. The word appears on
-``out`` in the next clock. Gaps between words are therefore normal whenever
+``out`` in the next clock. No word is popped in the clock in which the sector
+is aborted, even if the ring holds it. A fall or start marker handled in clock
+``t`` (it was presented in ``t - 1``) therefore leaves the words popped up to
+clock ``t - 1`` as the sector's last. Gaps between words are therefore normal whenever
 the bit rate is below four bits per clock.
 
 Delivery of a sector starts after resolution, but its first pop is never
