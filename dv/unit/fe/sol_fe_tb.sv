@@ -39,6 +39,8 @@ module sol_fe_tb;
   sol_fe_out_t out;
 
   int samples[BLOCKS][LANES];
+  bit flags[BLOCKS][LANES];
+  int hang = 0;
   int pulse_bank[BLOCKS];
   sector_t sectors[SECTORS];
   int passed = 0;
@@ -165,6 +167,30 @@ module sol_fe_tb;
     end
   endtask
 
+  // Flag the thermal asperities of block n as the specification gives them
+  task automatic reference_flags(input int n);
+    sol_fe_set_t set;
+    set = set_bank[current_bank(n)];
+    for (int k = 0; k < LANES; k++) begin
+      int sum;
+      bit raw;
+      sum = 0;
+      for (int j = 0; j < 8; j++) begin
+        int position;
+        position = 4 * n + k - j;
+        if (position >= 0) sum += samples[position/LANES][position%LANES];
+      end
+      raw = set.ta_enable && ((sum < 0) ? -sum : sum) > int'(set.ta_threshold);
+      flags[n][k] = raw || hang > 0;
+      if (raw) hang = set.ta_hangover;
+      else if (hang > 0) hang--;
+    end
+    if (!set.ta_enable) begin
+      for (int k = 0; k < LANES; k++) flags[n][k] = 0;
+      hang = 0;
+    end
+  endtask
+
   // Compare one output block with the reference
   task automatic check_block(input int n);
     int gain, baseline;
@@ -178,6 +204,7 @@ module sol_fe_tb;
       if ($signed(out.x[k]) != want) bad = 1;
     end
     if (out.marker.start != (pulse_bank[n] >= 0)) bad = 1;
+    for (int k = 0; k < LANES; k++) if (out.erase[k] != flags[n][k]) bad = 1;
     if (bad) begin
       failed++;
       if (failed <= 10)
@@ -213,6 +240,7 @@ module sol_fe_tb;
                  next.set.preamble_level);
       end
       if (c < BLOCKS) begin
+        reference_flags(c);
         for (int k = 0; k < LANES; k++) adc[k] = ADC_W'(samples[c][k]);
         sector_pulse = pulse_bank[c] >= 0;
         start_bank = (pulse_bank[c] > 0);
