@@ -36,13 +36,21 @@ def apply(row, copy):
     target = copy / row["file"]
     text = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(text) or row["old"] not in text[index]:
-        # Follow a line that edits above it have moved, as long as its text is unique
-        places = [i for i, line in enumerate(text) if line.strip().split("//")[0].strip() == row["old"]]
-        if len(places) != 1:
-            return False
-        index = places[0]
-    text[index] = text[index].replace(row["old"], row["new"], 1)
+    if index < len(text) and row["old"] in text[index]:
+        text[index] = text[index].replace(row["old"], row["new"], 1)
+        target.write_text("".join(text))
+        return True
+
+    # Follow a line that edits above it have moved or the formatter has realigned, as long as it is unique
+    def squeeze(line):
+        return " ".join(line.split("//")[0].split())
+
+    places = [i for i, line in enumerate(text) if squeeze(line) == squeeze(row["old"])]
+    if len(places) != 1:
+        return False
+    index = places[0]
+    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
+    text[index] = indent + row["new"] + "\n"
     target.write_text("".join(text))
     return True
 
