@@ -7,9 +7,9 @@ import numpy as np
 
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY
-from .fe import GAIN_START, LANES, TA_WINDOW
-from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_BITS,
-                  WINDOW_SPACING, preamble_symbol, to_signed)
+from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, TA_WINDOW
+from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
+                  WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -21,6 +21,8 @@ ACQ_KICK_LIMIT = 1.0
 F_LIMIT = 1.0 / 16.0
 TAP_LIMIT = 2.0
 TARGET_LIMIT = 4.0
+WINDOW_SPACING = 32.0
+PREAMBLE_SAMPLES = PREAMBLE_BLOCKS * LANES
 
 
 class FloatFrontEnd:
@@ -29,6 +31,7 @@ class FloatFrontEnd:
         self.base = 0.0
         self.hangover = 0
         self.previous = [0] * (2 * LANES)
+        self.preamble = None
 
     def block(self, samples, start, settings, gain_sums, base_sums):
         asym = to_signed(int(settings["asym"]), 8)
@@ -51,11 +54,35 @@ class FloatFrontEnd:
         self.previous = window[LANES:]
         erased = any(erase)
 
+        # Measure the preamble as the fixed-point unit does
+        if start:
+            self.preamble = dict(blocks=0, total=0.0, magnitude=0.0, erased=False,
+                                 level=float(int(settings["preamble_level"])))
+        preamble = self.preamble
+        apply = False
+        if preamble is not None:
+            if preamble["blocks"] < PREAMBLE_BLOCKS:
+                preamble["total"] += sum(corrected)
+                preamble["magnitude"] += sum(abs(u) for u in corrected)
+                preamble["erased"] |= erased
+            apply = preamble["blocks"] == PREAMBLE_APPLY
+            if apply:
+                self.preamble = None
+                apply = preamble["level"] != 0 and not preamble["erased"]
+                estimate = GAIN_MAX
+                if apply and preamble["magnitude"] > 0:
+                    estimate = min(PREAMBLE_SAMPLES * preamble["level"] / preamble["magnitude"], GAIN_MAX)
+            else:
+                preamble["blocks"] += 1
+
         # Gain
         gain = int(settings["gain"]) / 1024.0 if start else self.gain
         products = [u * gain for u in corrected]
         if start:
             self.gain = int(settings["gain"]) / 1024.0
+        elif apply:
+            if not settings["gain_freeze"]:
+                self.gain = estimate
         elif not settings["gain_freeze"] and not erased:
             step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
             self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
@@ -66,6 +93,9 @@ class FloatFrontEnd:
         x = [p - base for p in products]
         if start:
             self.base = start_base
+        elif apply:
+            if not settings["baseline_freeze"]:
+                self.base = preamble["total"] * estimate / PREAMBLE_SAMPLES
         elif not settings["baseline_freeze"] and not erased:
             self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
                             BASE_LIMIT)
@@ -98,53 +128,63 @@ class FloatTimingRecovery:
     def __init__(self):
         self.phase = 0.0
         self.freq = 0.0
-        self.a1 = -1
-        self.a2 = -1
+        self.s1 = -1
+        self.s2 = -1
+        self.pending_y = 0.0
+        self.pending_erase = False
+        self.pending_instant = None
         self.tracking = True
         self.ted_sums = {}
         self.previous = None
         self.pending_start = False
         self.pending_fall = False
         self.acq = None
-        self.seed = None
+        self.number = None
+        self.aiding = False
+        self.offset = 0
 
     def _filter(self, block, start_acq, settings):
         ted = self.ted_sums.pop(block - KICK_DELAY, 0.0)
         if start_acq:
             self.freq = 0.0
-            return 0.0
+            return 0.0, None
         acq = self.acq
         if acq is not None:
-            rel = block - acq["c0"]
-            if acq.get("J") is not None and rel == acq["J"] - 1:
-                self.freq = acq["F"]
-                return 0.0
-            if acq.get("J") is not None and rel == acq["J"]:
+            if acq.get("J") is not None and block - acq["c0"] == acq["J"]:
                 self.acq = None
                 self.tracking = True
-                self.seed = (acq["bit"] % 4, acq["k"])
-                return -acq["C"]
-            return 0.0
+                self.freq = acq["F"]
+                return -acq["C"], acq["k"]
+            return 0.0, None
         if not self.tracking or settings["loop_freeze"]:
-            return 0.0
+            return 0.0, None
         kick = min(max(-ted * 16.0 / 2.0 ** int(settings["kp_shift"]) / Q16, -KICK_LIMIT), KICK_LIMIT)
         self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(settings["ki_shift"]) / Q24, -F_LIMIT), F_LIMIT)
-        return kick
+        return kick, None
 
     def block(self, block, window, erase_window, start, fall, settings):
         step = int(settings["step"]) / Q16
         start_acq = bool(start and settings["acq_enable"])
         h0, h1, h2 = [to_signed(int(h), 8) for h in settings["nominal"]]
 
-        s = step if start_acq else step + self.freq
-        kick = self._filter(block, start_acq, settings)
+        acq = self.acq
+        if start_acq:
+            s = step
+        elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            s = step + acq["F"]
+        else:
+            s = step + self.freq
+        kick, turn = self._filter(block, start_acq, settings)
+        at_j = turn is not None
         if start_acq:
             self.tracking = False
-            self.acq = dict(c0=block, bit=0, I=[0.0, 0.0], Q=[0.0, 0.0], step=step)
+            self.aiding = False
+            self.number = 0
+            self.acq = dict(c0=block, I=[0.0, 0.0], Q=[0.0, 0.0], step=step)
 
         # Advance the NCO
         q = self.phase + kick
-        slipped = q < 0 and self.seed is not None
+        slipped = q < 0 and at_j
         if slipped:
             q += s
         elif q < 0:
@@ -153,12 +193,9 @@ class FloatTimingRecovery:
         count = sum(1 for i in range(4) if instants[i] < 4.0)
         beyond = [p for p in instants if p >= 4.0]
         self.phase = beyond[0] - 4.0 if beyond else 0.0
-
-        if self.seed is not None:
-            r, k = self.seed
-            self.a1 = preamble_symbol(r - 1 + k + slipped)
-            self.a2 = preamble_symbol(r - 2 + k + slipped)
-            self.seed = None
+        if at_j:
+            self.offset = (turn + slipped) % 4
+            self.aiding = True
 
         tracked = self.tracking
         out = []
@@ -169,28 +206,36 @@ class FloatTimingRecovery:
             mu = position - base
             y = lagrange([float(v) for v in window[base:base + 4]], mu)
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
+            number = self.number
 
-            # Slice against the nominal target
-            v = y - h1 * self.a1 - h2 * self.a2
-            dec = 1 if v >= 0 else 0
-            a = 2 * dec - 1
-            level = float(h0 * a + h1 * self.a1 + h2 * self.a2)
-            err = y - level
-            self.a2, self.a1 = self.a1, a
-
-            usable = tracked and not erased
+            # Decide the pending bit from this bit's sample
+            if self.aiding and number is not None and number < AIDED_BITS:
+                self.s1 = preamble_symbol(number - 2 + self.offset)
+                self.s2 = preamble_symbol(number - 3 + self.offset)
+                a = preamble_symbol(number - 1 + self.offset)
+            else:
+                a = 1 if y - h2 * self.s1 >= 0 else -1
+            level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
+            err = self.pending_y - level
+            usable = tracked and not self.pending_erase
+            out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
+                            err=err, valid=usable, instant=self.pending_instant,
+                            nco_instant=(4 * block + position) * Q16, slipped=slipped))
             if usable and self.previous is not None and self.previous[2]:
                 py, plevel, _ = self.previous
-                ted += py * level - y * plevel
-            self.previous = (y, level, usable)
+                ted += py * level - self.pending_y * plevel
+            self.previous = (self.pending_y, level, usable)
+            self.s2, self.s1 = self.s1, a
+            self.pending_y = y
+            self.pending_erase = erased
+            self.pending_instant = (4 * block + position) * Q16
 
             acq = self.acq
             if acq is not None:
-                number = acq["bit"]
                 half = None
-                if number < WINDOW_BITS:
+                if WINDOW_1[0] <= number <= WINDOW_1[1]:
                     half = 0
-                elif WINDOW_SPACING <= number < WINDOW_SPACING + WINDOW_BITS:
+                elif WINDOW_2[0] <= number <= WINDOW_2[1]:
                     half = 1
                 if half is not None:
                     r = number % 4
@@ -203,14 +248,12 @@ class FloatTimingRecovery:
                     else:
                         acq["Q"][half] -= y
                 if number == ACQ_BIT_A:
-                    acq["b40"] = block - acq["c0"]
-                    acq["p40"] = position
+                    acq["b46"] = block - acq["c0"]
+                    acq["p46"] = position
                 if number == ACQ_BIT_B:
                     self._resolve_acquisition(block - acq["c0"], h0, h1, h2)
-                acq["bit"] = min(number + 1, BIT_COUNT_MAX)
-
-            out.append(dict(y=y, dec=dec, erase=erased, level=level, err=err, valid=usable,
-                            instant=(4 * block + position) * Q16, slipped=slipped))
+            if number is not None:
+                self.number = min(number + 1, BIT_COUNT_MAX)
         self.ted_sums[block] = ted
 
         self.pending_start |= bool(start)
@@ -221,7 +264,7 @@ class FloatTimingRecovery:
             self.pending_start = self.pending_fall = False
         return out, marks
 
-    def _resolve_acquisition(self, b47, h0, h1, h2):
+    def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq
         step = acq["step"]
         th1, _ = float_angle(acq["I"][0], acq["Q"][0])
@@ -229,8 +272,8 @@ class FloatTimingRecovery:
         th_ref, turn_ref = float_angle(h0 - h2, -h1)
         m2 = wrap_bit(th2 - th_ref + 0.5)
         dm = wrap_bit(th2 - th1)
-        j = b47 + ACQ_BLOCKS
-        dist = 4.0 * (j - acq["b40"]) + step - acq["p40"]
+        j = b53 + ACQ_BLOCKS
+        dist = 4.0 * (j - acq["b46"]) + step - acq["p46"]
         acq["J"] = j
         acq["F"] = min(max(-dm * step / WINDOW_SPACING, -F_LIMIT), F_LIMIT)
         correction = m2 * step + dm * dist / WINDOW_SPACING

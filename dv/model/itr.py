@@ -13,11 +13,11 @@ PHASE_W = 10
 TARGET_OFFSET = 512
 KICK_LIMIT = 1 << 15
 ACQ_KICK_LIMIT = 1 << 16
-WINDOW_BITS = 16
-WINDOW_SPACING = 32
-ACQ_BIT_A = 40
-ACQ_BIT_B = 47
-ACQ_BLOCKS = 14
+WINDOW_1 = (0, 27)
+WINDOW_2 = (38, 53)
+ACQ_BIT_A = 46
+ACQ_BIT_B = 53
+ACQ_BLOCKS = 12
 BIT_COUNT_MAX = 255
 AIDED_BITS = 128
 
@@ -103,13 +103,10 @@ class TimingRecovery:
             return 0, None
         acq = self.acq
         if acq is not None:
-            rel = block - acq["c0"]
-            if acq.get("J") is not None and rel == acq["J"] - 1:
-                self.freq = acq["F"]
-                return 0, None
-            if acq.get("J") is not None and rel == acq["J"]:
+            if acq.get("J") is not None and block - acq["c0"] == acq["J"]:
                 self.acq = None
                 self.tracking = True
+                self.freq = acq["F"]
                 return -acq["C"], acq["k"]
             return 0, None
         if not self.tracking or settings["loop_freeze"]:
@@ -129,8 +126,14 @@ class TimingRecovery:
         nominal = [to_signed(int(h), 8) for h in settings["nominal"]]
         h0, h1, h2 = nominal
 
-        # Pick the step before this clock's loop update
-        s = step if start_acq else step + (self.freq >> 8)
+        # Pick the step before this clock's loop update, block J taking the preset frequency
+        acq = self.acq
+        if start_acq:
+            s = step
+        elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            s = step + (acq["F"] >> 8)
+        else:
+            s = step + (self.freq >> 8)
         kick, turn = self._filter(block, start_acq, settings)
         at_j = turn is not None
         if start_acq:
@@ -196,9 +199,9 @@ class TimingRecovery:
             acq = self.acq
             if acq is not None:
                 half = None
-                if number < WINDOW_BITS:
+                if WINDOW_1[0] <= number <= WINDOW_1[1]:
                     half = 0
-                elif WINDOW_SPACING <= number < WINDOW_SPACING + WINDOW_BITS:
+                elif WINDOW_2[0] <= number <= WINDOW_2[1]:
                     half = 1
                 if half is not None:
                     r = number % 4
@@ -211,8 +214,8 @@ class TimingRecovery:
                     else:
                         acq["Q"][half] -= y
                 if number == ACQ_BIT_A:
-                    acq["b40"] = block - acq["c0"]
-                    acq["p40"] = position
+                    acq["b46"] = block - acq["c0"]
+                    acq["p46"] = position
                 if number == ACQ_BIT_B:
                     self._resolve_acquisition(block - acq["c0"], h0, h1, h2)
             if number is not None:
@@ -228,7 +231,7 @@ class TimingRecovery:
             self.pending_start = self.pending_fall = False
         return out, marks
 
-    def _resolve_acquisition(self, b47, h0, h1, h2):
+    def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq
         step = acq["step"]
         th1, _ = angle(acq["I"][0], acq["Q"][0])
@@ -236,8 +239,8 @@ class TimingRecovery:
         th_ref, turn_ref = angle(h0 - h2, -h1)
         m2 = wrap(th2 - th_ref + TARGET_OFFSET)
         dm = wrap(th2 - th1)
-        j = b47 + ACQ_BLOCKS
-        dist = 4 * (j - acq["b40"]) * (1 << FRAC) + step - acq["p40"]
+        j = b53 + ACQ_BLOCKS
+        dist = 4 * (j - acq["b46"]) * (1 << FRAC) + step - acq["p46"]
         acq["J"] = j
         acq["F"] = min(max(-rnd(dm * step, 7), -F_LIMIT), F_LIMIT)
 

@@ -75,6 +75,7 @@ class Sync:
         self.events = []
         self.out = []
         self.count = 0
+        self.killed = []
 
     def clock(self, t, bits, banks, sector_bits):
         """Advance one clock.
@@ -83,10 +84,30 @@ class Sync:
         dicts (y, dec, erase, start, fall) and the block's bank.
         """
         self._resolve(t)
-        self._pop(t)
+        self.killed = []
+        popped = self._pop(t)
         if self.registered is not None:
             self._write(t, *self.registered)
+        if popped is not None and popped["sector"] in self.killed:
+            self._take_back(t, popped)
         self.registered = (bits, banks, sector_bits)
+
+    def _take_back(self, t, popped):
+        """Undo a pop of a sector that was aborted in the same clock, where the kill wins."""
+        sector = popped["sector"]
+        sector.words.pop()
+        sector.word_clocks.pop()
+        sector.popped -= 1
+        self.out.remove(popped["entry"])
+        for entry in [e for e in self.out if e["sector"] == sector.index and e["aborted"]]:
+            if sector.popped == 0:
+                self.out.remove(entry)
+            else:
+                entry["clock"] = max(t + 1, sector.word_clocks[-1] + 1)
+        if popped["found"]:
+            sector.found_reported = False
+            self.events.remove(popped["found"])
+            self.events.append((t + 1, sector.index, "abort"))
 
     # Resolution
     def _resolve(self, t):
@@ -165,18 +186,22 @@ class Sync:
         sector.words.append(word)
         sector.word_clocks.append(t + 1)
         sector.popped += 1
-        self.out.append(dict(clock=t + 1, sector=sector.index, word=w, bank=sector.bank,
-                             first=w == 0, data=2 <= w <= sector.n // LANES + 1,
-                             last=w == sector.n // LANES + 1, aborted=False,
-                             y=[[bit[0] for bit in lanes] for lanes in word],
-                             erase=[[bit[1] for bit in lanes] for lanes in word]))
+        entry = dict(clock=t + 1, sector=sector.index, word=w, bank=sector.bank,
+                     first=w == 0, data=2 <= w <= sector.n // LANES + 1,
+                     last=w == sector.n // LANES + 1, aborted=False,
+                     y=[[bit[0] for bit in lanes] for lanes in word],
+                     erase=[[bit[1] for bit in lanes] for lanes in word])
+        self.out.append(entry)
+        found = None
         if w == FOUND_WORD:
             sector.found_reported = True
-            self.events.append((t + 1, sector.index, "found"))
+            found = (t + 1, sector.index, "found")
+            self.events.append(found)
         if sector.popped == sector.total_words:
             sector.state = "done"
             self._finish(sector, "ok", t + 1)
             self.last_end = t
+        return dict(sector=sector, entry=entry, found=found)
 
     # Ring writes and markers
     def _write(self, t, per_reader, banks, sector_bits):
@@ -248,6 +273,7 @@ class Sync:
     def _abort(self, sector, t):
         if sector.state == "done":
             return
+        self.killed.append(sector)
         sector.state = "done"
         if sector.popped:
             clock = max(t + 1, sector.word_clocks[-1] + 1)

@@ -172,25 +172,25 @@ def test_nco_parks_below_one_sample():
 def test_acquisition_hand_computed():
     # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
     timer = TimingRecovery()
-    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b40=10, p40=0x8000)
+    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
     assert (acq["th1"], acq["th2"], acq["th_ref"]) == (0, 0, 0)
     assert acq["m2"] == -512 and acq["dm"] == 0
-    assert acq["J"] == 26 and acq["F"] == 0
+    assert acq["J"] == 24 and acq["F"] == 0
     assert acq["C"] == -34952 and acq["shift"] == 0
     assert acq["k"] == 2
 
 
 def test_acquisition_drift_and_wrap():
     timer = TimingRecovery()
-    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b40=10, p40=0x8000)
+    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
     dm = acq["dm"]
     assert dm == acq["th2"] > 0
     assert acq["F"] == -((dm * 0x11111 + 64) >> 7)
-    dist = 4 * (26 - 10) * 65536 + 0x11111 - 0x8000
+    dist = 4 * (24 - 10) * 65536 + 0x11111 - 0x8000
     raw = ((acq["m2"] * 0x11111 + 512) >> 10) + ((dm * dist + 16384) >> 15)
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
@@ -379,6 +379,22 @@ def test_sync_gate_fall():
     assert aborted.outcome == "abort"
     kept = run_sync([a, a], fall_at=4 + 36 + 64 + 8).history[0]
     assert kept.outcome == "ok"
+
+
+def test_sync_no_pop_in_abort_clock():
+    # Whatever lane the fall rides on, the words popped before the kill clock are the sector's last
+    a = sync_stream(200, 40)
+    seen_pop_clock = False
+    for fall_at in range(60, 104):
+        sync = run_sync([a, a], fall_at=fall_at)
+        sector = sync.history[0]
+        assert sector.outcome == "abort", fall_at
+        kill = sector.end_clock - 1
+        assert all(clock <= kill for clock in sector.word_clocks), fall_at
+        marker = [e for e in sync.out if e["aborted"]]
+        assert len(marker) == 1 and marker[0]["clock"] == kill + 1
+        seen_pop_clock |= sector.word_clocks[-1] == kill
+    assert seen_pop_clock
 
 
 # Equalizer
