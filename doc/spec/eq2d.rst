@@ -81,26 +81,28 @@ end of the sync mark) are the history of data bit 0. Nothing here saturates.
 
 The slicer is not free of error propagation. When a target tap after the
 leading one is as large as the leading tap, as in the nominal targets, one
-wrong decision makes the next decision wrong whenever the data change sign,
-so on 1T or 2T data the slicer can hold a state one bit off for as long as the
-pattern lasts, and it can enter that state at the start of a sector. Random
-data end such a state within a few bits. The decisions steer only the
-adaptation and the energies, never ``z``, so a slip costs a burst of wrong
-updates. A periodic pattern that lasted many times the adaptation's time
-constant could still draw the taps to a solution one bit off, which random
-data would then keep. Such a pattern must therefore be excluded by the
-channel code, or adaptation must be frozen over it with ``tap_freeze`` and
-``target_freeze``.
+wrong decision makes the next decision wrong whenever the data change sign.
+On 1T or 2T data the slicer can therefore hold a state one bit off for as long
+as the pattern lasts, and it can enter that state at the start of a sector.
+Random data end such a state within a few bits. Because the decisions steer
+the adaptation, a held state would drive the taps toward a solution one bit
+off, so a word whose decisions repeat those of the word before it does not
+adapt (see below). A held state on 1T or 2T data gives exactly such words.
 
 Adaptation
 ----------
 
-Only data positions (0 to ``N - 1``) without an erasure adapt. With
-``mask[n] = 1`` for such positions and 0 otherwise, word ``v`` contributes,
-summed over its four positions::
+Only data positions (0 to ``N - 1``) without an erasure adapt, and only in a
+word whose four decisions differ from those of the word before it. With
+``mask[n] = 1`` for a data position without an erasure and 0 otherwise, and
+``fresh[v] = 1`` unless ``b[4v - 8 + i] = b[4v - 12 + i]`` for every lane
+``i``, word ``v`` contributes, summed over its four positions::
 
-   U[r][k] = sum of mask[n] * e[n] * s(x_r[n + 4 - k])
-   G[i]    = sum of mask[n] * e[n] * a[n - i]
+   U[r][k] = sum of fresh[v] * mask[n] * e[n] * s(x_r[n + 4 - k])
+   G[i]    = sum of fresh[v] * mask[n] * e[n] * a[n - i]
+
+On random data one word in 16 repeats the word before it and skips its
+update. ``fresh`` does not affect the energies or the erasure count.
 
 where ``s(x) = +1`` for ``x >= 0`` and -1 otherwise. After word ``v`` the
 accumulators are updated, unless the freeze bit of the current bank is set::
