@@ -137,6 +137,8 @@ module sol_eq2d #(
   diff_t target6[LANES];
   diff_t error6[LANES];
   logic [LANES-1:0] mask6;
+  logic [LANES-1:0] bit_prev;
+  logic fresh6;
   grad_t tap_grad7[READERS][EQ_TAPS];
   grad_t target_grad7[ORDER];
   logic [SQUARE_W-1:0] err_square7[LANES];
@@ -424,6 +426,10 @@ module sol_eq2d #(
         combo6[j]  <= combo5[j];
       end
       mask6  <= tag5.data ? ~erase5 : '0;
+
+      // Hold the update of a word that repeats the one before, as a held slip does on 1T or 2T data
+      fresh6 <= bit5 != bit_prev;
+      if (tag5.valid) bit_prev <= bit5;
       sign6  <= sign5;
       erase6 <= erase5;
 
@@ -433,7 +439,7 @@ module sol_eq2d #(
           grad_t sum;
           sum = '0;
           for (int j = 0; j < LANES; j++) begin
-            if (mask6[j]) begin
+            if (mask6[j] && fresh6) begin
               if (sign6[r][j+EQ_TAPS-1-k]) sum = sum + grad_t'(error6[j]);
               else sum = sum - grad_t'(error6[j]);
             end
@@ -445,7 +451,7 @@ module sol_eq2d #(
         grad_t sum;
         sum = '0;
         for (int j = 0; j < LANES; j++) begin
-          if (mask6[j]) begin
+          if (mask6[j] && fresh6) begin
             if (combo6[j][i]) sum = sum + grad_t'(error6[j]);
             else sum = sum - grad_t'(error6[j]);
           end
