@@ -1,0 +1,153 @@
+// Equalizer slicer and adaptation testbench
+
+module sol_eq2d_tb;
+
+  import sol_pkg::*;
+
+  localparam int N = 1024;
+  localparam int WORDS = (N + 16) / LANES;
+  localparam int LEAD = 8;
+  localparam int LEVEL = 32;
+  localparam int FIRST_TAP = 48;
+  localparam int SECOND_TAP = 24;
+  localparam int SPIKE_AT = 100;
+  localparam int SPIKE = 90;
+  localparam int GAP_CLOCKS = 40;
+  localparam int DESC_LIMIT = 200;
+  localparam int DRIFT_LIMIT = 1;
+
+  typedef enum int {
+    DATA_RANDOM,
+    DATA_1T,
+    DATA_2T
+  } data_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  sol_aligned_t in = '0;
+  sol_eq_set_t set_bank[2];
+  sol_wr_req_t out;
+  sol_eq_desc_t desc;
+
+  int passed = 0;
+  int failed = 0;
+
+  sol_eq2d u_eq2d (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(in),
+      .set_bank(set_bank),
+      .out(out),
+      .desc(desc)
+  );
+
+  always #1 clk = !clk;
+
+  // The pattern also runs before the stream, where the slicer assumes zeros
+  function automatic int symbol(data_e kind, int position, bit random_bits[], int phase);
+    case (kind)
+      DATA_1T: return ((position + LEAD + phase) % 2 == 0) ? 1 : -1;
+      DATA_2T: return ((position + LEAD + phase) % 4 < 2) ? 1 : -1;
+      default: return (position < -LEAD || !random_bits[position+LEAD]) ? -1 : 1;
+    endcase
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("sol_eq2d_tb: %s", what);
+    end
+  endtask
+
+  // Send one sector through the target itself, with an optional spike, and check the descriptor
+  task automatic run_sector(input data_e kind, input bit spike, input bit bank, input int phase);
+    bit random_bits[];
+    int y[];
+    int clocks;
+    random_bits = new[N + 2 * LEAD];
+    y = new[N + 2 * LEAD];
+    foreach (random_bits[i]) random_bits[i] = 1'($urandom_range(1));
+    for (int n = -LEAD; n < N + LEAD; n++) begin
+      int value;
+      value = LEVEL * symbol(kind, n, random_bits, phase) +
+          FIRST_TAP * symbol(kind, n - 1, random_bits, phase) +
+          SECOND_TAP * symbol(kind, n - 2, random_bits, phase);
+      if (spike && n == SPIKE_AT) value += SPIKE;
+      y[n+LEAD] = (value > 127) ? 127 : value;
+    end
+    $display("sol_eq2d_tb: sector of %s data, phase %0d%s, bank %0d", kind.name(), phase,
+             spike ? ", with a spike" : "", bank);
+
+    for (int w = 0; w < WORDS; w++) begin
+      // Leave a gap before some words, as a slower bit rate does
+      if ($urandom_range(3) == 0) begin
+        in = '0;
+        @(negedge clk);
+      end
+      in = '0;
+      in.valid = 1'b1;
+      in.first = w == 0;
+      in.data = w >= 2 && w <= N / LANES + 1;
+      in.last = w == N / LANES + 1;
+      in.bank = bank;
+      for (int i = 0; i < LANES; i++) in.y[0][i] = Y_W'(y[LANES*w+i]);
+      @(negedge clk);
+    end
+    in = '0;
+
+    // Wait for the descriptor
+    clocks = 0;
+    while (!desc.valid && clocks < DESC_LIMIT) begin
+      @(negedge clk);
+      clocks++;
+    end
+    check(desc.valid, "no descriptor after the sector");
+    begin
+      logic signed [GPR_COEF_W-1:0] first_tap, second_tap;
+      first_tap  = desc.target[0];
+      second_tap = desc.target[1];
+      $display("sol_eq2d_tb: error energy %0d, target %0d %0d", desc.err_energy, first_tap, second_tap);
+    end
+    if (kind == DATA_RANDOM && !spike) begin
+      check(desc.err_energy == 0, $sformatf("error energy %0d on noise-free random data",
+                                            desc.err_energy));
+    end
+    for (int i = 0; i < MEM; i++) begin
+      int start, drift;
+      start = (i == 0) ? FIRST_TAP : (i == 1) ? SECOND_TAP : 0;
+      drift = $signed(desc.target[i]) - start;
+      check(drift >= -DRIFT_LIMIT && drift <= DRIFT_LIMIT,
+            $sformatf("target tap %0d moved from %0d to %0d", i + 1, start, $signed(desc.target[i])));
+    end
+    repeat (GAP_CLOCKS) @(negedge clk);
+  endtask
+
+  initial begin
+    for (int b = 0; b < 2; b++) begin
+      set_bank[b] = '0;
+      set_bank[b].taps[0][4] = EQ_COEF_W'(256);
+      set_bank[b].target[0] = GPR_COEF_W'(FIRST_TAP);
+      set_bank[b].target[1] = GPR_COEF_W'(SECOND_TAP);
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // Alternate the banks so that every sector starts from the bank's values
+    run_sector(DATA_RANDOM, 1'b0, 1'b0, 0);
+    for (int phase = 0; phase < 4; phase++) begin
+      run_sector(DATA_1T, 1'b0, 1'b1, phase);
+      run_sector(DATA_2T, 1'b0, 1'b0, phase);
+      run_sector(DATA_1T, 1'b1, 1'b1, phase);
+      run_sector(DATA_2T, 1'b1, 1'b0, phase);
+    end
+    run_sector(DATA_RANDOM, 1'b1, 1'b1, 0);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("sol_eq2d_tb: %0d checks failed", failed);
+    $finish;
+  end
+
+endmodule
