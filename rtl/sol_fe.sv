@@ -57,6 +57,7 @@ module sol_fe #(
   localparam int unsigned MAG_W = U_W;
   localparam int unsigned NUM_SHIFT = 16;
   localparam int unsigned NUM_W = LEVEL_W + NUM_SHIFT;
+  localparam int unsigned OVER_SHIFT = NUM_SHIFT - QUOT_W;
   localparam int unsigned DIV_W = ACQ_SUM_W + QUOT_W;
   localparam int unsigned ACQ_PROD_W = ACQ_SUM_W + QUOT_W + 1;
   localparam int unsigned FILL_STAGES = 4;
@@ -275,7 +276,7 @@ module sol_fe #(
       div_rem  <= {acq_level, NUM_SHIFT'(0)};
       div_step <= DIV_W'({acq_mag, (QUOT_W - 1)'(0)});
       div_quot <= '0;
-      div_over <= (ACQ_SUM_W + 1)'(acq_mag) <= (ACQ_SUM_W + 1)'({acq_level, 4'b0});
+      div_over <= (ACQ_SUM_W + 1)'(acq_mag) <= (ACQ_SUM_W + 1)'({acq_level, OVER_SHIFT'(0)});
     end else if (acq_index > ACQ_COUNT_W'(ACQ_LOAD) && acq_index < ACQ_COUNT_W'(ACQ_PRODUCT)) begin
       logic signed [DIV_W:0] trial;
       trial = (DIV_W + 1)'(div_rem) - (DIV_W + 1)'(div_step);
@@ -436,6 +437,12 @@ module sol_fe #(
 
   assert property (@(posedge clk) disable iff (!rst_n) !set2.ta_enable |=> erase3 == '0)
   else $error("sol_fe: erasure flagged with the detector off");
+
+  // Acquisition invariants
+  assert property (@(posedge clk) disable iff (!rst_n) acq_gain_now |-> acq_gain != '0)
+  else $error("sol_fe: preamble acquisition produced a zero gain");
+  assert property (@(posedge clk) disable iff (!rst_n) acq_base_now |-> !mark5.start)
+  else $error("sol_fe: preamble acquisition applied to a start block");
 `endif
 
 endmodule
