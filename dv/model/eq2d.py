@@ -130,6 +130,12 @@ class Equalizer:
             if inside.start < inside.stop:
                 z_out[:, inside] = np.asarray(z_word)[:, inside.start - first:inside.stop - first]
 
+            # Hold the update of a word whose decisions repeat the word before it
+            word = decisions[:, 4 * v:4 * v + 4]
+            before = decisions[:, 4 * v - 4:4 * v] if v else np.zeros_like(word)
+            fresh = (word != before).any(axis=1)
+            errors = errors * fresh[:, None]
+
             # Apply the word's updates unless frozen
             grad_taps = np.einsum("tl,lrk->trk", errors, signs[lanes])
             grad_target = np.einsum("tl,tli->ti", errors, past)

@@ -373,6 +373,9 @@ class FloatEqualizer:
             if low < high:
                 z_out[:, low:high] = z_word[:, low - first:high - first]
 
+            word = decisions[:, 4 * v:4 * v + 4]
+            before = decisions[:, 4 * v - 4:4 * v] if v else np.zeros_like(word)
+            errors = errors * (word != before).any(axis=1)[:, None]
             grad_taps = np.einsum("tl,lrk->trk", errors, signs[lanes])
             grad_target = np.einsum("tl,tli->ti", errors, past)
             new_taps = np.clip(self.taps - grad_taps * tap_step, -TAP_LIMIT, TAP_LIMIT)

@@ -482,6 +482,10 @@ def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
                     grad_taps[k] += error * (1 if window[k] >= 0 else -1)
                 for i in range(mem):
                     grad_target[i] += error * past[i]
+        # A word whose decisions repeat the word before it does not adapt
+        if bits[-4:] == (bits[-8:-4] if len(bits) >= 8 else [0] * 4):
+            grad_taps = [0] * 10
+            grad_target = [0] * mem
         acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - (g >> tap_shift))) for a, g in zip(acc_taps, grad_taps)]
         acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + (g >> target_shift)))
                       for b, g in zip(acc_target, grad_target)]
@@ -505,6 +509,22 @@ def test_eq_matches_reference_with_fast_adaptation():
     result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, settings)
     assert list(result["z"][0]) == expected_z
     assert list(result["target"][0]) == expected_target
+
+
+def test_eq_repeated_words_do_not_adapt():
+    # On 2T data every word repeats the one before, so nothing adapts, and one changed word adapts once
+    bits = ((np.arange(256 + 16) % 4) < 2).astype(np.int64)
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    settings = eq_settings(2, 2, target=[8, 0], shift=0)
+    periodic = Equalizer(1, 2, 2)
+    periodic.sector(y, erase, n_bits, 0, settings)
+    assert (periodic.taps[0] == np.asarray(settings[0]["taps"]) << 10).all()
+    assert (periodic.target[0] == np.array([8, 0]) << 10).all()
+    bits[100:104] = [1, 0, 1, 0]
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    changed = Equalizer(1, 2, 2)
+    changed.sector(y, erase, n_bits, 0, settings)
+    assert (changed.target[0] != np.array([8, 0]) << 10).any()
 
 
 def test_eq_erasure_or_and_mask():
