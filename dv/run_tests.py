@@ -62,6 +62,7 @@ DEFAULT_SUITE = [
     test("fe_loops", "fe_loops.yaml", seed=30),
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
+    test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
     test("acq_050_minus", "acq_050_minus.yaml", seed=33),
     test("acq_050_plus", "acq_050_plus.yaml", seed=34),
     test("acq_094_minus", "acq_094_minus.yaml", seed=35),
