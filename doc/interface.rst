@@ -347,9 +347,10 @@ writing 0 disarms it. The registered sector pulse copies an armed shadow set
 into the bank that is not active, makes that bank active, tags the start marker
 with it and clears ``ARM``, all in one clock. A pulse while ``ARM`` is clear
 copies nothing and tags the marker with the active bank. Each unit switches
-to the tagged bank when the start marker reaches it, and the detection settings
-and adapted target of a sector are captured into its slot at its last bit, so
-you can write the shadow set for the next sector as soon as ``ARM`` reads 0.
+to the tagged bank when the start marker reaches it, and the detection
+settings, canceller settings and adapted target of a sector are captured into
+its slot at its last bit, so you can write the shadow set for the next sector
+as soon as ``ARM`` reads 0.
 
 The copy takes place at the clock edge after the one that samples
 ``sector_pulse`` high, and it uses the shadow registers and ``ARM`` as they
@@ -364,11 +365,9 @@ following holds.
   and leaves ``ARM`` set, so the next pulse copies it again.
 * A write of 0 to ``ARM`` while it is set does not stop this copy.
 
-The canceller settings (``ITI_TAP`` and ``ITI_CTRL``) are not captured into
-the slot. Every pass reads them from the bank the sector was filled from, so
-they change under a sector that is still iterating when a second later sector
-is armed. Keep them unchanged for two armed sectors, or arm them only when the
-scheduler is idle, if this matters to you.
+Every setting that a sector uses after its last bit is held in its slot, so
+its on-the-fly and retry passes run from the bank it was filled from however
+many later sectors you arm meanwhile.
 
 Writing the shadow set while ``ARM`` is set is allowed, and the pulse copies
 whatever the registers hold at that time. To change only some settings, you

@@ -134,9 +134,11 @@ The per-sector settings (``sol_set_t``) are double-banked. ``sol_regs`` copies
 an armed shadow set into the next bank at the sector pulse and tags the start
 marker with that bank's index. Each stage switches to the tagged bank when the
 start marker passes its input. A sector pulse with no armed shadow set tags the
-marker with the current bank. The writer captures the detection settings and
-each track's adapted target into the slot descriptor at the sector's last bit,
-because the sector is detected while the next one is being read.
+marker with the current bank. The writer captures the detection settings, the
+canceller settings and each track's adapted target into the slot descriptor at
+the sector's last bit, because the sector is detected while later ones are
+being read. Every pass of a sector, retry rounds included, uses these captured
+settings and never reads a bank.
 
 A falling read gate aborts a sector only if its marker reaches ``sol_sync``
 before every reader has delivered the sector's ``N`` data bits. Otherwise the

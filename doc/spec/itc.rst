@@ -15,8 +15,7 @@ Ports
 Port                 Dir    Type                             Meaning
 ===================  =====  ===============================  ==============================================
 ``clk``, ``rst_n``   in     1                                clock, asynchronous reset active low
-``sector_pulse``     in     1                                formatter sector pulse
-``read_gate``        in     1                                formatter read gate
+``sector_start``     in     1                                sector pulse while the read gate is high
 ``sync_evt``         in     ``sol_sync_evt_t``               sync outcome of the oldest sector
 ``wr``               in     ``sol_wr_req_t [T]``             writer stream of every track
 ``eq_desc``          in     ``sol_eq_desc_t [T]``            adapted target and energies, per track
@@ -53,7 +52,8 @@ Type                   Fields
 ``sol_pass_rsp_t``     ``done``, ``changed``
 ``sol_pass_desc_t``    ``active``, ``slot``, ``tag``, ``round``, ``pass_index``,
                        ``first_pass``, ``seg``, ``bits``, ``det``, ``start_state``,
-                       ``target [T]``, ``iti_taps [T]``, ``iti_valid``
+                       ``target [T]``, ``iti_taps [T]``, ``iti_ctrl [T]``, ``iti_valid``
+``sol_iti_ctrl_t``     ``load``, ``shift``, ``freeze``
 ``sol_itc_evt_t``      ``overrun``, ``sync_fail``, ``aborted``, ``cut``, ``mismatch``,
                        ``verdicts`` (tracks that consumed a verdict in the clock)
 =====================  =====================================================================
@@ -67,8 +67,11 @@ Sector lifecycle
 ----------------
 
 Tags come from an 8-bit counter that is 0 after reset. Each clock with
-``sector_pulse`` and ``read_gate`` high pushes the counter value into the
-acquisition queue (four entries) and increments the counter.
+``sector_start`` high pushes the counter value into the acquisition queue (four
+entries) and increments the counter. ``sol_top`` forms ``sector_start`` once,
+from the registered sector pulse and read gate, and the front ends and
+``sol_regs`` take the same signal, so a pulse that one of them ignores is
+ignored by all.
 
 ``sol_sync`` reports exactly one ``sync_evt`` per sector, in sector order. It
 applies to the oldest queue entry that has no outcome yet.
@@ -104,16 +107,52 @@ accumulator is below ``N / 32``, ``S`` grows by one and the accumulator by
 ``WINDOWS``. ``fill.seg`` shows the count as it grows.
 
 ``wr.last`` ends ``FILL``. In that clock the slot captures ``N``, ``S``,
-``set.det`` and the start state (``set.sync.pattern[ISI_MEM-1:0]``, the last
-``ISI_MEM`` bits of the sync mark, with bit 0 the last one). The slot becomes
-``READY`` once every track's ``eq_desc.valid`` has been seen, in the
-``wr.last`` clock or later, and no earlier than four clocks after ``wr.last``,
-so that the buffer has written the last word while the slot is in ``FILL``. The slot keeps each track's ``target`` and the sums
+``set.det``, the start state (``set.sync.pattern[ISI_MEM-1:0]``, the last
+``ISI_MEM`` bits of the sync mark, with bit 0 the last one) and, for every
+track ``t``, the canceller settings ``set.iti[t]`` (see slot settings below).
+The slot becomes ``READY`` once every track's ``eq_desc.valid`` has been seen,
+in the ``wr.last`` clock or later, and no earlier than four clocks after
+``wr.last``, so that the buffer has written the last word while the slot is in
+``FILL``. The slot keeps each track's ``target`` and the sums
 over the tracks of ``err_energy``, ``sig_energy`` and ``erasures``, each
 saturated to its width. ``eq_desc`` is ignored when no slot waits for it.
 
 ``wr.aborted`` in ``FILL`` frees the slot at once, and the sector becomes a
 one-beat ``aborted`` sector.
+
+Slot settings
+-------------
+
+Every setting that a sector uses after ``FILL`` is held in its slot, so every
+pass of the sector, in round 0 and in every retry round, runs from the bank it
+was filled from even after firmware has armed two later sectors. No pass reads
+a setting bank. ``pass_desc`` carries the slot's settings to the lane stages
+as follows.
+
+==============================  ==============================================
+``pass_desc`` field             Source, captured in ``FILL``
+==============================  ==============================================
+``det``                         ``set.det`` at ``wr.last`` (sector length,
+                                LLR scale, budgets and retry enable)
+``start_state``                 ``set.sync.pattern[ISI_MEM-1:0]`` at ``wr.last``
+``target[t]``                   ``eq_desc[t].target``, the adapted target
+``iti_ctrl[t]``                 ``load``, ``shift`` and ``freeze`` of
+                                ``set.iti[t]`` at ``wr.last``
+``iti_taps[t]``                 ``set.iti[t].taps`` at ``wr.last``, then the
+                                taps after each pass
+==============================  ==============================================
+
+The slot keeps one tap field per track. It holds the bank's taps from
+``wr.last`` until the first pass of the slot ends, and the canceller reads
+them in that pass only when ``iti_ctrl[t].load`` is set. After every pass it
+holds the pass's ``iti_taps`` and ``iti_valid`` is set, so the canceller
+resumes from them. Sharing the field keeps the cost of the canceller settings
+to the ``load``, ``shift`` and ``freeze`` bits.
+
+The settings take ``37 + ISI_MEM + T * (8 * ISI_MEM + 86)`` flops per slot
+with a 16-bit sector length, of which ``6 * T`` bits (18 in the default
+build) serve the canceller settings alone. The default build holds 395 bits
+per slot and 1,185 in all.
 
 Pass engine
 -----------
