@@ -18,12 +18,11 @@ module sol_itc
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                          rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                          sector_pulse,
-    input  logic                                          read_gate,
+    input  logic                                          sector_start,
     input  sync_evt_t                                     sync_evt,
     input  wr_req_t         [CFG.TRACKS-1:0]              wr,
     input  eq_desc_t        [CFG.TRACKS-1:0]              eq_desc,
-    // Only the detection settings and the sync pattern of the bank are used here
+    // Only the detection, sync pattern and canceller settings of the bank are captured here
     /* verilator lint_off UNUSEDSIGNAL */
     input  set_t                                          set,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -74,8 +73,7 @@ module sol_itc
   ) u_acq (
       .clk          (clk),
       .rst_n        (rst_n),
-      .sector_pulse (sector_pulse),
-      .read_gate    (read_gate),
+      .sector_start (sector_start),
       .sync_evt     (sync_evt),
       .wr_first     (wr_first),
       .writer_busy  (writer_busy),
@@ -105,6 +103,7 @@ module sol_itc
   logic [SLOTS-1:0][MEM-1:0] s_start;
   sol_target_t [SLOTS-1:0][NTRK-1:0] s_target;
   sol_iti_taps_t [SLOTS-1:0][NTRK-1:0] s_iti;
+  sol_iti_ctrl_t [SLOTS-1:0][NTRK-1:0] s_iti_ctrl;
   logic [SLOTS-1:0][NREADERS-1:0][SKEW_W-1:0] s_skew;
   logic [SLOTS-1:0][ENERGY_W-1:0] s_err, s_sig;
   logic [SLOTS-1:0][POS_W-1:0] s_erasures;
@@ -392,6 +391,7 @@ module sol_itc
       s_seg <= '0;
       s_bits <= '0;
       s_det <= '0;
+      s_iti_ctrl <= '0;
       older <= '0;
       writer_busy <= 1'b0;
       fill_slot_mode <= 1'b0;
@@ -458,6 +458,11 @@ module sol_itc
           s_bits[fill_slot] <= set.det.sector_bits;
           s_det[fill_slot] <= set.det;
           s_budget[fill_slot] <= otf_budget(set.det.otf_passes);
+          for (int t = 0; t < NTRK; t++) begin
+            s_iti_ctrl[fill_slot][t].load <= set.iti[t].load;
+            s_iti_ctrl[fill_slot][t].shift <= set.iti[t].shift;
+            s_iti_ctrl[fill_slot][t].freeze <= set.iti[t].freeze;
+          end
         end
       end
 
@@ -524,6 +529,7 @@ module sol_itc
         pass_desc.start_state <= s_start[need_slot];
         pass_desc.target <= s_target[need_slot];
         pass_desc.iti_taps <= s_iti[need_slot];
+        pass_desc.iti_ctrl <= s_iti_ctrl[need_slot];
         pass_desc.iti_valid <= s_iti_valid[need_slot];
       end
 
@@ -582,8 +588,12 @@ module sol_itc
       s_sig[alloc_slot] <= '0;
       s_erasures[alloc_slot] <= '0;
     end
+    // Hold the bank's taps in the tap field until the first pass writes its own
     if (writer_busy && wr_last && fill_slot_mode) begin
       s_start[fill_slot] <= set.sync.pattern[MEM-1:0];
+      for (int t = 0; t < NTRK; t++) begin
+        s_iti[fill_slot][t] <= set.iti[t].taps;
+      end
     end
     if (desc_valid) begin
       for (int t = 0; t < NTRK; t++) begin

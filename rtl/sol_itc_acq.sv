@@ -10,8 +10,7 @@ module sol_itc_acq
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                 rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                 sector_pulse,
-    input  logic                                 read_gate,
+    input  logic                                 sector_start,
     input  sync_evt_t                            sync_evt,
     input  logic                                 wr_first,
     input  logic                                 writer_busy,
@@ -44,7 +43,7 @@ module sol_itc_acq
   logic [PTR_W-1:0] head_index;
   logic push;
 
-  assign push = sector_pulse && read_gate;
+  assign push = sector_start;
   assign head_index = head[PTR_W-1:0];
   assign head_valid = (head != resolved);
   assign head_good = head_valid && (entry_status[head_index] == ACQ_GOOD);

@@ -46,6 +46,13 @@ package sol_itc_pkg;
   typedef logic [NEIGHBORS-1:0][ITI_TAPS-1:0][ITI_COEF_W-1:0] sol_iti_taps_t;
   typedef logic [MEM-1:0][GPR_COEF_W-1:0] sol_target_t;
 
+  // Canceller settings of a slot besides its taps
+  typedef struct packed {
+    logic       load;
+    logic [3:0] shift;
+    logic       freeze;
+  } sol_iti_ctrl_t;
+
   // Descriptor of the slot in pass
   typedef struct packed {
     logic                        active;
@@ -60,6 +67,7 @@ package sol_itc_pkg;
     logic [MEM-1:0]              start_state;
     sol_target_t [NTRACKS-1:0]   target;
     sol_iti_taps_t [NTRACKS-1:0] iti_taps;
+    sol_iti_ctrl_t [NTRACKS-1:0] iti_ctrl;
     logic                        iti_valid;
   } sol_pass_desc_t;
 

@@ -85,8 +85,6 @@ module sol_top
   /* verilator lint_off UNUSEDSIGNAL */
   sol_pass_desc_t                                         pass_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   SLOTS-1:0]                         slot_bank_q;
-  logic                                                   pass_bank;
   sol_iti_taps_t   [ NTRACKS-1:0]                         iti_next;
   logic            [ NTRACKS-1:0]                         iti_next_valid;
   sol_target_t                                            pass_target      [ NTRACKS];
@@ -115,7 +113,7 @@ module sol_top
 
   always_ff @(posedge clk) adc_q <= adc_data;
 
-  // Count a sector pulse only while the gate is high, as the scheduler does
+  // Count a sector pulse only while the gate is high, for every unit
   assign sector_start = sector_pulse_q && read_gate_q;
 
   // Registers
@@ -213,8 +211,7 @@ module sol_top
   ) u_itc (
       .clk(clk),
       .rst_n(rst_n),
-      .sector_pulse(sector_pulse_q),
-      .read_gate(read_gate_q),
+      .sector_start(sector_start),
       .sync_evt(sync_evt),
       .wr(wr),
       .eq_desc(eq_desc),
@@ -243,28 +240,12 @@ module sol_top
     assign slot_open[s] = (slot_state[s] == SLOT_SEND) || (slot_state[s] == SLOT_WAIT);
   end
 
-  // Remember the bank each slot was filled from. The descriptor keeps no canceller settings,
-  // so a pass reads them from that bank, which stays intact until two further armed pulses.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_bank_q <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (fill.valid && fill.slot == SLOT_W'(s)) slot_bank_q[s] <= writer_bank_q;
-      end
-    end
-  end
-
-  always_comb begin
-    pass_bank = 1'b0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (pass_desc.slot == SLOT_W'(s)) pass_bank = slot_bank_q[s];
-    end
-  end
-
-  // Per-track pass settings
+  // Per-track pass settings, all from the slot descriptor
   for (genvar t = 0; t < NTRACKS; t++) begin : g_pass
-    assign pass_iti[t] = bank[pass_bank].iti[t];
+    assign pass_iti[t].taps = pass_desc.iti_taps[t];
+    assign pass_iti[t].load = pass_desc.iti_ctrl[t].load;
+    assign pass_iti[t].shift = pass_desc.iti_ctrl[t].shift;
+    assign pass_iti[t].freeze = pass_desc.iti_ctrl[t].freeze;
     assign pass_target[t] = pass_desc.target[t];
     assign verdict_valid[t] = verdict[t].valid;
   end

@@ -128,8 +128,7 @@ module sol_handoff_formal
   ) u_itc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sector_pulse  (sector_pulse),
-      .read_gate     (read_gate),
+      .sector_start  (sector_pulse && read_gate),
       .sync_evt      (sync_evt),
       .wr            (wr),
       .eq_desc       (eq_desc),

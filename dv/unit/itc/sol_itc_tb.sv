@@ -65,8 +65,7 @@ module sol_itc_tb;
   sol_itc u_itc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .sector_pulse  (sector_pulse),
-      .read_gate     (read_gate),
+      .sector_start  (sector_pulse && read_gate),
       .sync_evt      (sync_evt),
       .wr            (wr),
       .eq_desc       (eq_desc),
@@ -137,6 +136,49 @@ module sol_itc_tb;
   function automatic logic [LLRW-1:0] le_dec_of(int tag, int t, int pos, int round);
     return LLRW'(mix({8'(tag), 4'(t), 16'(pos), 4'(round)} ^ 32'hcc9e2d51));
   endfunction
+
+  // Settings that the writer's bank gives each tag
+  function automatic sol_set_t settings_of(sol_set_t base, int tag);
+    sol_set_t result = base;
+    int unsigned bits = mix(32'(tag) ^ 32'h2545f491);
+    result.det.llr_scale = 8'(bits);
+    result.sync.pattern[MEM-1:0] = MEM'(bits >> 8);
+    for (int t = 0; t < NTRK; t++) begin
+      result.iti[t].taps = sol_iti_taps_t'({3{mix(bits + 32'(t))}});
+      result.iti[t].load = bits[16+t];
+      result.iti[t].shift = 4'(bits >> (20 + t));
+      result.iti[t].freeze = bits[28+t];
+    end
+    return result;
+  endfunction
+
+  int settings_errors = 0;
+  int settings_checks = 0;
+
+  // Check that a pass carries its own sector's settings, however the bank has changed since
+  task automatic check_settings();
+    sol_set_t want;
+    want = settings_of(set, int'(pass_desc.tag));
+    settings_checks++;
+    if (pass_desc.det.llr_scale !== want.det.llr_scale ||
+        pass_desc.start_state !== want.sync.pattern[MEM-1:0]) begin
+      settings_errors++;
+      if (settings_errors < 10)
+        $error("tag %0d pass %0d: detector settings of another sector", pass_desc.tag,
+               pass_desc.pass_index);
+    end
+    for (int t = 0; t < NTRK; t++) begin
+      if (pass_desc.iti_ctrl[t].load !== want.iti[t].load ||
+          pass_desc.iti_ctrl[t].shift !== want.iti[t].shift ||
+          pass_desc.iti_ctrl[t].freeze !== want.iti[t].freeze ||
+          (pass_desc.first_pass && pass_desc.iti_taps[t] !== want.iti[t].taps)) begin
+        settings_errors++;
+        if (settings_errors < 10)
+          $error("tag %0d pass %0d track %0d: canceller settings of another sector",
+                 pass_desc.tag, pass_desc.pass_index, t);
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Scoreboard state
@@ -297,6 +339,7 @@ module sol_itc_tb;
       for (int c = 0; c < 2; c++)
       for (int t = 0; t < NTRK; t++) for (int w = 0; w < NWIN; w++) stream_entry[c][t][w] = 0;
       passes_run++;
+      check_settings();
       last_pass[pass_desc.tag] = int'(pass_desc.pass_index);
       if (pass_desc.round < MAX_ROUNDS) passes_in[pass_desc.tag][pass_desc.round]++;
     end
@@ -639,6 +682,9 @@ module sol_itc_tb;
     plan_rounds(tag, early);
     if (kind == KIND_GOOD) data_expected += exp_rounds[tag] * NTRK;
     sectors_made++;
+
+    // Change the bank while older sectors still iterate
+    set = settings_of(set, tag);
     sector_pulse <= 1'b1;
     @(posedge clk);
     sector_pulse <= 1'b0;
@@ -716,6 +762,8 @@ module sol_itc_tb;
             "%s: track %0d accounted for %0d of %0d tags", name, t, next_expected[t], sectors_made
             ));
     check(lane_errors == 0, $sformatf("%s: %0d data errors", name, lane_errors));
+    check(settings_errors == 0, $sformatf("%s: %0d passes with foreign settings", name,
+                                          settings_errors));
     if (retry_on)
       check(data_seen == data_expected, $sformatf(
             "%s: %0d data messages of %0d expected", name, data_seen, data_expected));
@@ -874,6 +922,8 @@ module sol_itc_tb;
     sector(KIND_GOOD, 50, 0);
     drain("after reset", 60000);
 
+    $display("[%0t] settings of %0d passes checked against their own sectors", $time,
+             settings_checks);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "itc handoff test failed");
     $finish;
