@@ -33,11 +33,23 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   NUM_CORES=$(SYN_THREADS) PNR_TOOL=$(PNR_EXE) OPENROAD_EXE=$(shell command -v $(PNR_EXE))
 
-# Equivalence of one unit netlist against its RTL. An x that the reference
-# reads past the end of an array may take any value, because the netlist does.
-EQ_UNIT ?= llr
+# Equivalence against the RTL: the routed netlist of make pnr, or with EQ_UNIT
+# one unit synthesized again. An x that the reference reads past the end of an
+# array may take any value, because the netlist does.
+EQ_UNIT ?=
 EQ_BUDGET_S ?= 900
-EQ_DIR = $(abspath $(SYN_DIR)/equiv-$(EQ_UNIT))
+EQ_DIR = $(abspath $(SYN_DIR)/equiv-$(or $(EQ_UNIT),pnr))
+EQ_TOP = $(if $(EQ_UNIT),sol_$(EQ_UNIT),sol_top)
+EQ_DEFINES = $(if $(EQ_UNIT),$(SYN_CFG_DEFINES),$(addprefix SOL_,$(PNR_BUILD)))
+
+# Build of syn/config.mk, as KEY=VALUE words
+PNR_BUILD = $(patsubst SOL_%,%,$(filter SOL_%,$(shell sed -n 's/^export VERILOG_DEFINES *= *//p' syn/config.mk)))
+
+# Netlist of the reduced build in one top-level test, started from X
+GATE_NETLIST ?= $(PNR_DIR)/sol_top.v
+GATE_TEST ?= single
+GATE_DIR = $(SYN_DIR)/gate
+GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 
 SYN_EMPTY :=
 SYN_SPACE := $(SYN_EMPTY) $(SYN_EMPTY)
@@ -58,7 +70,7 @@ define syn_run
 	@cat $(2)/summary.txt
 endef
 
-.PHONY: synth synth-unit synth-units pnr pnr-synth equiv FORCE
+.PHONY: synth synth-unit synth-units pnr pnr-synth equiv gate-sim FORCE
 
 FORCE:
 
@@ -92,28 +104,37 @@ pnr-synth:
 	@echo "pnr: synthesis of the reduced build"
 	@PRESERVE_PATHS=1 $(PNR_FLOW) vars > $(PNR_DIR)/vars.log 2>&1
 	@rm -rf $(PNR_RESULTS) $(PNR_REPORTS) && mkdir -p $(PNR_RESULTS) $(PNR_REPORTS)
+	@rm -rf $(PNR_DIR)/stages
 	@bash -c 'source $(PNR_DIR)/objects/asap7/sol_top/base/vars.sh && \
-	  $(SYNTH) --orfs -o $(PNR_DIR)/sol_top.v' > $(PNR_DIR)/synth.log 2>&1 \
+	  SYNTH_GATESYN_STAGES=$(PNR_DIR)/stages $(SYNTH) --orfs -o $(PNR_DIR)/sol_top.v' > $(PNR_DIR)/synth.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/synth.log; exit 1; }
 	@grep -E "FLOW-04[0-2]" $(PNR_DIR)/synth.log | sed 's/^Note: //' || true
 	@cp $(PNR_DIR)/sol_top.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(PNR_RESULTS)/1_synth.sdc $(PNR_RESULTS)/1_2_yosys.sdc
 
-# Prove the unit netlist equal to its RTL, EQ_UNIT=name
+# Prove the routed netlist, or with EQ_UNIT=name the unit netlist, equal to its RTL
 equiv: SYN_STAGES = $(EQ_DIR)/in/stages
 equiv:
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
+ifeq ($(EQ_UNIT),)
+	@test -f $(PNR_RESULTS)/6_final.v -a -d $(PNR_DIR)/stages \
+	  || { echo "equiv: no routed netlist or stages, run make pnr"; exit 1; }
+	@echo "equiv: routed netlist of the reduced build ($(PNR_BUILD))"
+	@mkdir -p $(EQ_DIR)/in/syn && cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/syn/sol_top.v
+	@cp -r $(PNR_DIR)/stages $(EQ_DIR)/in/stages
+else
 	$(call syn_run,sol_$(EQ_UNIT),$(EQ_DIR)/in/syn,$(SYN_CFG_DEFINES))
-	@echo "equiv: reference of sol_$(EQ_UNIT)"
-	@$(SYNTH) ref --top sol_$(EQ_UNIT) $(foreach lib,$(SYN_LIBS) $(SYN_MACRO_LIBS),--lib $(lib)) \
-	  $(foreach define,$(SYN_CFG_DEFINES),-D $(define)) --findings $(EQ_DIR)/in/ref.findings \
+endif
+	@echo "equiv: reference of $(EQ_TOP)"
+	@$(SYNTH) ref --top $(EQ_TOP) $(foreach lib,$(SYN_LIBS) $(SYN_MACRO_LIBS),--lib $(lib)) \
+	  $(foreach define,$(EQ_DEFINES),-D $(define)) --findings $(EQ_DIR)/in/ref.findings \
 	  -o $(EQ_DIR)/in/ref.v -f rtl/sol.f > $(EQ_DIR)/ref.log 2>&1 || { tail -20 $(EQ_DIR)/ref.log; exit 1; }
 	@printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	  "  - ['in/syn/sol_$(EQ_UNIT).v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: 'sol_$(EQ_UNIT)'" \
-	  "verilog_design2_top: 'sol_$(EQ_UNIT)'" \
+	  "  - ['in/syn/$(EQ_TOP).v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(EQ_TOP)'" \
+	  "verilog_design2_top: '$(EQ_TOP)'" \
 	  "liberty_files: [$(call syn_yaml_list,$(SYN_LIBS))]" \
 	  "mode: replace" \
 	  "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/ref.findings && echo dont_care || echo free)" \
@@ -125,5 +146,20 @@ equiv:
 	  "report_json: equiv.json" \
 	  "log_file: equiv.log" \
 	  > $(EQ_DIR)/job.yaml
-	@echo "equiv: proving sol_$(EQ_UNIT)"
+	@echo "equiv: proving $(EQ_TOP)"
 	cd $(EQ_DIR) && $(EQUIV) --config job.yaml
+
+# Run the netlist of the reduced build through one top-level test from X, with
+# every control output checked once reset is released
+gate-sim:
+	@test -f $(GATE_NETLIST) || { echo "gate-sim: no netlist $(GATE_NETLIST), run make pnr-synth"; exit 1; }
+	@test -n "$(GATE_CELLS)" || { echo "gate-sim: no cell models under $(FLOW_HOME)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@echo "gate-sim: $(GATE_NETLIST), test $(GATE_TEST), build $(PNR_BUILD)"
+	@sed 's/^module sol_top(/module sol_top_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/sol_top_netlist.v
+	@printf '%s\n' -f rtl/sol_sim.f rtl/sol_pkg.sv rtl/sol_itc_pkg.sv $(GATE_CELLS) \
+	  $(GATE_DIR)/sol_top_netlist.v syn/gate/sol_top.sv \
+	  $(filter dv/%,$(shell grep -v '^-f' dv/tb/tb.f)) > $(GATE_DIR)/tb.f
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS) -nospecify" SIM_RANDOM_FLAGS= \
+	  $(PYTHON) dv/run_tests.py --tb-list $(GATE_DIR)/tb.f --only $(GATE_TEST) \
+	  $(foreach kv,$(PNR_BUILD),--build $(kv)) --build-dir $(GATE_DIR)

@@ -95,6 +95,17 @@ report_checks -as_given -path_count 50 -format end >> $out_dir/timing.txt
 report_checks -as_given -slack_max 0 -path_count 200 -format end > $out_dir/failing.txt
 report_checks -as_given -path_count 5 > $out_dir/paths.txt
 
+# Report the paths into the macro enables and addresses
+set macro_pins [get_pins -hierarchical -quiet {*/ce_in */addr_in*}]
+if {[llength $macro_pins] > 0} {
+  report_checks -as_given -to $macro_pins -path_count 20 -format end > $out_dir/macros.txt
+  report_checks -as_given -to $macro_pins -path_count 1 >> $out_dir/macros.txt
+} else {
+  set channel [open $out_dir/macros.txt w]
+  puts $channel "no macro pins"
+  close $channel
+}
+
 proc read_text {path} {
   set channel [open $path r]
   set text [read $channel]
