@@ -172,6 +172,8 @@ def main():
     parser.add_argument("--boundary", action="store_true",
                         help="also compare the row and column outputs inside the design with the model")
     parser.add_argument("--tb-list", help="file list of the testbench and design, relative to the top")
+    parser.add_argument("--build", action="append", default=[], metavar="KEY=VALUE",
+                        help="set a build parameter of every test, over the test's own")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", "--jobs", type=int, default=0,
                         help="compile jobs for each Verilator build, 0 for every core")
@@ -190,6 +192,9 @@ def main():
         return 1
     if args.only:
         suite = [entry for entry in suite if entry["name"] in args.only]
+    if args.build:
+        overrides = {key: int(value) for key, _, value in (item.partition("=") for item in args.build)}
+        suite = [dict(entry, build=dict(entry["build"], **overrides)) for entry in suite]
     issues = known_issues()
     build_root = os.path.join(args.build_dir, "verilator" if args.verilator else "sim")
     os.makedirs(build_root, exist_ok=True)

@@ -1,0 +1,74 @@
+// Netlist stand-in for the testbench
+
+module sol_top
+  import sol_pkg::*;
+  import sol_itc_pkg::*;
+#(
+    parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic [  NREADERS-1:0][     LANES-1:0][ADC_W-1:0] adc_data,
+    input  logic                                             read_gate,
+    input  logic                                             sector_pulse,
+    output logic [   NTRACKS-1:0]                            llr_tvalid,
+    input  logic [   NTRACKS-1:0]                            llr_tready,
+    output logic [   NTRACKS-1:0][    BEAT_W-1:0]            llr_tdata,
+    output logic [   NTRACKS-1:0][LLR_USER_W-1:0]            llr_tuser,
+    output logic [   NTRACKS-1:0]                            llr_tlast,
+    input  logic [   NTRACKS-1:0]                            ext_tvalid,
+    output logic [   NTRACKS-1:0]                            ext_tready,
+    input  logic [   NTRACKS-1:0][    BEAT_W-1:0]            ext_tdata,
+    input  logic [   NTRACKS-1:0][EXT_USER_W-1:0]            ext_tuser,
+    input  logic [   NTRACKS-1:0]                            ext_tlast,
+    input  logic                                             psel,
+    input  logic                                             penable,
+    input  logic                                             pwrite,
+    input  logic [APB_ADDR_W-1:0]                            paddr,
+    input  logic [           2:0]                            pprot,
+    input  logic [APB_DATA_W-1:0]                            pwdata,
+    input  logic [           3:0]                            pstrb,
+    output logic [APB_DATA_W-1:0]                            prdata,
+    output logic                                             pready,
+    output logic                                             pslverr,
+    output logic                                             irq
+);
+
+  // The netlist's own top, renamed when it is read
+  sol_top_netlist u_netlist (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .adc_data    (adc_data),
+      .read_gate   (read_gate),
+      .sector_pulse(sector_pulse),
+      .llr_tvalid  (llr_tvalid),
+      .llr_tready  (llr_tready),
+      .llr_tdata   (llr_tdata),
+      .llr_tuser   (llr_tuser),
+      .llr_tlast   (llr_tlast),
+      .ext_tvalid  (ext_tvalid),
+      .ext_tready  (ext_tready),
+      .ext_tdata   (ext_tdata),
+      .ext_tuser   (ext_tuser),
+      .ext_tlast   (ext_tlast),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pprot       (pprot),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq)
+  );
+
+  // Control outputs known out of reset
+  logic [2*NTRACKS+2:0] control;
+  assign control = {llr_tvalid, ext_tready, pready, pslverr, irq};
+
+  assert property (@(posedge clk) rst_n |-> !$isunknown(control))
+  else $error("sol_top: control output unknown out of reset (%b)", control);
+
+endmodule
