@@ -20,6 +20,17 @@ module sol_ram_sp #(
   localparam int unsigned MACRO_DEPTH[NMACROS] = '{2048, 256, 256, 256, 64, 128, 256};
   localparam int unsigned MACRO_WIDTH[NMACROS] = '{39, 256, 128, 64, 256, 64, 32};
 
+  // LEF footprints in units of 0.001 um2
+  localparam longint unsigned MACRO_AREA[NMACROS] = '{
+      3386978,
+      2793000,
+      1404480,
+      702240,
+      1556100,
+      361152,
+      351120
+  };
+
   // Only the low bits of m index the shape tables
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned macro_count(int unsigned m);
@@ -27,18 +38,18 @@ module sol_ram_sp #(
         ((WIDTH + MACRO_WIDTH[m] - 1) / MACRO_WIDTH[m]);
   endfunction
 
-  function automatic longint unsigned macro_bits(int unsigned m);
-    return longint'(macro_count(m)) * MACRO_DEPTH[m] * MACRO_WIDTH[m];
+  function automatic longint unsigned macro_area(int unsigned m);
+    return longint'(macro_count(m)) * MACRO_AREA[m];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Pick the shape with the fewest instances, then the fewest total bits
+  // Pick the shape with the smallest total area, then the fewest instances
   function automatic int unsigned pick_macro();
     int unsigned best = 0;
     for (int unsigned m = 1; m < NMACROS; m++) begin
-      int unsigned count = macro_count(m);
-      int unsigned best_count = macro_count(best);
-      if (count < best_count || (count == best_count && macro_bits(m) < macro_bits(best))) begin
+      longint unsigned area = macro_area(m);
+      longint unsigned best_area = macro_area(best);
+      if (area < best_area || (area == best_area && macro_count(m) < macro_count(best))) begin
         best = m;
       end
     end
