@@ -35,15 +35,16 @@ module sol_itr #(
   localparam int unsigned BASE_W = 2;
   localparam int unsigned IDX_W = 8;
   localparam int unsigned BIT_MAX = (1 << IDX_W) - 1;
-  localparam int unsigned WIN_LEN = 16;
+  localparam int unsigned WIN1_LEN = 28;
+  localparam int unsigned WIN2_LEN = 16;
   localparam int unsigned SPACING_LOG2 = 5;
   localparam int unsigned SPACING = 1 << SPACING_LOG2;
-  localparam int unsigned WIN2_START = SPACING;
-  localparam int unsigned WIN2_END = SPACING + WIN_LEN - 1;
-  localparam int unsigned MARK_BIT = SPACING + WIN_LEN / 2;
+  localparam int unsigned WIN2_START = (WIN1_LEN - WIN2_LEN) / 2 + SPACING;
+  localparam int unsigned WIN2_END = WIN2_START + WIN2_LEN - 1;
+  localparam int unsigned MARK_BIT = WIN2_START + WIN2_LEN / 2;
   localparam int unsigned FREQ_SHIFT = SPACING_LOG2 + 2;
   localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 10;
-  localparam int unsigned JUMP_DELAY = 14;
+  localparam int unsigned JUMP_DELAY = 12;
   localparam int unsigned AIDED_END = 128;
   localparam int unsigned WINDOW = LANES + 3;
   localparam int unsigned LEVEL_W = Y_W + 3;
@@ -140,14 +141,19 @@ module sol_itr #(
   logic                     aided_run;
 
   assign acquiring_done = acquiring_q && !acquiring;
+  logic signed [F_W-1:0] freq_step;
+  logic signed [F_W-1:0] freq_preset;
+  logic                  solve_valid;
+  assign freq_step = acquiring && solve_valid ? freq_preset : freq;
   logic [PH_W+1:0] step_mult[LANES+2];
   logic            epoch;
 
   // Step multiples for the next block
+  // Block J takes the preset frequency in the clock in which the register loads it.
   always_ff @(posedge clk) begin
     logic signed [PH_W+1:0] step_now;
     step_now = (PH_W + 2)'({1'b0, set_in.step});
-    if (!acq_begin) step_now = step_now + (PH_W + 2)'(freq >>> F_DROP);
+    if (!acq_begin) step_now = step_now + (PH_W + 2)'(freq_step >>> F_DROP);
     for (int i = 0; i < LANES + 2; i++) step_mult[i] <= (PH_W + 2)'(i) * step_now;
   end
 
@@ -276,9 +282,9 @@ module sol_itr #(
           mu1[i]   <= MU_W'(lane_pos[i] >>> (PH_FRAC - MU_W));
           side.quarter[i] = index[1:0];
           side.aided[i] = nco_aided && index < (IDX_W + 1)'(AIDED_END);
-          side.win1[i] = index < (IDX_W + 1)'(WIN_LEN);
+          side.win1[i] = index < (IDX_W + 1)'(WIN1_LEN);
           side.win2[i] = index >= (IDX_W + 1)'(WIN2_START) && index <= (IDX_W + 1)'(WIN2_END);
-          if (index == (IDX_W + 1)'(WIN_LEN - 1)) side.end1 = 1'b1;
+          if (index == (IDX_W + 1)'(WIN1_LEN - 1)) side.end1 = 1'b1;
           if (index == (IDX_W + 1)'(WIN2_END)) begin
             side.end2 = 1'b1;
             last_block <= nco_block;
@@ -565,17 +571,15 @@ module sol_itr #(
   );
 
   // Phase and drift of window 2
-  phase_t                   theta_target;
-  logic        [       1:0] turn_target;
-  logic        [       1:0] data_turn;
-  phase_t                   theta_first;
-  logic                     solve_valid;
-  phase_t                   phase_error;
-  phase_t                   drift;
-  logic                     jump_valid;
-  logic signed [KICK_W+8:0] jump_phase;
-  logic signed [DIST_W-1:0] jump_dist;
-  logic        [STEP_W-1:0] acq_step;
+  phase_t                         theta_target;
+  logic        [             1:0] turn_target;
+  logic        [             1:0] data_turn;
+  phase_t                         theta_first;
+  logic signed [      KICK_W+8:0] jump_phase;
+  logic signed [DIST_W+PHASE_W:0] jump_extra;
+  logic signed [        STEP_W:0] step_negated;
+  logic signed [      DIST_W-1:0] jump_dist;
+  logic        [      STEP_W-1:0] acq_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,14 +588,30 @@ module sol_itr #(
       data_turn    <= '0;
       theta_first  <= '0;
       solve_valid  <= 1'b0;
-      phase_error  <= '0;
-      drift        <= '0;
-      jump_valid   <= 1'b0;
       jump_phase   <= '0;
+      jump_extra   <= '0;
+      freq_preset  <= '0;
+      step_negated <= '0;
       jump_dist    <= '0;
       acq_step     <= '0;
     end else begin
-      if (acq_begin) acq_step <= set_in.step;
+      logic signed [   IDX_W+1:0] blocks;
+      phase_t                     phase_error;
+      phase_t                     drift;
+      logic signed [F_W+STEP_W:0] preset;
+      if (acq_begin) begin
+        acq_step     <= set_in.step;
+        step_negated <= -(STEP_W + 1)'({1'b0, set_in.step});
+      end
+
+      // Track the distance from window 2 to block J while the windows fill
+      blocks = (IDX_W + 2)'(last_block) - (IDX_W + 2)'(mark_block) + (IDX_W + 2)'(JUMP_DELAY);
+      jump_dist <= (DIST_W'(blocks) <<< (PH_FRAC + 2)) + DIST_W'({1'b0, acq_step})
+          - DIST_W'({1'b0, mark_pos});
+
+      // Form the products of the correction as the angle of window 2 arrives
+      // The rounding constants ride in the products, and the frequency preset uses -step, because
+      // -((x + 64) >> 7) equals (-x + 63) >> 7.
       solve_valid <= 1'b0;
       if (angle_valid && !acq_begin) begin
         if (angle_tag == 2'(TAG_R)) begin
@@ -600,19 +620,20 @@ module sol_itr #(
         end
         if (angle_tag == 2'(TAG_W1)) theta_first <= PHASE_W'(angle_theta);
         if (angle_tag == 2'(TAG_W2)) begin
+          phase_error = PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
+          drift = PHASE_W'(angle_theta) - theta_first;
           solve_valid <= 1'b1;
-          phase_error <= PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
-          drift <= PHASE_W'(angle_theta) - theta_first;
+          jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step})
+              + (KICK_W + 9)'(1 << 9);
+          jump_extra <= (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist)
+              + (DIST_W + PHASE_W + 1)'(1 << (EXTRA_SHIFT - 1));
+          preset = ((F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'(step_negated)
+              + (F_W + STEP_W + 1)'((1 << (FREQ_SHIFT - 1)) - 1)) >>> FREQ_SHIFT;
+          if (preset > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(F_LIMIT);
+          else if (preset < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(-F_LIMIT);
+          else freq_preset <= F_W'(preset);
           data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
         end
-      end
-      jump_valid <= solve_valid && !acq_begin;
-      if (solve_valid) begin
-        logic signed [IDX_W+1:0] blocks;
-        blocks = (IDX_W + 2)'(last_block) - (IDX_W + 2)'(mark_block) + (IDX_W + 2)'(JUMP_DELAY);
-        jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step});
-        jump_dist <= (DIST_W'(blocks) <<< (PH_FRAC + 2)) + DIST_W'({1'b0, acq_step})
-            - DIST_W'({1'b0, mark_pos});
       end
     end
   end
@@ -624,23 +645,12 @@ module sol_itr #(
   // verilator lint_on UNUSEDSIGNAL
   assign set_loop = set_in;
 
-  logic signed [F_W-1:0] freq_preset;
   logic signed [KICK_W-1:0] jump_kick;
 
   always_comb begin
-    logic signed [F_W+STEP_W:0] product;
-    logic signed [F_W+STEP_W:0] rounded;
-    logic signed [DIST_W+PHASE_W:0] extrapolated;
     logic signed [KICK_W+8:0] correction;
     logic signed [KICK_W+8:0] half;
-    product = (F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'({1'b0, acq_step});
-    rounded = -((product + (1 << (FREQ_SHIFT - 1))) >>> FREQ_SHIFT);
-    if (rounded > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset = F_W'(F_LIMIT);
-    else if (rounded < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset = F_W'(-F_LIMIT);
-    else freq_preset = F_W'(rounded);
-    extrapolated = (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist);
-    correction = ((jump_phase + (1 << 9)) >>> 10)
-        + (KICK_W + 9)'((extrapolated + (1 << (EXTRA_SHIFT - 1))) >>> EXTRA_SHIFT);
+    correction = (jump_phase >>> 10) + (KICK_W + 9)'(jump_extra >>> EXTRA_SHIFT);
     half = (KICK_W + 9)'({1'b0, acq_step}) >>> 1;
     jump_shift = 2'd0;
     if (correction > half) begin
@@ -676,8 +686,8 @@ module sol_itr #(
         acquiring <= 1'b1;
       end else if (acquiring) begin
         kick <= '0;
-        if (solve_valid) freq <= freq_preset;
-        if (jump_valid) begin
+        if (solve_valid) begin
+          freq      <= freq_preset;
           kick      <= jump_kick;
           seed_turn <= data_turn + jump_shift;
           acquiring <= 1'b0;

@@ -45,10 +45,10 @@ module sol_itr_angle #(
 
   localparam recip_table_t RECIP = recip_table();
 
-  logic [4:0]            valid;
+  logic [3:0]            valid;
   logic [1:0]            fold_turn;
-  logic [4:0][TAG_W-1:0] tag;
-  logic [4:0][      1:0] turn;
+  logic [3:0][TAG_W-1:0] tag;
+  logic [3:0][      1:0] turn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,9 +56,9 @@ module sol_itr_angle #(
       tag   <= '0;
       turn  <= '0;
     end else begin
-      valid <= flush ? '0 : {valid[3:0], in_valid};
-      tag   <= {tag[3:0], in_tag};
-      turn  <= {turn[3:0], fold_turn};
+      valid <= flush ? '0 : {valid[2:0], in_valid};
+      tag   <= {tag[2:0], in_tag};
+      turn  <= {turn[2:0], fold_turn};
     end
   end
 
@@ -68,27 +68,20 @@ module sol_itr_angle #(
   logic            fold_neg;
 
   always_comb begin
-    logic [IN_W-1:0] mag_re;
-    logic [IN_W-1:0] mag_im;
-    mag_re = re[IN_W-1] ? IN_W'(-re) : IN_W'(re);
-    mag_im = im[IN_W-1] ? IN_W'(-im) : IN_W'(im);
-    if (mag_re >= mag_im) fold_turn = re[IN_W-1] ? 2'd2 : 2'd0;
-    else fold_turn = im[IN_W-1] ? 2'd3 : 2'd1;
-  end
-
-  always_ff @(posedge clk) begin
     logic [IN_W-1:0] abs_re;
     logic [IN_W-1:0] abs_im;
     abs_re = re[IN_W-1] ? IN_W'(-re) : IN_W'(re);
     abs_im = im[IN_W-1] ? IN_W'(-im) : IN_W'(im);
     if (abs_re >= abs_im) begin
-      fold_a   <= abs_re;
-      fold_b   <= abs_im;
-      fold_neg <= re[IN_W-1] ? !im[IN_W-1] && im != '0 : im[IN_W-1];
+      fold_turn = re[IN_W-1] ? 2'd2 : 2'd0;
+      fold_a = abs_re;
+      fold_b = abs_im;
+      fold_neg = re[IN_W-1] ? !im[IN_W-1] && im != '0 : im[IN_W-1];
     end else begin
-      fold_a   <= abs_im;
-      fold_b   <= abs_re;
-      fold_neg <= im[IN_W-1] ? re[IN_W-1] : !re[IN_W-1] && re != '0;
+      fold_turn = im[IN_W-1] ? 2'd3 : 2'd1;
+      fold_a = abs_im;
+      fold_b = abs_re;
+      fold_neg = im[IN_W-1] ? re[IN_W-1] : !re[IN_W-1] && re != '0;
     end
   end
 
@@ -153,8 +146,8 @@ module sol_itr_angle #(
     theta <= curve_neg ? -$signed(magnitude) : $signed(magnitude);
   end
 
-  assign out_valid = valid[4];
-  assign out_tag   = tag[4];
-  assign quadrant  = turn[4];
+  assign out_valid = valid[3];
+  assign out_tag   = tag[3];
+  assign quadrant  = turn[3];
 
 endmodule

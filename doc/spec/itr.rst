@@ -322,18 +322,21 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   12 of 16         134 bits           0.0098 bit
-0.5    +0.5 %   14 of 16         126 bits           0.0119 bit
-0.94   -0.5 %   11 of 16         173 bits           0.0142 bit
-0.94   +0.5 %   8 of 16          181 bits           0.0169 bit
+0.5    -0.5 %   13 of 16         120 bits           0.0093 bit
+0.5    +0.5 %   15 of 16         103 bits           0.0109 bit
+0.94   -0.5 %   13 of 16         177 bits           0.0144 bit
+0.94   +0.5 %   12 of 16         165 bits           0.0173 bit
 =====  =======  ===============  =================  ==============
 
 The RMS target is met in every run, and no decision from bit 128 on is wrong.
-The acquisition target is met in 45 of the 64 runs. A run that meets it
-acquires at block ``J``, which is bit 74 at a ratio of 0.5 and bit 98 at 0.94.
-In the late runs the kick of block ``J`` leaves more than 0.05 bit of phase
-error, and the loop then takes tens of bits to remove it. The error of the
-kick comes from the noise of the two 16-bit phase estimates (about 0.01 bit
-each), extrapolated from the centre of window 2 to block ``J``, which lies 34
-bits later at 0.5 and 58 bits later at 0.94 because of the 14 clocks between
-bit 47 and block ``J``.
+The acquisition target is met in 53 of the 64 runs. A run that meets it
+acquires at block ``J``, which is bit 76 at a ratio of 0.5 and bit 98 at 0.94.
+In the late runs the phase error leaves the 0.05 bit band after block ``J``
+and returns within about 80 bits. Two errors add up there. The kick carries
+the noise of the two phase estimates, extrapolated from the centre of window 2
+to block ``J`` (about 30 bits at 0.5 and 52 bits at 0.94). The frequency
+preset carries the noise of their difference, and the phase error integrates
+it over the nine clocks of loop latency before the loop can respond. Window 2
+cannot end later at a ratio of 0.94, because block ``J`` must stay within 100
+bits, so a larger margin needs less latency from bit 53 to block ``J`` or a
+higher preamble SNR than that of the test.

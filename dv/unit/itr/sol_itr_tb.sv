@@ -15,6 +15,8 @@ module sol_itr_tb;
   localparam int unsigned DECIDED_FROM = 128;
   localparam int unsigned FORCE_BIT = 600;
   localparam int unsigned RECOVER_BITS = 8;
+  localparam int unsigned JUMP_BLOCKS = 12;
+  localparam int unsigned IDX_W = 8;
   localparam int unsigned NCO_DELAY = 7;
   localparam int unsigned MARKER_DELAY = 13;
   localparam int unsigned PULSE_SPAN = 10;
@@ -306,6 +308,12 @@ module sol_itr_tb;
 
       // Phase error of every bit the NCO places
       if (u_itr.nco_first) counting = 1'b1;
+
+      // The kick must reach the block that the distance to window 2 was computed for
+      if (u_itr.acquiring_done) begin
+        check(u_itr.nco_block == u_itr.last_block + IDX_W'(JUMP_BLOCKS), $sformatf(
+              "kick on block %0d, window 2 ended in block %0d", u_itr.nco_block, u_itr.last_block));
+      end
       if (counting) begin
         for (int i = 0; i < int'(u_itr.nco_count); i++) begin
           real instant;
