@@ -20,6 +20,8 @@ CASES = os.path.join(ROOT, "dv", "tests", "cases")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 TB_LIST = [os.path.join("dv", "tb", "tb.f")]
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
+BIT_ERRORS = re.compile(r"^bit errors of track (\d+): (\d+) in (\d+) bits over (\d+) data messages, "
+                        r"limit (\d+) \((\w+)\)", re.MULTILINE)
 
 
 def test(name, case, seed=1, build=None, plusargs=""):
@@ -55,6 +57,14 @@ DEFAULT_SUITE = [
     test("two_pass_w2", "two_pass.yaml", seed=12, build=dict(WINDOWS=2)),
     test("two_pass_w7", "two_pass.yaml", seed=13, build=dict(WINDOWS=7)),
     test("two_pass_w8", "two_pass.yaml", seed=14),
+    test("eq_fast", "eq_fast.yaml", seed=15),
+    test("fe_loops", "fe_loops.yaml", seed=30),
+    test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
+    test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
+    test("acq_050_minus", "acq_050_minus.yaml", seed=33),
+    test("acq_050_plus", "acq_050_plus.yaml", seed=34),
+    test("acq_094_minus", "acq_094_minus.yaml", seed=35),
+    test("acq_094_plus", "acq_094_plus.yaml", seed=36),
 ]
 
 LONG_SUITE = [
@@ -155,9 +165,16 @@ def run_one(entry, build_root, use_verilator):
         text = handle.read()
     found = RESULT.findall(text)
     passed, failed = (int(found[-1][0]), int(found[-1][1])) if found else (0, 0)
-    ok = done.returncode == 0 and bool(found) and failed == 0
+    # Report the hard-decision errors of every track, which a run without them fails
+    tracks = BIT_ERRORS.findall(text)
+    ok = done.returncode == 0 and bool(found) and failed == 0 and bool(tracks)
+    if tracks:
+        counts = "/".join(track[1] for track in tracks)
+        bit_detail = f"bit errors {counts} per track (limit {tracks[0][4]}, {tracks[0][5]})"
+    else:
+        bit_detail = "no bit-error count"
     if found:
-        detail = f"{passed} checks passed, {failed} failed"
+        detail = f"{passed} checks passed, {failed} failed, {bit_detail}"
     else:
         errors = [line for line in text.splitlines() if "error" in line.lower()]
         detail = "no result line" + (f" ({errors[0].strip()})" if errors else "")
@@ -172,6 +189,8 @@ def main():
     parser.add_argument("--boundary", action="store_true",
                         help="also compare the row and column outputs inside the design with the model")
     parser.add_argument("--tb-list", help="file list of the testbench and design, relative to the top")
+    parser.add_argument("--build", action="append", default=[], metavar="KEY=VALUE",
+                        help="set a build parameter of every test, over the test's own")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", "--jobs", type=int, default=0,
                         help="compile jobs for each Verilator build, 0 for every core")
@@ -190,6 +209,9 @@ def main():
         return 1
     if args.only:
         suite = [entry for entry in suite if entry["name"] in args.only]
+    if args.build:
+        overrides = {key: int(value) for key, _, value in (item.partition("=") for item in args.build)}
+        suite = [dict(entry, build=dict(entry["build"], **overrides)) for entry in suite]
     issues = known_issues()
     build_root = os.path.join(args.build_dir, "verilator" if args.verilator else "sim")
     os.makedirs(build_root, exist_ok=True)
