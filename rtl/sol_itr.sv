@@ -541,11 +541,12 @@ module sol_itr #(
     angle_re = target_re;
     angle_im = target_im;
     angle_in_tag = 2'(TAG_R);
-    if (done1) begin
+    // A window that completes as a restart loads the target belongs to the old acquisition
+    if (!target_load && done1) begin
       angle_re = acc_i[0];
       angle_im = acc_q[0];
       angle_in_tag = 2'(TAG_W1);
-    end else if (done2) begin
+    end else if (!target_load && done2) begin
       angle_re = acc_i[1];
       angle_im = acc_q[1];
       angle_in_tag = 2'(TAG_W2);

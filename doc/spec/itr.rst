@@ -307,6 +307,12 @@ within 0.05 bit. A wrong symbol in the history makes the next decision wrong
 only when the data alternates there, so an error burst ends at the first pair
 of equal symbols.
 
+A last run at 0.94 and +0.5 % acquires first on a bank with another target
+and restarts on a second sector pulse timed so that the new start marker
+reaches the unit in the clock in which window 1 of the first acquisition
+completes. The restarted acquisition must use the new bank's target, and its
+RMS phase error and decisions must meet the limits above.
+
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
 clocks the NCO phase must stay known and below ``4 * 2^16``, and every output

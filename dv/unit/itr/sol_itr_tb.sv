@@ -16,6 +16,9 @@ module sol_itr_tb;
   localparam int unsigned FORCE_BIT = 600;
   localparam int unsigned RECOVER_BITS = 8;
   localparam int unsigned JUMP_BLOCKS = 12;
+  localparam int unsigned RESTART_PHASE = 3;
+  localparam int OTHER_H0 = 8;
+  localparam int OTHER_H2 = 24;
   localparam int unsigned IDX_W = 8;
   localparam int unsigned NCO_DELAY = 7;
   localparam int unsigned MARKER_DELAY = 13;
@@ -262,12 +265,14 @@ module sol_itr_tb;
 
   // One acquisition run
   task automatic run(real ratio, real offset, int phase_step, int kp, int ki, bit disturb,
-                     output int acquired, output real rms, output int wrong);
+                     int restart_at, output int acquired, output real rms, output int wrong,
+                     output int window_end, output int begin_delay);
     real errors[$];
     bit truth[$];
     bit decisions[$];
     bit sending;
     int forced_at;
+    bit collided;
     int bit_number;
     int markers;
     int falls;
@@ -278,11 +283,22 @@ module sol_itr_tb;
     int square_count;
 
     configure(ratio, kp, ki);
+
+    // Acquire first on bank 0 with another target, so that a restart must load bank 1's target
+    if (restart_at > 0) begin
+      itr_set[0].acq_enable = 1'b1;
+      itr_set[0].nominal[0] = 8'(OTHER_H0);
+      itr_set[0].nominal[2] = 8'(OTHER_H2);
+    end
     bit_period = (1.0 / ratio) * (1.0 + offset);
     symbols.delete();
     jitters.delete();
     first_centre = phase_step * bit_period / PHASES - 40.0 * bit_period;
-    data_from = int'((4.0 * PULSE_CLOCK - first_centre) / bit_period) + PREAMBLE_AFTER;
+    data_from = int'((4.0 * (restart_at > 0 ? restart_at : PULSE_CLOCK) - first_centre) / bit_period)
+        + PREAMBLE_AFTER;
+    window_end = -1;
+    begin_delay = -1;
+    collided = 1'b0;
     sector_pulse = 1'b0;
     read_gate = 1'b0;
     start_bank = 1'b0;
@@ -302,12 +318,23 @@ module sol_itr_tb;
     while (bit_number < RUN_BITS && clocks < WATCHDOG) begin
       @(negedge clk);
       clocks++;
-      sector_pulse = cycle == PULSE_CLOCK;
-      start_bank   = sector_pulse;
+      sector_pulse = cycle == PULSE_CLOCK || (restart_at > 0 && cycle == restart_at);
+      start_bank   = sector_pulse && (restart_at == 0 || cycle == restart_at);
       if (cycle == PULSE_CLOCK + FALL_AFTER) read_gate = 1'b0;
 
-      // Phase error of every bit the NCO places
-      if (u_itr.nco_first) counting = 1'b1;
+      // Note when window 1 completes and when a restart loads the target in that clock
+      if (begin_delay < 0 && u_itr.acq_begin) begin_delay = cycle - PULSE_CLOCK;
+      if (window_end < 0 && u_itr.side5.end1 && u_itr.side5.epoch == u_itr.epoch)
+        window_end = cycle;
+      if (u_itr.target_load && u_itr.done1) collided = 1'b1;
+
+      // Phase error of every bit the NCO places, from the last acquisition on
+      if (u_itr.nco_first) begin
+        counting = 1'b1;
+        errors.delete();
+        truth.delete();
+        bit_number = 0;
+      end
 
       // The kick must reach the block that the distance to window 2 was computed for
       if (u_itr.acquiring_done) begin
@@ -327,7 +354,10 @@ module sol_itr_tb;
       end
 
       // Decisions, one bit behind the NCO from the start marker's lane on
-      if (bits.start[0] && markers == 0) sending = 1'b1;
+      if (bits.start[0]) begin
+        sending = 1'b1;
+        decisions.delete();
+      end
       if (sending) begin
         for (int i = 0; i < int'(bits.count); i++) decisions.push_back(bits.dec[i]);
       end
@@ -354,15 +384,18 @@ module sol_itr_tb;
       end
       if (bits.start != '0) begin
         markers++;
-        check(bits.start == 4'b0001 && cycle == PULSE_CLOCK + MARKER_DELAY, $sformatf(
-              "start marker at cycle %0d lanes %b", cycle - 1, bits.start));
-        check(bits.bank == 1'b1, "start marker without its bank");
+        check(
+            bits.start == 4'b0001 && (cycle == PULSE_CLOCK + MARKER_DELAY ||
+                                        cycle == restart_at + MARKER_DELAY),
+            $sformatf("start marker at cycle %0d lanes %b", cycle - 1, bits.start));
+        check(bits.bank == (restart_at == 0 || markers == 2), "start marker without its bank");
       end
       if (bits.fall != '0) falls++;
       if (counting) total_bits += int'(bits.count);
     end
     check(clocks < WATCHDOG, "watchdog expired");
-    check(markers == 1, $sformatf("%0d start markers", markers));
+    check(markers == (restart_at > 0 ? 2 : 1), $sformatf("%0d start markers", markers));
+    if (restart_at > 0) check(collided, "the restart missed the end of window 1");
     check(falls == 1, $sformatf("%0d fall markers", falls));
 
     acquired = 0;
@@ -401,6 +434,7 @@ module sol_itr_tb;
     int worst_acquired;
     real worst_rms;
     int acquired_runs;
+    int restart_at;
 
     passed = 0;
     failed = 0;
@@ -418,7 +452,11 @@ module sol_itr_tb;
           int  acquired;
           real rms;
           int  wrong;
-          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], p == 0, acquired, rms, wrong);
+          int  window_end;
+          int  begin_delay;
+          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], p == 0, 0, acquired, rms, wrong,
+              window_end, begin_delay);
+          if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
               "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions",
               ratios[r], offsets[o], p, acquired, rms, wrong);
@@ -433,6 +471,22 @@ module sol_itr_tb;
     $display(
         "%0d of 64 runs acquired within %0d bits, worst acquisition %0d bits, worst rms %0.4f bit",
         acquired_runs, ACQ_LIMIT, worst_acquired, worst_rms);
+
+    // Restart acquisition in the clock in which window 1 of the first one completes
+    // The NCO runs open loop until block J, so the same run meets window 1 at the same clock again.
+    begin
+      int  acquired;
+      real rms;
+      int  wrong;
+      int  window_end;
+      int  begin_delay;
+      $display("restart: second sector pulse at cycle %0d", restart_at);
+      run(0.94, 0.005, RESTART_PHASE, kp_shifts[1], ki_shifts[1], 1'b0, restart_at, acquired, rms,
+          wrong, window_end, begin_delay);
+      $display("restart: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions", acquired, rms,
+               wrong);
+      check(rms < RMS_LIMIT, $sformatf("restart: steady-state rms %0.4f bit", rms));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
