@@ -576,6 +576,29 @@ def test_chan_bit_times():
     assert np.allclose(times[1] - times[0], 10.0 / result["bits_per_sample"])
 
 
+def test_chan_baseline_gain_and_slip():
+    c = chan.Channel(readers=2, tracks=1, snr_db=None, rate=0.75)
+    sectors = [chan.Sector(n=512), chan.Sector(n=512)]
+    plain = chan.generate(c, sectors, seed=5, keep_analog=True)
+    c.baseline = 2.0
+    offset = chan.generate(c, sectors, seed=5, keep_analog=True)
+    assert np.allclose(offset["analog"] - plain["analog"], 2.0)
+
+    # A 6.02 dB gain error doubles the second sector from its preamble on
+    c.baseline = 0.0
+    louder = chan.generate(c, [chan.Sector(n=512), chan.Sector(n=512, gain_db=20 * np.log10(2.0))], seed=5,
+                           keep_analog=True)
+    start = int(np.ceil((plain["sectors"][1]["data_start"] - 16 - 256 + 2) / plain["bits_per_sample"]))
+    assert np.allclose(louder["analog"][:, start:start + 400], 2 * plain["analog"][:, start:start + 400])
+    assert np.allclose(louder["analog"][:, :100], plain["analog"][:, :100])
+
+    # A write splice moves the sector's bits and its formatter timing by the slip
+    slipped = chan.generate(c, [chan.Sector(n=512), chan.Sector(n=512, slip=0.5)], seed=5)
+    shift = slipped["sectors"][1]["bit_time"] - plain["sectors"][1]["bit_time"]
+    assert np.allclose(shift, 0.5 / plain["bits_per_sample"])
+    assert np.array_equal(slipped["sectors"][0]["bit_time"], plain["sectors"][0]["bit_time"])
+
+
 # Whole sample path
 def path_case(rate=0.9375, offset=0.0, skew=(0, 20, 40), n_bits=1024, snr=30.0, seed=3):
     c = chan.Channel(readers=len(skew), tracks=3, skew=list(skew), snr_db=snr, rate=rate,
