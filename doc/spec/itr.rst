@@ -3,7 +3,8 @@ Timing recovery (sol_itr)
 
 Each reader has one ``sol_itr``. It resamples the front end's output at the
 bit rate with an NCO and four cubic Farrow interpolators, takes tentative
-decisions one bit late against a 3-tap nominal target, and closes a
+decisions one bit late from two samples against a 3-tap nominal target, and
+closes a
 second-order loop on a Mueller-Muller timing error detector. At the start of a
 sector it acquires phase and frequency feed-forward from two DFT estimates on
 the 2T preamble, so the closed loop only has to track. Until the sync mark can
@@ -116,13 +117,14 @@ of ``x[0]`` and ``x[1]``.
 Slicer and loop error
 ---------------------
 
-The slicer decides each bit from the sample of the bit after it. With
-``h1 > h0``, the sample ``y[n] = h0*a[n] + h1*a[n-1] + h2*a[n-2]`` has the
-sign of ``h1*a[n-1]`` once ``h2*a[n-2]`` is removed, whatever ``a[n]`` is, so
-a wrong symbol in the history cannot hold the slicer in a shifted state on
-the preamble or on data. Every nominal target in use has ``h1 > h0``. The
-rules below define the decisions for any target, but they are reliable only
-under that condition.
+The slicer decides each bit from its own sample and the sample of the bit
+after it. Once the two symbols before it are known, the two samples without
+their known parts are ``h0*a[n-1]`` and ``h0*a[n] + h1*a[n-1]``, and their sum
+``(h0 + h1)*a[n-1] + h0*a[n]`` has the sign of ``a[n-1]`` whatever ``a[n]``
+is, with a margin of ``h1``. Every nominal target in use has ``h1 > 0``. A
+wrong symbol in the history makes the next decision wrong only where the two
+symbols before that bit differ, so the slicer cannot hold a state one bit off
+on the preamble or on data.
 
 The slicer handles the bits in lane order across blocks and keeps this state:
 
@@ -141,8 +143,8 @@ pending bit ``n - 1`` is decided and sent:
 1. If bit ``n`` is aided (see Acquisition), ``s1`` and ``s2`` are replaced by
    ``P(n - 2 + o)`` and ``P(n - 3 + o)`` and the symbol is
    ``a = P(n - 1 + o)``.
-2. Otherwise ``v = y - h2*s1`` and the decision is ``dec = (v >= 0)``, with
-   symbol ``a = 2*dec - 1``.
+2. Otherwise ``v = (y - h2*s1) + (yp - h1*s1 - h2*s2)`` and the decision is
+   ``dec = (v >= 0)``, with symbol ``a = 2*dec - 1``.
 3. ``level = sat(h0*a + h1*s1 + h2*s2, Y_W)`` and
    ``err = sat(yp - level, ERR_W)``.
 4. The lane of bit ``n`` carries ``yp``, ``dec`` (``a = 1``), ``ep``,
@@ -303,9 +305,8 @@ The RMS phase error from bit 400 on must stay under 0.02 bit. Every decision on
 In one run of every ratio and offset the test forces the slicer's two history
 symbols to those of the bit before, at bit 600 of the acquisition. The decisions must
 be correct again within 8 bits and stay correct, and the phase error must stay
-within 0.05 bit. A wrong symbol in the history makes the next decision wrong
-only when the data alternates there, so an error burst ends at the first pair
-of equal symbols.
+within 0.05 bit. An error burst ends at the first bit whose symbol equals
+that of the bit before it.
 
 A last run at 0.94 and +0.5 % acquires first on a bank with another target
 and restarts on a second sector pulse timed so that the new start marker
