@@ -214,7 +214,7 @@ class FloatTimingRecovery:
                 self.s2 = preamble_symbol(number - 3 + self.offset)
                 a = preamble_symbol(number - 1 + self.offset)
             else:
-                a = 1 if y - h2 * self.s1 >= 0 else -1
+                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
             level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
             err = self.pending_y - level
             usable = tracked and not self.pending_erase

@@ -177,7 +177,7 @@ class TimingRecovery:
                 self.s2 = preamble_symbol(number - 3 + self.offset)
                 a = preamble_symbol(number - 1 + self.offset)
             else:
-                a = 1 if y - h2 * self.s1 >= 0 else -1
+                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
             level = sat_int(h0 * a + h1 * self.s1 + h2 * self.s2, Y_W)
             err = sat_int(self.pending_y - level, ERR_W)
             usable = tracked and not self.pending_erase

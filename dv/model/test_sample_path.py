@@ -137,20 +137,26 @@ def test_nco_acquisition_kick_slips_and_aids():
     timer.number = 127
     bits, _ = timer.block(10, [0] * 7, [False] * 7, False, False, settings)
     assert bits[0]["dec"] == (1 if (127 - 1 + 2) % 4 < 2 else 0)
-    # The slicer then decides alone, and a zero sample leaves v = -h2 * s1
+    # The slicer then decides alone, and zero samples leave v = -(h1 + 2 h2) * s1 - h2 * s2
     s1 = 2 * bits[0]["dec"] - 1
+    s2 = 1 if (127 - 2 + 2) % 4 < 2 else -1
     for bit in bits[1:]:
-        assert bit["dec"] == (s1 < 0)
-        s1 = 2 * bit["dec"] - 1
+        assert bit["dec"] == (-(40 + 2 * 20) * s1 - 20 * s2 >= 0)
+        s2, s1 = s1, 2 * bit["dec"] - 1
 
 
-def test_slicer_decides_from_next_sample():
-    # With h1 > h0 the sample of bit n carries the sign of bit n - 1
+def test_slicer_decides_from_two_samples():
+    # The samples of bits n - 1 and n together carry the sign of bit n - 1
     timer = TimingRecovery()
     settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16])
     rng = np.random.default_rng(4)
     symbols = [-1, -1] + list(2 * rng.integers(0, 2, 40) - 1)
     ideal = [16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] for n in range(2, len(symbols))]
+
+    # Pull down the samples of bits n with a[n] = -1 after a[n - 1] = +1, which a one-sample slicer gets wrong
+    for j in range(2, len(ideal)):
+        if symbols[j + 2] < 0 < symbols[j + 1]:
+            ideal[j] -= 20
     samples = [0] + ideal + [0, 0]
     decided = []
     for c in range(len(ideal) // 4):
