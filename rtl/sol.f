@@ -30,6 +30,7 @@ rtl/sol_itc_sums.sv
 rtl/sol_itc_msg.sv
 rtl/sol_itc_verdict.sv
 rtl/sol_itc.sv
+rtl/sol_fifo.sv
 rtl/sol_llr.sv
 rtl/sol_regs.sv
 rtl/sol_top.sv

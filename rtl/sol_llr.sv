@@ -40,7 +40,6 @@ module sol_llr
   // Two places beyond the responses in flight keep one beat per clock, because the credit
   // check uses the registered FIFO count and not the pop of the same clock.
   localparam int unsigned SKID_DEPTH = OUT_LAT + 2;
-  localparam int unsigned SKID_PTR_W = $clog2(SKID_DEPTH);
   localparam int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned PENDING_W = 2;
 
@@ -80,10 +79,12 @@ module sol_llr
 
   // Response tracking and skid FIFO
   meta_t                                     meta_q          [   OUT_LAT];
-  beat_t                                     skid_q          [SKID_DEPTH];
-  logic      [SKID_PTR_W-1:0]                skid_rd_q;
-  logic      [SKID_PTR_W-1:0]                skid_wr_q;
-  logic      [SKID_CNT_W-1:0]                skid_count_q;
+  logic      [SKID_CNT_W-1:0]                skid_count;
+  logic                                      skid_empty;
+  // Only the FIFO's own assertions use the full flag, because the request credit keeps room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      skid_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [SKID_CNT_W-1:0]                in_flight;
   logic                                      push;
   logic                                      pop;
@@ -124,7 +125,7 @@ module sol_llr
     for (int i = 0; i < OUT_LAT; i++) in_flight = in_flight + SKID_CNT_W'(meta_q[i].valid);
   end
 
-  assign issue = active_q && (skid_count_q + in_flight < SKID_CNT_W'(SKID_DEPTH));
+  assign issue = active_q && (skid_count + in_flight < SKID_CNT_W'(SKID_DEPTH));
   assign last_request = one_beat_q || (next_beat_q == beats_q - 1'b1);
   assign send_ready = !active_q || (issue && last_request);
   assign take = send.valid && send_ready;
@@ -182,27 +183,24 @@ module sol_llr
 
   assign push = meta_q[OUT_LAT-1].valid;
   assign pop  = llr_tvalid && llr_tready;
-  assign head = skid_q[skid_rd_q];
 
-  always_ff @(posedge clk) begin
-    if (push) skid_q[skid_wr_q] <= arriving;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_rd_q <= '0;
-      skid_wr_q <= '0;
-      skid_count_q <= '0;
-    end else begin
-      if (push) skid_wr_q <= (skid_wr_q == SKID_PTR_W'(SKID_DEPTH - 1)) ? '0 : skid_wr_q + 1'b1;
-      if (pop) skid_rd_q <= (skid_rd_q == SKID_PTR_W'(SKID_DEPTH - 1)) ? '0 : skid_rd_q + 1'b1;
-      if (push && !pop) skid_count_q <= skid_count_q + 1'b1;
-      else if (pop && !push) skid_count_q <= skid_count_q - 1'b1;
-    end
-  end
+  sol_fifo #(
+      .DEPTH (SKID_DEPTH),
+      .data_t(beat_t)
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(arriving),
+      .pop      (pop),
+      .head     (head),
+      .count    (skid_count),
+      .empty    (skid_empty),
+      .full     (skid_full)
+  );
 
   // Drive the LLR stream from the FIFO head
-  assign llr_tvalid = (skid_count_q != '0);
+  assign llr_tvalid = !skid_empty;
   assign llr_tdata  = head.data;
   assign llr_tuser  = head.user;
   assign llr_tlast  = head.last;
@@ -353,9 +351,6 @@ module sol_llr
   // Check the response timing and the FIFO
   assert property (@(posedge clk) disable iff (!rst_n)
       out_rsp.valid == (meta_q[OUT_LAT-1].valid && meta_q[OUT_LAT-1].fetch));
-  assert property (@(posedge clk) disable iff (!rst_n) skid_count_q <= SKID_CNT_W'(SKID_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push && !pop |-> skid_count_q < SKID_CNT_W'(SKID_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n) take && !send.one_beat |-> send.beats != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       stage2_valid_q && stage2_q.first |-> $onehot0(

@@ -96,7 +96,6 @@ module sol_regs
 
   // Statistics queue
   localparam int unsigned STAT_DEPTH = 4;
-  localparam int unsigned STAT_PTR_W = $clog2(STAT_DEPTH);
   localparam int unsigned STAT_LEVEL_W = $clog2(STAT_DEPTH + 1);
   localparam int unsigned SKEW_BYTES = 4;
 
@@ -179,10 +178,8 @@ module sol_regs
   logic  [          DW-1:0]                              overruns_q;
   logic  [          DW-1:0]                              verdicts_q;
   logic  [          DW-1:0]                              drops_q;
-  stat_t                                                 stat_mem      [STAT_DEPTH];
-  logic  [  STAT_PTR_W-1:0]                              stat_rd_q;
-  logic  [  STAT_PTR_W-1:0]                              stat_wr_q;
-  logic  [STAT_LEVEL_W-1:0]                              stat_level_q;
+  stat_t                                                 stat_fifo_head;
+  logic  [STAT_LEVEL_W-1:0]                              stat_level;
 
   logic  [          AW-1:0]                              addr;
   logic                                                  access;
@@ -264,7 +261,7 @@ module sol_regs
       OVERRUNS: read_data = overruns_q;
       VERDICTS: read_data = verdicts_q;
       STAT_DROPS: read_data = drops_q;
-      STAT_LEVEL: read_data[STAT_LEVEL_W-1:0] = stat_level_q;
+      STAT_LEVEL: read_data[STAT_LEVEL_W-1:0] = stat_level;
       STAT_INFO: begin
         read_data[7:0] = stat_head.tag;
         read_data[15:8] = stat_head.flags;
@@ -496,28 +493,24 @@ module sol_regs
   end
 
   // Keep the statistics queue
-  assign stat_empty = (stat_level_q == '0);
-  assign stat_full  = (stat_level_q == STAT_LEVEL_W'(STAT_DEPTH));
-  assign stat_push  = stat_valid && !stat_full;
-  assign stat_pop   = access && !pwrite && pop_q;
-  assign stat_head  = stat_empty ? '0 : stat_mem[stat_rd_q];
+  assign stat_push = stat_valid && !stat_full;
+  assign stat_pop  = access && !pwrite && pop_q;
+  assign stat_head = stat_empty ? '0 : stat_fifo_head;
 
-  always_ff @(posedge clk) begin
-    if (stat_push) stat_mem[stat_wr_q] <= stat;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stat_rd_q <= '0;
-      stat_wr_q <= '0;
-      stat_level_q <= '0;
-    end else begin
-      if (stat_push) stat_wr_q <= stat_wr_q + 1'b1;
-      if (stat_pop) stat_rd_q <= stat_rd_q + 1'b1;
-      if (stat_push && !stat_pop) stat_level_q <= stat_level_q + 1'b1;
-      else if (stat_pop && !stat_push) stat_level_q <= stat_level_q - 1'b1;
-    end
-  end
+  sol_fifo #(
+      .DEPTH (STAT_DEPTH),
+      .data_t(stat_t)
+  ) u_stat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (stat_push),
+      .push_data(stat),
+      .pop      (stat_pop),
+      .head     (stat_fifo_head),
+      .count    (stat_level),
+      .empty    (stat_empty),
+      .full     (stat_full)
+  );
 
   // Count events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -569,8 +562,6 @@ module sol_regs
   end
 
   // Check the queue and the bus
-  assert property (@(posedge clk) disable iff (!rst_n) stat_level_q <= STAT_LEVEL_W'(STAT_DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n) !(stat_pop && stat_empty));
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
   assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(capture));
   assert property (@(posedge clk) disable iff (!rst_n)

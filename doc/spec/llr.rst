@@ -46,8 +46,8 @@ It takes one place in the same request order and becomes a beat of zeros with
 TLAST set. Every beat carries the command's ``user`` as TUSER, and the last
 beat of a data message has TLAST set.
 
-Responses enter a four-entry FIFO whose head drives TVALID, TDATA, TUSER and
-TLAST. A beat requested in clock ``c`` can be on the stream in clock
+Responses enter a four-entry FIFO (``sol_fifo``, in flops) whose head drives
+TVALID, TDATA, TUSER and TLAST. A beat requested in clock ``c`` can be on the stream in clock
 ``c + OUT_LAT + 1`` at the earliest. With TREADY held high a message leaves at
 one beat per clock, and a command taken while the stream is idle puts its first
 beat on the stream four clocks later. ``sent`` is high in the clock after a beat
@@ -81,5 +81,6 @@ Assertions
 
 The unit checks that TVALID does not fall and TDATA, TUSER and TLAST do not
 change while a beat waits for TREADY, that no beat is offered or taken in reset,
-that every response arrives exactly ``OUT_LAT`` clocks after its request, and
-that the skid FIFO never overflows.
+and that every response arrives exactly ``OUT_LAT`` clocks after its request.
+``sol_fifo`` checks that it is never pushed while full or popped while empty,
+and that its count agrees with its pointers.

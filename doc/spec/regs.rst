@@ -55,7 +55,8 @@ Statistics queue
 ----------------
 
 The queue is a four-entry FIFO of ``sol_stat_t`` records with a read pointer,
-a write pointer and a level. In a clock with ``stat_valid`` high the record is
+a write pointer and a level, built from the same ``sol_fifo`` as the skid FIFO
+of the streams. In a clock with ``stat_valid`` high the record is
 written at the write pointer if the level at the start of the clock is below
 four. Otherwise it is dropped and ``STAT_DROPS`` grows by one. A read access of
 ``STAT_SIG`` advances the read pointer at the end of the access when the level
