@@ -197,6 +197,28 @@ that is cut still runs one pass. An ``ITER`` slot that is cut finishes the
 pass it is in, or ends its round at once when no pass of it is running. A cut
 slot never enters ``WAIT``.
 
+Sink stalls at full rate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+On back-to-back sectors the three slots hold one sector in ``FILL``, one in
+its passes and one being sent. With ``T`` the sector period in clocks, ``F``
+the clocks of ``FILL``, ``P`` the clocks of one pass (about
+``32 * (S + 2) + 150``) and ``B`` the on-the-fly budget, a sector's slot must be
+free again ``3T`` after its ``FILL`` began. A sink stall of ``D`` clocks in the
+sending of each sector therefore causes no cut and no overrun as long as both
+of the following hold.
+
+* ``N / 8 + D <= T``, so that sending keeps up with the sectors.
+* ``F + B * P + N / 8 + D <= 3T``, so that the slot is free in time.
+
+At 1.5 Gb/s (3.75 bits per clock) with ``N`` = 36,864, ``WINDOWS`` 8 and two
+passes, ``T`` is at least 9,830 clocks, ``F`` about 9,835 and ``P`` about 4,820,
+so the first rule binds and a stall of up to 5,222 clocks per sector (0.53 T)
+is absorbed. A single stall can be longer, up to about 5,400 clocks. These
+figures follow from the rules of this section and were not measured here. A
+stalled sink never cuts the oldest sector while it is being sent, because
+pressure cuts only a slot in ``READY`` or ``ITER``.
+
 Messages
 --------
 
