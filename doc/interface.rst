@@ -180,7 +180,13 @@ that edge, so an APB access in its access phase at that edge is extended by
 one wait state, and the first verdict beat can be taken at the following edge.
 An APB access that starts in reset is held the same way and completes after
 reset as an ordinary access, so a write issued during reset takes effect once
-reset ends.
+reset ends. So is an access whose access phase has begun when reset is
+asserted, and a write in it takes effect once reset ends.
+
+The ADC input register is cleared in reset like the formatter inputs, so no
+ADC block is taken while the block is in reset. The first ADC block that
+enters the front end is the one sampled at the first clock edge at which
+``rst_n`` is high, and the block before it reads as zero.
 
 APB4
 ----

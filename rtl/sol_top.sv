@@ -105,13 +105,13 @@ module sol_top
     if (!rst_n) begin
       read_gate_q <= 1'b0;
       sector_pulse_q <= 1'b0;
+      adc_q <= '0;
     end else begin
       read_gate_q <= read_gate;
       sector_pulse_q <= sector_pulse;
+      adc_q <= adc_data;
     end
   end
-
-  always_ff @(posedge clk) adc_q <= adc_data;
 
   // Count a sector pulse only while the gate is high, for every unit
   assign sector_start = sector_pulse_q && read_gate_q;
