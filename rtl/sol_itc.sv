@@ -14,10 +14,7 @@ module sol_itc
     parameter type stat_t = sol_stat_t
 ) (
     input  logic                                          clk,
-    // The assertions read rst_n in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                                          sector_start,
     input  sync_evt_t                                     sync_evt,
     input  wr_req_t         [CFG.TRACKS-1:0]              wr,

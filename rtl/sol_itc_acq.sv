@@ -6,10 +6,7 @@ module sol_itc_acq
     parameter type sync_evt_t = sol_sync_evt_t
 ) (
     input  logic                                 clk,
-    // The assertions read rst_n in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                 rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                                 sector_start,
     input  sync_evt_t                            sync_evt,
     input  logic                                 wr_first,

@@ -8,10 +8,7 @@ module sol_itc_msg
     parameter type send_t = sol_send_t
 ) (
     input  logic                                         clk,
-    // The assertions read rst_n in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                         rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                                         one_push,
     input  logic           [     TAG_W-1:0]              one_tag,
     input  sol_one_flags_t                               one_flags,

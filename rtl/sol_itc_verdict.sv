@@ -8,10 +8,7 @@ module sol_itc_verdict
     parameter type verdict_t = sol_verdict_t
 ) (
     input  logic                                          clk,
-    // The assertions read rst_n in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  verdict_t        [CFG.TRACKS-1:0]              verdict,
     input  sol_slot_state_e [     SLOTS-1:0]              slot_state,
     input  logic            [     SLOTS-1:0][  TAG_W-1:0] slot_tag,

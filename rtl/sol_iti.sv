@@ -332,8 +332,6 @@ module sol_iti #(
   end
 
 `ifndef SYNTHESIS
-  // Only the assertions sample rst_n synchronously, through disable iff
-  // verilator lint_off SYNCASYNCNET
   for (genvar w = 0; w < WINDOWS; w++) begin : g_check
     logic prev_valid;
     logic prev_tail;
@@ -369,7 +367,6 @@ module sol_iti #(
       else $error("sol_iti: lane %0d neighbour %0d out of lockstep", w, n);
     end
   end
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -182,7 +182,6 @@ module sol_iti_adapt #(
   end
 
 `ifndef SYNTHESIS
-  // verilator lint_off SYNCASYNCNET
   a_start_after_update :
   assert property (@(posedge clk) disable iff (!rst_n)
     pass_start |-> !(|tail_line) && !scale_valid && !step_valid)
@@ -191,7 +190,6 @@ module sol_iti_adapt #(
   a_update_once :
   assert property (@(posedge clk) disable iff (!rst_n) taps_next_valid |-> !step_valid)
   else $error("sol_iti_adapt: two updates in successive clocks");
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -330,8 +330,6 @@ module sol_llr
   end
 
 `ifndef SYNTHESIS
-  // The checkers sample rst_n through disable iff, which is not a synchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
   initial begin
     assert (CFG == SOL_CFG)
     else $fatal(1, "sol_llr: CFG differs from the package build");
@@ -356,7 +354,6 @@ module sol_llr
       stage2_valid_q && stage2_q.first |-> $onehot0(
       slot_hit
   ));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

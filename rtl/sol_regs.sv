@@ -560,8 +560,6 @@ module sol_regs
   assign irq = |(status_view & enable_q);
 
 `ifndef SYNTHESIS
-  // The checkers sample rst_n through disable iff, which is not a synchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
   initial begin
     assert (CFG == SOL_CFG)
     else $fatal(1, "sol_regs: CFG differs from the package build");

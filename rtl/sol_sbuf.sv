@@ -13,10 +13,7 @@ module sol_sbuf
     parameter type ext_wr_t = sol_ext_wr_t
 ) (
     input  logic                              clk,
-    // The assertions read rst_n in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                              rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  wr_req_t                           wr,
     input  sol_fill_t                         fill,
     input  sol_pass_cmd_t                     pass_cmd,

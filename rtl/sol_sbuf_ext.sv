@@ -10,10 +10,7 @@ module sol_sbuf_ext
     parameter int unsigned BANK_W = 3
 ) (
     input  logic                                          clk,
-    // The assertions read rst_n in their disable condition
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                          rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  ext_wr_t                                       ext_wr,
     input  sol_geom_t       [   SLOTS-1:0]                geom,
     input  sol_slot_state_e [   SLOTS-1:0]                slot_state,

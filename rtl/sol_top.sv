@@ -418,8 +418,6 @@ module sol_top
   end
 
 `ifndef SYNTHESIS
-  // The checkers sample rst_n through disable iff, which is not a synchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
   initial begin
     assert (CFG == SOL_CFG)
     else $fatal(1, "sol_top: CFG differs from the package build");
@@ -431,7 +429,6 @@ module sol_top
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pslverr));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
