@@ -224,6 +224,12 @@ that take part, so a shift of 9 (``2^17``) suits a full 36,864-bit sector and
 smaller shifts converge faster but noisier. The register default of 8 gives
 about 0.45 of the least-squares step on a full sector.
 
+Set ``freeze`` for sectors whose neighbour data is constant over long runs
+(all ones, for example). The five taps of a neighbour then see the same
+symbol, so only their sum is observable, and the update moves all five
+together by the same step (up to 7 LSB in one pass on all-ones data at shift
+8). Periodic data such as ``111000`` moves them by at most 1 LSB.
+
 Update timing
 -------------
 
