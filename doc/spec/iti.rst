@@ -227,8 +227,9 @@ about 0.45 of the least-squares step on a full sector.
 Set ``freeze`` for sectors whose neighbour data is constant over long runs
 (all ones, for example). The five taps of a neighbour then see the same
 symbol, so only their sum is observable, and the update moves all five
-together by the same step (up to 7 LSB in one pass on all-ones data at shift
-8). Periodic data such as ``111000`` moves them by at most 1 LSB.
+together by the same step. The top-level test ``freeze_periodic`` (``make
+test-top``) measured up to 7 LSB in one pass on all-ones data at shift 8, and
+at most 1 LSB on periodic ``111000`` data.
 
 Update timing
 -------------
