@@ -75,9 +75,24 @@ resolved as follows.
 
 * If no reader has a mark, the sector fails sync.
 * Otherwise each found reader starts at ``m_r``. A reader that is not found is
-  missing, and its start is
-  ``m_r = clamp(m_min + clamp(S_r - S_e, -64, 64), 8, L)``,
-  where ``S`` are the stored skews.
+  missing. Its start is first predicted as
+  ``p_r = m_min + clamp(S_r - S_e, -64, 64)``, where ``S`` are the stored
+  skews, then corrected to the preamble phase as described below, and finally
+  clamped to ``m_r = clamp(p_r + d_r, 8, L)``.
+
+A position counts bits from the first bit of its reader's start block, and
+which bit comes first depends on that reader's sampling phase before timing
+is acquired. A stored skew can therefore be one bit off in a later sector.
+The preamble removes this error. Each reader keeps the decisions at positions
+0 to 7, which lie in every reader's preamble under the formatter timing. If
+they are the 2T pattern, the reader's phase ``P_r`` is the value in 0 to 3
+for which the decision at position ``q`` is 1 exactly when
+``(q + P_r) mod 4 < 2``. Otherwise the reader has no phase. Because the
+preamble ends in the same way before every reader's mark, ``m_r + P_r`` has
+the same value modulo 4 in every reader. If reader ``r`` and reader ``e`` both
+have a phase, ``d_r`` is the value in -1, 0 and +1 for which
+``p_r + d_r + P_r - m_min - P_e`` is a multiple of 4. If no such value exists,
+or either reader has no phase, ``d_r`` is 0.
 
 The skew of every reader is ``skew_r = sat(m_r - m_0, SKEW_W)``, using the
 derived start for missing readers. At resolution the stored skew ``S_r`` of
