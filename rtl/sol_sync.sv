@@ -37,6 +37,9 @@ module sol_sync #(
   localparam int unsigned SKEW_LIMIT = 64;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
+  localparam int unsigned PHASE_BITS = 8;
+  localparam int unsigned PERIOD = 4;
+  localparam int unsigned PHASE_W = $clog2(PERIOD);
   localparam int unsigned EXTRA_WORDS = (PRE_BITS + POST_BITS) / LANES;
   // Report a found sector with word 4, because that word makes the equalizer emit the first
   // data word and the scheduler must hear of the sector before the writer does.
@@ -60,6 +63,8 @@ module sol_sync #(
     logic [OWED_W-1:0]    owed;
     lane_t                first_lane;
     lane_t                length;
+    logic [PHASE_W-1:0]   phase;
+    logic                 phased;
   } scan_t;
 
   // Input register
@@ -72,6 +77,8 @@ module sol_sync #(
   logic [SETTING_W-1:0] a_skip[READERS];
   apos_t a_pos[READERS];
   logic [HIST_W-1:0] a_hist[READERS];
+  logic [PHASE_W-1:0] a_phase[READERS];
+  logic [READERS-1:0] a_phased;
   logic [READERS-1:0] a_found;
   apos_t a_mark[READERS];
   logic [OWED_W-1:0] a_owed[READERS];
@@ -89,6 +96,8 @@ module sol_sync #(
   logic res_any;
   logic [READERS-1:0] res_found;
   apos_t res_mark[READERS];
+  logic [PHASE_W-1:0] res_phase[READERS];
+  logic [READERS-1:0] res_phased;
   logic [OWED_W-1:0] res_end[READERS];
 
   // Delivery context
@@ -197,6 +206,20 @@ module sol_sync #(
     return RING_W'(wide);
   endfunction
 
+  // Read the 2T phase from the decisions at positions 0 to 7, the newest in bit 0
+  function automatic logic [PHASE_W:0] preamble_phase(input logic [PHASE_BITS-1:0] recent);
+    logic [PHASE_W:0] result;
+    result = '0;
+    for (int phase = 0; phase < PERIOD; phase++) begin
+      logic [PHASE_BITS-1:0] expected;
+      for (int k = 0; k < PHASE_BITS; k++) begin
+        expected[k] = ((PHASE_BITS - 1 - k + phase) % PERIOD) < PERIOD / 2;
+      end
+      if (recent == expected) result = {1'b1, PHASE_W'(phase)};
+    end
+    return result;
+  endfunction
+
   // Skip the open region, write and search the rest of one reader's lanes
   function automatic scan_t scan_lanes(
       input lane_t lanes, input lane_t low, input scan_t init, input logic resolved,
@@ -233,6 +256,9 @@ module sol_sync #(
             mark <= apos_t'(close) && distance <= DIST_W'(limit)) begin
           result.found = 1'b1;
           result.mark  = mark;
+        end
+        if (mark == apos_t'(PHASE_BITS)) begin
+          {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
         end
       end
     end
@@ -310,6 +336,8 @@ module sol_sync #(
         init.found = a_found[r];
         init.mark = a_mark[r];
         init.owed = a_owed[r];
+        init.phase = a_phase[r];
+        init.phased = a_phased[r];
         init.first_lane = '0;
         init.length = '0;
         scan[r] = scan_lanes(
@@ -376,15 +404,29 @@ module sol_sync #(
   logic signed [SKEW_W-1:0] earliest_skew;
   assign earliest_skew = (int'(res_earliest) < READERS) ? stored_skew[res_earliest] : '0;
 
+  // Preamble phase of the earliest reader, guarded the same way
+  logic [PHASE_W-1:0] earliest_phase;
+  logic earliest_phased;
+  assign earliest_phase  = (int'(res_earliest) < READERS) ? res_phase[res_earliest] : '0;
+  assign earliest_phased = (int'(res_earliest) < READERS) ? res_phased[res_earliest] : 1'b0;
+
   // Place missing readers from the stored skews
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       calc_t offset;
       calc_t place;
+      logic [PHASE_W-1:0] residue;
       offset = calc_t'(stored_skew[r]) - calc_t'(earliest_skew);
       if (offset > calc_t'(SKEW_LIMIT)) offset = calc_t'(SKEW_LIMIT);
       if (offset < -calc_t'(SKEW_LIMIT)) offset = -calc_t'(SKEW_LIMIT);
-      place = calc_t'(res_min) + offset;
+      place   = calc_t'(res_min) + offset;
+
+      // Move the prediction by one bit to the earliest reader's preamble phase
+      residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(res_min) - earliest_phase;
+      if (res_phased[r] && earliest_phased) begin
+        if (residue == PHASE_W'(1)) place = place - calc_t'(1);
+        else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
+      end
       if (place > calc_t'(res_limit)) place = calc_t'(res_limit);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
       stage2_mark[r] = res_found[r] ? res_mark[r] : apos_t'(place);
@@ -458,8 +500,12 @@ module sol_sync #(
       res_earliest <= '0;
       res_any <= 1'b0;
       res_found <= '0;
+      res_phased <= '0;
+      a_phased <= '0;
       for (int r = 0; r < READERS; r++) begin
         a_skip[r] <= '0;
+        a_phase[r] <= '0;
+        res_phase[r] <= '0;
         a_pos[r] <= '0;
         a_hist[r] <= '0;
         a_mark[r] <= '0;
@@ -480,9 +526,12 @@ module sol_sync #(
           a_found[r] <= scan[r].found;
           a_mark[r] <= scan[r].mark;
           a_owed[r] <= scan[r].owed;
+          a_phase[r] <= scan[r].phase;
+          a_phased[r] <= scan[r].phased;
         end else begin
           a_started[r] <= 1'b0;
           a_found[r]   <= 1'b0;
+          a_phased[r]  <= 1'b0;
         end
       end
 
@@ -505,7 +554,11 @@ module sol_sync #(
         res_earliest <= earliest_now;
         res_any <= any_now;
         res_found <= derived_found;
-        for (int r = 0; r < READERS; r++) res_mark[r] <= a_mark[r];
+        res_phased <= a_phased;
+        for (int r = 0; r < READERS; r++) begin
+          res_mark[r]  <= a_mark[r];
+          res_phase[r] <= a_phase[r];
+        end
       end
       if (a_stage1) begin
         for (int r = 0; r < READERS; r++) begin
