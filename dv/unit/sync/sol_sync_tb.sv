@@ -215,6 +215,18 @@ module sol_sync_tb;
     end
   endtask
 
+  // 2T phase of a reader's decisions at positions 0 to 7, or -1 without one
+  function automatic int preamble_phase(input int r, input int base);
+    for (int phase = 0; phase < 4; phase++) begin
+      bit match = 1'b1;
+      for (int q = 0; q < 8; q++) begin
+        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) match = 1'b0;
+      end
+      if (match) return phase;
+    end
+    return -1;
+  endfunction
+
   // Reference model of one sector, written from the unit's rules
   function automatic expect_t model_sector(input int k);
     expect_t result;
@@ -294,13 +306,20 @@ module sol_sync_tb;
     for (int r = 0; r < READERS; r++) begin
       found[r] = has_mark[r] && mark[r] <= limit;
       if (!found[r]) begin
-        mark[r] = clamp(
-            mark[earliest] + clamp(
-                stored_skew[r] - stored_skew[earliest], -SKEW_LIMIT, SKEW_LIMIT
-            ),
-            PRE_BITS,
-            limit
-        );
+        int predicted;
+        int phase_r;
+        int phase_e;
+        predicted = mark[earliest] +
+            clamp(stored_skew[r] - stored_skew[earliest], -SKEW_LIMIT, SKEW_LIMIT);
+        phase_r = preamble_phase(r, base);
+        phase_e = preamble_phase(earliest, base);
+        if (phase_r >= 0 && phase_e >= 0) begin
+          int residue;
+          residue = ((predicted + phase_r - mark[earliest] - phase_e) % 4 + 4) % 4;
+          if (residue == 1) predicted--;
+          else if (residue == 3) predicted++;
+        end
+        mark[r] = clamp(predicted, PRE_BITS, limit);
         result.missing[r] = 1'b1;
       end
       if (spec.errors[r] >= SYNC_W) begin
@@ -573,6 +592,19 @@ module sol_sync_tb;
     spec = plain(0);
     specs.push_back(spec);  // recovers
     run_phase("skews and missing readers", 1'b0);
+
+    // Missing readers whose stored skew is one or two bits off
+    apply_reset();
+    specs.delete();
+    for (int shift = -2; shift <= 2; shift++) begin
+      spec = plain(0);
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.skew[1]   = 10 + shift;
+      spec.errors[1] = 16;
+      specs.push_back(spec);  // reader 1 moved by shift bits and misses its mark
+    end
+    run_phase("missing readers off their stored skew", 1'b0);
 
     // Gate falls
     specs.delete();
