@@ -31,6 +31,10 @@ module sol_eq2d_tb;
 
   int passed = 0;
   int failed = 0;
+  logic [LANES-1:0][EQ_W-1:0] written[$];
+  sol_eq_desc_t last_desc;
+  bit add_noise = 1'b0;
+  bit add_gaps = 1'b1;
 
   sol_eq2d u_eq2d (
       .clk(clk),
@@ -42,6 +46,12 @@ module sol_eq2d_tb;
   );
 
   always #1 clk = !clk;
+
+  // Record the equalized words
+  always @(posedge clk) begin
+    if (rst_n && out.valid) written.push_back(out.z);
+    if (rst_n && desc.valid) last_desc <= desc;
+  end
 
   // The pattern also runs before the stream, where the slicer assumes zeros
   function automatic int symbol(data_e kind, int position, bit random_bits[], int phase);
@@ -71,18 +81,19 @@ module sol_eq2d_tb;
     foreach (random_bits[i]) random_bits[i] = 1'($urandom_range(1));
     for (int n = -LEAD; n < N + LEAD; n++) begin
       int value;
-      value = LEVEL * symbol(kind, n, random_bits, phase) +
-          FIRST_TAP * symbol(kind, n - 1, random_bits, phase) +
-          SECOND_TAP * symbol(kind, n - 2, random_bits, phase);
+      value = LEVEL * symbol(kind, n, random_bits, phase) + FIRST_TAP * symbol(
+          kind, n - 1, random_bits, phase) + SECOND_TAP * symbol(kind, n - 2, random_bits, phase);
       if (spike && n == SPIKE_AT) value += SPIKE;
+      if (add_noise) value += (n * 7919 % 13) - 6;
       y[n+LEAD] = (value > 127) ? 127 : value;
     end
     $display("sol_eq2d_tb: sector of %s data, phase %0d%s, bank %0d", kind.name(), phase,
              spike ? ", with a spike" : "", bank);
 
+    written.delete();
     for (int w = 0; w < WORDS; w++) begin
       // Leave a gap before some words, as a slower bit rate does
-      if ($urandom_range(3) == 0) begin
+      if (add_gaps && $urandom_range(3) == 0) begin
         in = '0;
         @(negedge clk);
       end
@@ -104,22 +115,25 @@ module sol_eq2d_tb;
       clocks++;
     end
     check(desc.valid, "no descriptor after the sector");
+    check(written.size() == N / LANES, $sformatf(
+          "%0d equalized words for %0d data words", written.size(), N / LANES));
     begin
       logic signed [GPR_COEF_W-1:0] first_tap, second_tap;
       first_tap  = desc.target[0];
       second_tap = desc.target[1];
-      $display("sol_eq2d_tb: error energy %0d, target %0d %0d", desc.err_energy, first_tap, second_tap);
+      $display("sol_eq2d_tb: error energy %0d, target %0d %0d", desc.err_energy, first_tap,
+               second_tap);
     end
-    if (kind == DATA_RANDOM && !spike) begin
-      check(desc.err_energy == 0, $sformatf("error energy %0d on noise-free random data",
-                                            desc.err_energy));
+    if (kind == DATA_RANDOM && !spike && !add_noise) begin
+      check(desc.err_energy == 0, $sformatf(
+            "error energy %0d on noise-free random data", desc.err_energy));
     end
-    for (int i = 0; i < MEM; i++) begin
+    for (int i = 0; i < MEM && !add_noise; i++) begin
       int start, drift;
       start = (i == 0) ? FIRST_TAP : (i == 1) ? SECOND_TAP : 0;
       drift = $signed(desc.target[i]) - start;
-      check(drift >= -DRIFT_LIMIT && drift <= DRIFT_LIMIT,
-            $sformatf("target tap %0d moved from %0d to %0d", i + 1, start, $signed(desc.target[i])));
+      check(drift >= -DRIFT_LIMIT && drift <= DRIFT_LIMIT, $sformatf(
+            "target tap %0d moved from %0d to %0d", i + 1, start, $signed(desc.target[i])));
     end
     repeat (GAP_CLOCKS) @(negedge clk);
   endtask
@@ -144,6 +158,24 @@ module sol_eq2d_tb;
       run_sector(DATA_2T, 1'b1, 1'b0, phase);
     end
     run_sector(DATA_RANDOM, 1'b1, 1'b1, 0);
+
+    // Repeat a noisy sector without and with gaps, which must not change the result
+    begin
+      logic [LANES-1:0][EQ_W-1:0] first_run[$];
+      sol_eq_desc_t first_desc;
+      add_noise = 1'b1;
+      add_gaps  = 1'b0;
+      process::self().srandom(7);
+      run_sector(DATA_RANDOM, 1'b0, 1'b0, 0);
+      first_run  = written;
+      first_desc = last_desc;
+      add_gaps   = 1'b1;
+      process::self().srandom(7);
+      run_sector(DATA_RANDOM, 1'b0, 1'b1, 0);
+      check(written == first_run, "equalized samples depend on gaps in the aligned stream");
+      check(last_desc.err_energy == first_desc.err_energy && last_desc.target == first_desc.target,
+            "sector results depend on gaps in the aligned stream");
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("sol_eq2d_tb: %0d checks failed", failed);
