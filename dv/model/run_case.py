@@ -59,7 +59,7 @@ def reset_settings(cfg):
         eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0, target_freeze=0))
     iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
     return dict(
-        fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+        fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x20, 0x30, 0x10], kp_shift=4, ki_shift=6, loop_freeze=0, acq_enable=1),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
@@ -79,7 +79,7 @@ def register_image(cfg, settings):
     regs = {
         0x100: u(fe["gain"], 12) | u(fe["gain_shift"], 4) << 16 | u(fe["gain_freeze"], 1) << 24,
         0x104: u(fe["baseline"], 8) | u(fe["baseline_shift"], 4) << 16 | u(fe["baseline_freeze"], 1) << 24,
-        0x108: u(fe["asym"], 8),
+        0x108: u(fe["asym"], 8) | u(fe["preamble_level"], 8) << 16,
         0x10C: u(fe["ta_threshold"], 10) | u(fe["ta_hangover"], 10) << 16 | u(fe["ta_enable"], 1) << 31,
         0x120: u(itr["step"], 18),
         0x124: u(itr["nominal"][0], 8) | u(itr["nominal"][1], 8) << 8 | u(itr["nominal"][2], 8) << 16,
@@ -255,6 +255,51 @@ def bit_errors(outcomes, truth):
     return report
 
 
+def due_sectors(case, truth, settings):
+    """Whether the case means each pulsed sector to deliver decisions, from the case alone.
+
+    A sector is not due when the gate falls before its last bit, when its mark differs from the
+    programmed pattern, or when the stalled sink leaves it no slot.
+    """
+    due = []
+    pattern = None
+    slots_left = SLOTS if case.get("sink", {}).get("holds_every_slot") else None
+    for sector, entry in zip([s for s in truth if s["pulse_clock"] is not None], settings):
+        if entry is not None:
+            pattern = int(entry["sync"]["pattern"])
+        ok = sector["gate_fall"] is None or sector["gate_fall"] >= sector["n"]
+        ok = ok and pattern is not None and sector["sync"] == pattern
+        if ok and slots_left is not None:
+            ok = slots_left > 0
+            slots_left -= 1
+        due.append(ok)
+    return due
+
+
+def write_written_bits(cfg, out_dir, truth, segments, gate, pulse_clocks, due):
+    """Data bits of every sector that takes a tag, per track, keyed by reset epoch and tag.
+
+    A sector is marked due when it must deliver decisions. Sectors before a reset never are,
+    because the reset may cut their messages.
+    """
+    pulsed = [sector for sector in truth if sector["pulse_clock"] is not None]
+    if len(pulsed) != len(pulse_clocks):
+        raise ValueError(f"{len(pulse_clocks)} sector pulses for {len(pulsed)} pulsed sectors")
+    for t in range(cfg["TRACKS"]):
+        with open(os.path.join(out_dir, f"bits_t{t}.txt"), "w") as handle:
+            for epoch, (_, _, indices) in enumerate(segments):
+                tag = 0
+                last = epoch == len(segments) - 1
+                for index in indices:
+                    if not gate[pulse_clocks[index]]:
+                        continue
+                    data = np.asarray(pulsed[index]["data"][t], dtype=np.int64).reshape(-1, messages.BEAT_LLRS)
+                    handle.write(f"S {epoch} {tag % 256} {len(data)} {int(last and due[index])}\n")
+                    for row in data:
+                        handle.write(f"{int(sum(int(b) << i for i, b in enumerate(row))):02x}\n")
+                    tag += 1
+
+
 def build(case_path, out_dir, overrides=None, seed=None):
     with open(case_path) as handle:
         case = yaml.safe_load(handle) or {}
@@ -382,6 +427,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
                         if m != "reset" and not m.one_beat]
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
+    due = due_sectors(case, generated["sectors"], settings)
+    write_written_bits(cfg, out_dir, generated["sectors"], segments, gate, pulse_clocks, due)
     if not reset:
         write_traces(cfg, all_outcomes, out_dir)
 
@@ -390,6 +437,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
     plusargs = [f"+stim={out_dir}/stim.txt", f"+apb={out_dir}/apb.txt", f"+expected={out_dir}",
                 f"+verdicts={out_dir}", f"+traces={out_dir}", f"+ready_pct={int(sink.get('ready_pct', 100))}",
                 f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
+    if "bit_errors" in case:
+        plusargs.append(f"+bit_errors={int(case['bit_errors'])}")
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")
