@@ -101,10 +101,10 @@ word whose four decisions differ from those of the word before it. With
    U[r][k] = sum of fresh[v] * mask[n] * e[n] * s(x_r[n + 4 - k])
    G[i]    = sum of fresh[v] * mask[n] * e[n] * a[n - i]
 
-On random data one word in 16 repeats the word before it and skips its
-update. ``fresh`` does not affect the energies or the erasure count.
-
-where ``s(x) = +1`` for ``x >= 0`` and -1 otherwise. After word ``v`` the
+where ``s(x) = +1`` for ``x >= 0`` and -1 otherwise. On random data one word
+in 16 repeats the word before it and skips its update. ``fresh`` does not
+affect the energies or the erasure count, so a sector in which the slicer held
+a wrong state still reports its large error energy. After word ``v`` the
 accumulators are updated, unless the freeze bit of the current bank is set::
 
    A[r][k] = sat(A[r][k] - (U[r][k] >> tap_shift), 20)
