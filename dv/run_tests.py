@@ -55,6 +55,7 @@ DEFAULT_SUITE = [
     test("two_pass_w2", "two_pass.yaml", seed=12, build=dict(WINDOWS=2)),
     test("two_pass_w7", "two_pass.yaml", seed=13, build=dict(WINDOWS=7)),
     test("two_pass_w8", "two_pass.yaml", seed=14),
+    test("retry_verdicts", "retry_verdicts.yaml", seed=30, plusargs="+ready_pct=70"),
 ]
 
 LONG_SUITE = [

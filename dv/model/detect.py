@@ -360,8 +360,8 @@ def run_pass(cfg, sector, prev, first_pass, taps):
 
 
 def round_budget(det):
-    passes = int(det["otf_passes"])
-    return passes if passes > 0 else 1
+    """Round-0 budget, with 0 taken as 1 and values above 8 as 8."""
+    return min(max(int(det["otf_passes"]), 1), 8)
 
 
 def iti_settings(cfg, sector):
@@ -403,3 +403,29 @@ def detect_sector(cfg, sector, le_dec=None, running=None):
         if index >= 1 and not result["changed"]:
             break
     return dict(l_out=prev["l_out"], le_col=prev["le_col"], passes=len(passes), trace=passes, running=taps)
+
+
+def retry_budget(det, used):
+    """Budget of the next retry round after used passes, 0 when the retry budget is spent."""
+    total = min(int(det["retry_passes"]), 8)
+    size = int(det["retry_round"]) or 1
+    return max(0, min(size, total - used))
+
+
+def retry_round(cfg, sector, last, le_dec, taps, budget):
+    """One retry round from the planes of the sector's last pass, with the decoder plane as a-priori.
+
+    taps are the taps that the sector's last pass wrote back, which the slot holds for its next pass.
+    The round stops early like round 0, from its own second pass on.
+    """
+    prev = dict(l_out=last["l_out"], le_col=last["le_col"], le_dec=np.asarray(le_dec, dtype=np.int64))
+    passes = []
+    for index in range(budget):
+        result = run_pass(cfg, sector, prev, first_pass=False, taps=taps)
+        taps = result["taps_next"]
+        passes.append(result)
+        prev = result
+        if index >= 1 and not result["changed"]:
+            break
+    return dict(l_out=prev["l_out"], le_col=prev["le_col"], passes=len(passes), trace=passes, running=taps)
+

@@ -43,6 +43,7 @@ class Message:
     missing: int = 0
     count: int = 1
     beats: list = field(default_factory=list)
+    alternatives: list = field(default_factory=list)
 
     @property
     def one_beat(self):
@@ -154,23 +155,51 @@ def check_accounting(messages):
 def write_expected(path, messages):
     """Expected file of one track: a header per message, then one TDATA word a line.
 
-    The string "reset" marks where the design is reset, and the messages before it may be cut short.
+    Round-0 and one-beat messages are checked in file order and retry rounds by tag and round. A
+    message's alternatives follow it as A headers, and any one of them may be seen in its place. The
+    string "reset" marks where the design is reset, and the messages before it may be cut short.
     """
     with open(path, "w") as handle:
         for message in messages:
             if message == "reset":
                 handle.write("R\n")
                 continue
-            handle.write(f"M {message.user():06x} {len(message.beats)}\n")
-            for word in message.beats:
-                handle.write(f"{word:x}\n")
+            for kind, choice in [("M", message)] + [("A", alt) for alt in message.alternatives]:
+                handle.write(f"{kind} {choice.user():06x} {len(choice.beats)}\n")
+                for word in choice.beats:
+                    handle.write(f"{word:x}\n")
 
 
 def write_verdicts(path, verdicts):
-    """Verdict script of one track: a header per verdict, then one TDATA word a line."""
+    """Verdict script of one track: a header per verdict, then one TDATA word a line.
+
+    A verdict is sent once the message (trigger tag, trigger round) has left on the track, and not
+    before the clock not_before. The trigger is the verdict's own message unless given.
+    """
     with open(path, "w") as handle:
         for verdict in verdicts:
             beats = verdict.get("beats", [0])
-            handle.write(f"V {verdict['tag']:x} {verdict.get('round', 0):x} {int(verdict['pass']):x} {len(beats)}\n")
+            tag, round_ = verdict["tag"], verdict.get("round", 0)
+            trigger = verdict.get("trigger", (tag, round_))
+            handle.write(f"V {trigger[0]:x} {trigger[1]:x} {tag:x} {round_:x} {int(verdict['pass']):x} "
+                         f"{len(beats)} {int(verdict.get('not_before', 0))}\n")
             for word in beats:
                 handle.write(f"{word:x}\n")
+
+
+def stat_words(cfg, tag, flags, passes=0, erasures=0, skew=(), err_energy=0, sig_energy=0):
+    """STAT_INFO to STAT_SIG of one record."""
+    info = (tag & 0xFF) | (sum(1 << STAT_FLAGS.index(name) for name in flags) << 8) | (passes & 0xF) << 16
+    skew_word = 0
+    for r, value in enumerate(skew):
+        skew_word |= (int(value) & 0xFF) << (8 * r)
+    return [info, min(int(erasures), 0xFFFF), skew_word, min(int(err_energy), 0xFFFFFFFF),
+            min(int(sig_energy), 0xFFFFFFFF)]
+
+
+def write_stats(path, groups):
+    """Expected statistics records, each group a list of candidate records of which one must be read."""
+    with open(path, "w") as handle:
+        for number, candidates in enumerate(groups):
+            for words in candidates:
+                handle.write(f"{number} " + " ".join(f"{word:08x}" for word in words) + "\n")

@@ -15,7 +15,7 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from . import chan as channel  # noqa: E402
-from . import detect, messages  # noqa: E402
+from . import detect, lifecycle, messages  # noqa: E402
 from . import sample_path  # noqa: E402
 
 RESET_LINES = 8
@@ -161,6 +161,7 @@ def sectors_from_case(case):
         fields = dict(defaults)
         fields.update(entry or {})
         fields.pop("settings", None)
+        fields.pop("verdict", None)
         sectors.append(channel.Sector(**fields))
     return sectors
 
@@ -191,11 +192,11 @@ def detect_records(cfg, records, tag_start, gates):
     outcomes = []
     tag = tag_start
     running = np.zeros((cfg["TRACKS"], 2, detect.ITI_TAPS), dtype=np.int64)
-    for record, gate in zip(records, gates):
+    for index, (record, gate) in enumerate(zip(records, gates)):
         if not gate:
             continue
         kind = record["kind"]
-        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record)
+        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record, index=index)
         if kind == "ok":
             sector = dict(n=record["n"], z=np.asarray(record["z"]), erase=np.asarray(record["erase"]),
                           target=np.asarray(record["target"]).reshape(cfg["TRACKS"], cfg["ISI_MEM"]),
@@ -207,6 +208,7 @@ def detect_records(cfg, records, tag_start, gates):
             outcome["l_out"] = result["l_out"]
             outcome["trace"] = result["trace"]
             outcome["passes"] = result["passes"]
+            outcome["running"] = result["running"]
             log(f"tag {tag}: {record['n']} bits, {result['passes']} passes, "
                 f"{time.time() - started:.1f} s")
         else:
@@ -297,6 +299,10 @@ def build(case_path, out_dir, overrides=None, seed=None):
     # Sample path, before and after a reset
     script = ApbScript()
     script.access(RESET_LINES + 1, OP_CHECK, ID, ID_VALUE)
+    spec = case.get("lifecycle")
+    if spec and spec.get("irq"):
+        script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, 0x7F)
+        script.access(RESET_LINES + 1, lifecycle.OP_IRQ, 0, 0)
     shadow_regs = register_image(cfg, reset_settings(cfg))
     segments = []
     if release is None:
@@ -360,6 +366,16 @@ def build(case_path, out_dir, overrides=None, seed=None):
             expected[t].extend(per_track[t])
 
 
+    # Retry rounds, verdicts, cuts, overruns and statistics
+    if spec:
+        if reset:
+            raise ValueError("a lifecycle case cannot have a reset")
+        lines = [RESET_LINES + c for c in pulse_clocks]
+        planned = lifecycle.plan(cfg, case, all_outcomes, generated["sectors"], lines)
+        expected = planned["expected"]
+        lifecycle.apb_checks(script, spec, planned, script.next_free)
+        messages.write_stats(os.path.join(out_dir, "stats.txt"), planned["stats"])
+
     # Stimulus file
     with open(os.path.join(out_dir, "stim.txt"), "w") as handle:
         word_bits = 6
@@ -376,7 +392,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
     # Expected messages and verdicts
     for t in range(cfg["TRACKS"]):
         messages.write_expected(os.path.join(out_dir, f"exp_t{t}.txt"), expected[t])
-        verdicts = []
+        verdicts = planned["verdicts"][t] if spec else []
         if case.get("verdicts") == "pass":
             verdicts = [dict(tag=m.tag, round=0, **{"pass": 1}) for m in expected[t]
                         if m != "reset" and not m.one_beat]
@@ -390,6 +406,14 @@ def build(case_path, out_dir, overrides=None, seed=None):
     plusargs = [f"+stim={out_dir}/stim.txt", f"+apb={out_dir}/apb.txt", f"+expected={out_dir}",
                 f"+verdicts={out_dir}", f"+traces={out_dir}", f"+ready_pct={int(sink.get('ready_pct', 100))}",
                 f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
+    if spec:
+        plusargs.append(f"+stats={out_dir}/stats.txt")
+        plusargs.append(f"+verdict_gap_pct={int(spec.get('verdict_gap_pct', 20))}")
+    if "stall_until_sector" in sink:
+        # Release the sink early enough that the held slots drain before the chosen sector's first bit
+        until = pulse_clocks[int(sink["stall_until_sector"])] - int(sink.get("release_lead", 1200))
+        sink = dict(sink, stall_from=0, stall_cycles=until)
+        log(f"sink stalls until clock {until}")
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")

@@ -125,6 +125,7 @@ module sol_tb;
       .prdata (prdata),
       .pready (pready),
       .pslverr(pslverr),
+      .irq    (irq),
       .done   (apb_done),
       .passed (apb_passed),
       .failed (apb_failed)

@@ -16,6 +16,7 @@ module sol_tb_apb
     input  logic [APB_DATA_W-1:0] prdata,
     input  logic                  pready,
     input  logic                  pslverr,
+    input  logic                  irq,
     output logic                  done,
     output int                    passed,
     output int                    failed
@@ -25,14 +26,24 @@ module sol_tb_apb
     OP_WRITE = 0,
     OP_CHECK = 1,
     OP_POLL  = 2,
-    OP_PRINT = 3
+    OP_PRINT = 3,
+    OP_STAT  = 4,
+    OP_IRQ   = 5
   } op_e;
+
+  localparam logic [APB_ADDR_W-1:0] STAT_LEVEL = 'h040;
+  localparam logic [APB_ADDR_W-1:0] STAT_INFO = 'h044;
+  localparam int unsigned STAT_WORDS = 5;
+
+  typedef logic [STAT_WORDS-1:0][APB_DATA_W-1:0] record_t;
 
   localparam int unsigned POLL_LIMIT = 100000;
   localparam int unsigned WAIT_LIMIT = 1000;
 
   string                  path;
   int                     fd;
+  string                  stat_path;
+  int                     stat_fd;
   int                     at_cycle;
   int                     op;
   logic  [APB_ADDR_W-1:0] addr;
@@ -43,6 +54,12 @@ module sol_tb_apb
   int                     tries;
   logic                   held;
   logic  [APB_DATA_W-1:0] readback;
+  record_t                stat_want  [$];
+  int                     stat_group [$];
+  bit                     group_used [int];
+  record_t                record;
+  int                     group;
+  int                     found;
 
   // Drive one access and return the read data
   task automatic access (input logic write, input logic [APB_ADDR_W-1:0] address,
@@ -124,7 +141,56 @@ module sol_tb_apb
       $display("apb: no script given");
       done = 1'b1;
     end
+    if ($value$plusargs("stats=%s", stat_path)) begin
+      stat_fd = $fopen(stat_path, "r");
+      if (stat_fd == 0) begin
+        $fatal(1, "apb: cannot open %s", stat_path);
+      end
+      while ($fscanf(
+          stat_fd, "%d %h %h %h %h %h\n", group, record[0], record[1], record[2], record[3], record[4]
+      ) == 6) begin
+        stat_want.push_back(record);
+        stat_group.push_back(group);
+      end
+      $fclose(stat_fd);
+      $display("apb: %0d expected statistics records", stat_want.size());
+    end
   end
+
+  // Wait for a statistics record, read it and match it with an unused expected one
+  // A record may have several candidates under one group number, and any one of them matches it.
+  task automatic check_record();
+    tries = 0;
+    do begin
+      read_reg(STAT_LEVEL, rdata);
+      tries++;
+    end while (rdata[2:0] == 0 && tries < POLL_LIMIT);
+    if (tries >= POLL_LIMIT) begin
+      $display("apb: FAIL no statistics record arrived");
+      failed++;
+      return;
+    end
+    for (int word = 0; word < STAT_WORDS; word++) begin
+      read_reg(STAT_INFO + APB_ADDR_W'(4 * word), record[word]);
+    end
+    found = -1;
+    for (int k = 0; k < stat_want.size(); k++) begin
+      if (!group_used.exists(stat_group[k]) && stat_want[k] == record) begin
+        found = k;
+        break;
+      end
+    end
+    if (found < 0) begin
+      $display("apb: FAIL statistics record %h %h %h %h %h (tag %0d) matches no expected record at cycle %0d",
+               record[0], record[1], record[2], record[3], record[4], record[0][7:0], cycle);
+      failed++;
+    end else begin
+      group_used[stat_group[found]] = 1'b1;
+      $display("apb: statistics record of tag %0d matched (info %h) at cycle %0d", record[0][7:0],
+               record[0], cycle);
+      passed++;
+    end
+  endtask
 
   // Run the script
   initial begin
@@ -184,6 +250,16 @@ module sol_tb_apb
           OP_PRINT: begin
             read_reg(addr, rdata);
             $display("apb: read %h = %h at cycle %0d", addr, rdata, cycle);
+          end
+          OP_STAT: check_record();
+          OP_IRQ: begin
+            @(posedge clk);
+            if (irq === data[0]) begin
+              passed++;
+            end else begin
+              $display("apb: FAIL irq %b, expected %b at cycle %0d", irq, data[0], cycle);
+              failed++;
+            end
           end
           default: $fatal(1, "apb: unknown operation %0d", op);
         endcase

@@ -27,34 +27,79 @@ module sol_tb_decoder
     output logic                  done
 );
 
-  localparam int unsigned KEYS = 1 << (TAG_W + ROUND_W);
+  localparam int unsigned KEY_W = TAG_W + ROUND_W;
 
-  int                          ready_pct;
-  int                          stall_from;
-  int                          stall_cycles;
-  string                       dir;
-  string                       path;
-  int                          fd;
-  int                          sent;
-  bit                          received      [KEYS];
-  logic          [  TAG_W-1:0] verdict_tag;
-  logic          [ROUND_W-1:0] verdict_round;
-  logic                        verdict_pass;
-  int                          verdict_beats;
-  logic          [ BEAT_W-1:0] beat_data;
-  sol_ext_user_t               user;
+  typedef struct {
+    logic [KEY_W-1:0]   trigger;
+    sol_ext_user_t      user;
+    int                 beats;
+    int                 first;
+    int                 not_before;
+  } verdict_t;
 
-  // Read the sink settings
+  int                           ready_pct;
+  int                           gap_pct;
+  int                           stall_from;
+  int                           stall_cycles;
+  string                        dir;
+  string                        path;
+  int                           fd;
+  int                           sent;
+  verdict_t                     script     [$];
+  logic          [BEAT_W-1:0]   script_data[$];
+  bit                           used       [];
+  logic          [ KEY_W-1:0]   finished   [$];
+  logic          [ TAG_W-1:0]   trigger_tag;
+  logic          [ROUND_W-1:0]  trigger_round;
+  logic          [ TAG_W-1:0]   verdict_tag;
+  logic          [ROUND_W-1:0]  verdict_round;
+  logic                         verdict_pass;
+  int                           verdict_beats;
+  int                           not_before;
+  logic          [ BEAT_W-1:0]  beat_data;
+  logic          [ KEY_W-1:0]   key;
+
+  // Read the sink settings and the verdict script
   initial begin
     ready_pct    = 100;
+    gap_pct      = 0;
     stall_from   = -1;
     stall_cycles = 0;
+    fd           = 0;
     void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("verdict_gap_pct=%d", gap_pct));
     void'($value$plusargs("stall_from=%d", stall_from));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
-    for (int k = 0; k < KEYS; k++) begin
-      received[k] = 1'b0;
+    if ($value$plusargs("verdicts=%s", dir)) begin
+      path = $sformatf("%s/verdict_t%0d.txt", dir, TRACK);
+      fd   = $fopen(path, "r");
     end
+    if (fd != 0) begin
+      while ($fscanf(
+          fd,
+          "V %h %h %h %h %h %d %d\n",
+          trigger_tag,
+          trigger_round,
+          verdict_tag,
+          verdict_round,
+          verdict_pass,
+          verdict_beats,
+          not_before
+      ) == 7) begin
+        script.push_back('{trigger: {trigger_tag, trigger_round},
+                           user: '{tag: verdict_tag, round: verdict_round, pass: verdict_pass},
+                           beats: verdict_beats, first: script_data.size(), not_before: not_before});
+        for (int beat = 0; beat < verdict_beats; beat++) begin
+          if ($fscanf(fd, "%h\n", beat_data) != 1) begin
+            $fatal(1, "decoder %0d: %s ends inside a verdict", TRACK, path);
+          end
+          script_data.push_back(beat_data);
+        end
+      end
+      $fclose(fd);
+      $display("decoder %0d: %0d verdicts from %s", TRACK, script.size(), path);
+    end
+    used = new[script.size()];
   end
 
   // Drive a random ready with an optional stall window
@@ -69,14 +114,37 @@ module sol_tb_decoder
     end
   end
 
-  // Record finished messages
+  // Queue finished messages in the order they left
   always @(posedge clk) begin
     if (msg_done) begin
-      received[{msg_tag, msg_round}] <= 1'b1;
+      finished.push_back({msg_tag, msg_round});
     end
   end
 
-  // Send each scripted verdict after its message has left
+  // Send one verdict, with random gaps between its beats
+  task automatic send_verdict(input int index);
+    for (int beat = 0; beat < script[index].beats; beat++) begin
+      while ($urandom_range(99) < gap_pct) begin
+        @(posedge clk);
+      end
+      ext_tvalid <= 1'b1;
+      ext_tdata  <= script_data[script[index].first+beat];
+      ext_tuser  <= script[index].user;
+      ext_tlast  <= (beat == script[index].beats - 1);
+      @(posedge clk);
+      while (!(ext_tready && rst_n)) begin
+        @(posedge clk);
+      end
+      ext_tvalid <= 1'b0;
+      ext_tlast  <= 1'b0;
+    end
+    sent++;
+    $display("decoder %0d: verdict tag %0d round %0d pass %0d (%0d beats) sent at cycle %0d", TRACK,
+             script[index].user.tag, script[index].user.round, script[index].user.pass,
+             script[index].beats, cycle);
+  endtask
+
+  // Answer every finished message with the verdicts that it triggers, in script order
   initial begin
     ext_tvalid = 1'b0;
     ext_tdata  = '0;
@@ -84,49 +152,24 @@ module sol_tb_decoder
     ext_tlast  = 1'b0;
     done       = 1'b0;
     sent       = 0;
-    fd         = 0;
-    if ($value$plusargs("verdicts=%s", dir)) begin
-      path = $sformatf("%s/verdict_t%0d.txt", dir, TRACK);
-      fd   = $fopen(path, "r");
-    end
-    if (fd == 0) begin
-      done = 1'b1;
-    end else begin
-      $display("decoder %0d: verdicts from %s", TRACK, path);
-      while ($fscanf(
-          fd, "V %h %h %h %d\n", verdict_tag, verdict_round, verdict_pass, verdict_beats
-      ) == 4) begin
-        while (!received[{
-          verdict_tag, verdict_round
-        }]) begin
-          @(posedge clk);
-        end
-        received[{verdict_tag, verdict_round}] = 1'b0;
-        user.tag = verdict_tag;
-        user.round = verdict_round;
-        user.pass = verdict_pass;
-        for (int beat = 0; beat < verdict_beats; beat++) begin
-          if ($fscanf(fd, "%h\n", beat_data) != 1) begin
-            $fatal(1, "decoder %0d: verdict file ends inside a message", TRACK);
-          end
-          ext_tvalid <= 1'b1;
-          ext_tdata  <= beat_data;
-          ext_tuser  <= user;
-          ext_tlast  <= (beat == verdict_beats - 1);
-          @(posedge clk);
-          while (!(ext_tready && rst_n)) begin
+    #0;
+    while (sent < script.size()) begin
+      @(posedge clk);
+      if (finished.size() == 0) begin
+        continue;
+      end
+      key = finished.pop_front();
+      for (int index = 0; index < script.size(); index++) begin
+        if (!used[index] && script[index].trigger == key) begin
+          used[index] = 1'b1;
+          while (int'(cycle) < script[index].not_before) begin
             @(posedge clk);
           end
-          ext_tvalid <= 1'b0;
-          ext_tlast  <= 1'b0;
+          send_verdict(index);
         end
-        sent++;
-        $display("decoder %0d: verdict tag %0d round %0d pass %0d sent at cycle %0d", TRACK,
-                 verdict_tag, verdict_round, verdict_pass, cycle);
       end
-      $fclose(fd);
-      done = 1'b1;
     end
+    done = 1'b1;
   end
 
 endmodule
