@@ -56,6 +56,10 @@ DEFAULT_SUITE = [
     test("two_pass_w7", "two_pass.yaml", seed=13, build=dict(WINDOWS=7)),
     test("two_pass_w8", "two_pass.yaml", seed=14),
     test("retry_verdicts", "retry_verdicts.yaml", seed=30, plusargs="+ready_pct=70"),
+    test("gate_retry", "gate_retry.yaml", seed=31),
+    test("wait_release", "wait_release.yaml", seed=32),
+    test("pressure_cut", "pressure_cut.yaml", seed=33),
+    test("overrun_recover", "overrun_recover.yaml", seed=34),
 ]
 
 LONG_SUITE = [

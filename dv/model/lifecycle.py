@@ -143,7 +143,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines):
                     item["beats"] = messages.pack_beats(decoder_values(cfg, data, t, confidence), cfg["LLR_W"])
                 verdicts[t].append(item)
             events["verdicts"] += tracks
-            if verdict.get("released"):
+            if index in spec.get("released", []):
                 # The slot was given to a new sector before its verdicts came, so they match nothing
                 if int(det["retry_enable"]):
                     events["mismatch"] += tracks

@@ -255,7 +255,7 @@ module sol_tb_scoreboard
           end
         end
         want = expected[candidates[0]].user;
-        if (beat_bad) begin
+        if (beat_bad && chosen < 0) begin
           if (bad_beats < SHOW_LIMIT) begin
             $display(
                 "scoreboard %0d: FAIL message tag %0d round %0d beat %0d tuser %h data %h tlast %b, expected tuser %h data %h at cycle %0d",
