@@ -60,6 +60,8 @@ DEFAULT_SUITE = [
     test("wait_release", "wait_release.yaml", seed=32),
     test("pressure_cut", "pressure_cut.yaml", seed=33),
     test("overrun_recover", "overrun_recover.yaml", seed=34),
+    test("settings_retry", "settings_retry.yaml", seed=35),
+    test("freeze_periodic", "freeze_periodic.yaml", seed=36),
 ]
 
 LONG_SUITE = [

@@ -43,6 +43,10 @@ def decoder_values(cfg, data, track, confidence):
     return value * (2 * np.asarray(data[track], dtype=np.int64) - 1)
 
 
+def record_iti(outcome):
+    return outcome["record"]["iti"]
+
+
 def sector_input(cfg, outcome):
     record = outcome["record"]
     return dict(n=record["n"], z=np.asarray(record["z"]), erase=np.asarray(record["erase"]),
@@ -70,7 +74,23 @@ def data_stat(cfg, outcome, passes, cut):
                                sig_energy=int(np.sum(record["sig_energy"])))
 
 
-def plan(cfg, case, outcomes, truth, pulse_lines):
+def adaptation_drift(cfg, outcome, programmed):
+    """Largest move of the GPR target and of the canceller taps over the sector's round 0."""
+    record = outcome["record"]
+    target = np.asarray(record["target"]).reshape(cfg["TRACKS"], cfg["ISI_MEM"])
+    start = np.array([np.asarray(programmed["eq"][t]["target"])[:cfg["ISI_MEM"]] for t in range(cfg["TRACKS"])])
+    loaded = np.array([detect.signed_coef(np.asarray(x["taps"]).reshape(2, 5), detect.ITI_COEF_W)
+                       for x in record["iti"]])
+    taps = np.asarray(outcome["trace"][-1]["taps_next"])
+    present = np.zeros_like(loaded, dtype=bool)
+    for t in range(cfg["TRACKS"]):
+        for n, _ in detect.neighbours(cfg, t):
+            present[t, n] = True
+    return (int(np.abs(target - start).max()), int(np.abs(np.where(present, taps - loaded, 0)).max()),
+            target.tolist(), np.where(present, taps, 0).tolist())
+
+
+def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
     """Expected messages, verdict scripts and statistics records of a case with the lifecycle key.
 
     outcomes are the round-0 results in tag order, each with the index of its sector in the case.
@@ -84,6 +104,11 @@ def plan(cfg, case, outcomes, truth, pulse_lines):
     events = dict(overrun=0, sync_fail=0, abort=0, cut=int(bool(spec.get("cut_expected"))), mismatch=0,
                   verdicts=0, sectors=0)
     overruns = set(spec.get("overrun", []))
+    if programmed:
+        # An unarmed sector runs from the settings armed last
+        programmed = list(programmed)
+        for index in range(1, len(programmed)):
+            programmed[index] = programmed[index] or programmed[index - 1]
 
     for outcome in outcomes:
         index = outcome["index"]
@@ -120,6 +145,18 @@ def plan(cfg, case, outcomes, truth, pulse_lines):
             candidates += [data_stat(cfg, outcome, k + 1, 1) for k in range(natural)]
         stats.append(candidates)
         log(f"tag {tag}: round 0 of {natural} passes, {bit_errors(outcome['l_out'], data)} bit errors")
+
+        # Report how far the target and canceller taps moved, and hold frozen ones to zero
+        if spec.get("drift") and programmed and programmed[index]:
+            target_move, tap_move, target, taps = adaptation_drift(cfg, outcome, programmed[index])
+            eq = programmed[index]["eq"]
+            frozen = all(int(x["target_freeze"]) for x in eq[:tracks])
+            iti_frozen = all(int(x["freeze"]) for x in record_iti(outcome)[:tracks])
+            log(f"tag {tag}: target moved by up to {target_move} to {target}, canceller taps by up to "
+                f"{tap_move} to {taps} ({'frozen' if frozen else 'adapting'} target, "
+                f"{'frozen' if iti_frozen else 'adapting'} taps)")
+            if (frozen and target_move) or (iti_frozen and tap_move):
+                raise ValueError(f"tag {tag}: a frozen setting moved in the model")
 
         # Verdicts and retry rounds
         if not int(det["retry_enable"]) and not entry.get("verdict"):

@@ -154,7 +154,7 @@ def channel_from_case(cfg, case):
     return chan
 
 
-def sectors_from_case(case):
+def sectors_from_case(case, tracks=3):
     defaults = dict(case.get("sector", {}))
     sectors = []
     for entry in case.get("sectors", [{}]):
@@ -162,6 +162,11 @@ def sectors_from_case(case):
         fields.update(entry or {})
         fields.pop("settings", None)
         fields.pop("verdict", None)
+        pattern = fields.pop("pattern", None)
+        if pattern is not None:
+            # Repeat a written bit pattern on every track
+            n = int(fields.get("n", channel.Sector.n))
+            fields["data"] = np.resize(np.asarray(pattern, dtype=np.int8), (tracks, n))
         sectors.append(channel.Sector(**fields))
     return sectors
 
@@ -270,7 +275,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
 
     # Channel stimulus
     chan = channel_from_case(cfg, case)
-    sectors = sectors_from_case(case)
+    sectors = sectors_from_case(case, cfg["TRACKS"])
     for sector in sectors:
         if sector.n < detect.min_sector_bits(cfg):
             raise ValueError(f"sector of {sector.n} bits is below the minimum for WINDOWS {cfg['WINDOWS']}")
@@ -371,7 +376,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
         if reset:
             raise ValueError("a lifecycle case cannot have a reset")
         lines = [RESET_LINES + c for c in pulse_clocks]
-        planned = lifecycle.plan(cfg, case, all_outcomes, generated["sectors"], lines)
+        planned = lifecycle.plan(cfg, case, all_outcomes, generated["sectors"], lines, settings)
         expected = planned["expected"]
         lifecycle.apb_checks(script, spec, planned, script.next_free)
         messages.write_stats(os.path.join(out_dir, "stats.txt"), planned["stats"])
