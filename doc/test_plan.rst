@@ -51,6 +51,22 @@ Test                  Where                           What it drives
 ``reset_mid``         top                             reset in mid-traffic, pulse in the first
                                                       clock after it
 ``two_pass_w*``       top, WINDOWS 2, 7 and 8         two passes with ITI taps loaded
+``retry_verdicts``    top                             retry on, the older sector fails until its
+                                                      eight passes are spent, the younger passes,
+                                                      one track fails alone, a stray verdict
+``gate_retry``        top                             gate falls while the older sector runs a
+                                                      retry round, next sector follows
+``wait_release``      top                             every slot sent or waiting when a sector
+                                                      arrives, late failing verdict
+``pressure_cut``      top                             back-to-back sectors, budget 6, so rounds
+                                                      are cut
+``overrun_recover``   top                             sink stalls until two sectors overrun, then
+                                                      a sector and a sync failure follow
+``settings_retry``    top                             every setting group changes between sectors,
+                                                      two sectors armed during a retry round
+``freeze_periodic``   top                             periodic and all-ones data, adaptation
+                                                      frozen and then on
+``abort_after_three`` top                             gate falls in the fourth of five sectors
 ``full_sector``       top, long suite                 one 36,864-bit sector, two passes
 ====================  ==============================  =============================================
 
@@ -74,15 +90,15 @@ Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COV
 ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered
 Column trellis, one-sided boundaries     ``unit col``, ``two_pass_w*``       COVER_COL         covered
 Two passes on the fly, early stop        ``unit itc``, ``two_pass_w*``       COVER_OTF         covered
-Retry rounds from the buffer             ``unit itc``                        COVER_RETRY       unit only
-Syndrome-pass stop                       ``unit itc``                        COVER_PASS        unit only
+Retry rounds from the buffer             ``unit itc``, ``retry_verdicts``    COVER_RETRY       covered
+Syndrome-pass stop                       ``unit itc``, ``retry_verdicts``    COVER_PASS        covered
 LLR stream, tags, backpressure           ``back_to_back``, ``reset_mid``     COVER_LLR         covered
-Verdict stream at the top level          none                                COVER_EXT         not covered
+Verdict stream at the top level          ``retry_verdicts``, ``gate_retry``  COVER_EXT         covered
 APB registers and banks                  ``unit regs``                       COVER_REGS        covered
-Interrupt line                           ``unit regs``, top-level tests      COVER_IRQ         covered
-Statistics queue                         ``unit regs``                       COVER_STAT        unit only
-Budget cut of the oldest sector          ``unit itc``                        COVER_CUT         unit only
-Overrun message                          ``unit itc``                        COVER_OVERRUN     unit only
+Interrupt line                           ``unit regs``, lifecycle tests      COVER_IRQ         covered
+Statistics queue                         ``unit regs``, lifecycle tests      COVER_STAT        covered
+Budget cut of the oldest sector          ``unit itc``, ``pressure_cut``      COVER_CUT         covered
+Overrun message                          ``unit itc``, ``overrun_recover``   COVER_OVERRUN     covered
 Merged one-beat messages                 ``unit itc``, ``merge_stall``       COVER_11          covered
 Reset in mid-traffic, first access       ``reset_mid``, ``unit regs``        COVER_RESET       covered
 Every build parameter value              top-level suite builds              COVER_BUILD       partly
@@ -104,8 +120,8 @@ Case                                          Test                           Cov
 Skew at the deskew limit                      ``skew_limit``, ``unit sync``  COVER_S5          covered
 Thermal asperity of 200 bits in mid-sector    ``asperity``                   COVER_TA        covered
 Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``     COVER_RATE        covered
-Periodic or all-ones data, LMS frozen         none                           COVER_FREEZE      not covered
-Gate dropped mid-iteration, next sector in    ``gate_mid``, ``unit itc``     COVER_1         partly
+Periodic or all-ones data, LMS frozen         ``freeze_periodic``            COVER_FREEZE      covered
+Gate dropped mid-iteration, next sector in    ``gate_retry``, ``gate_mid``   COVER_1         covered
 Path-metric spread in the modulo range        row assertions, ``unit row``   COVER_10          covered
 Every sector leaves once, in order            top scoreboard, ``unit itc``   COVER_ORDER       covered
 Passes never exceed the budget                itc assertion, ``unit itc``    COVER_5           covered
@@ -126,15 +142,15 @@ Design review findings
 Cover point  Scenario                                              Test                        Status
 ===========  ====================================================  =====================================  ===============
 COVER_1      gate fall right after the last bit completes the      ``gate_after_last``, ``gate_mid``,     partly
-             sector, a fall in mid-sector aborts it, and back-to-  ``back_to_back``
+             sector, a fall in mid-sector aborts it, and back-to-  ``gate_retry``, ``settings_retry``
              back sectors change every per-sector setting
 COVER_2      one reader's mark erased, after reset and after a     ``unit sync``                          unit only
              sector that measured the skew
-COVER_3      retry on, back-to-back, older sector fails and        ``unit itc``                           unit only
+COVER_3      retry on, back-to-back, older sector fails and        ``unit itc``, ``retry_verdicts``       covered
              younger passes, order and verdict matching checked
-COVER_4      track 0 fails in full, the others pass in one beat,   ``unit itc``                           partly
+COVER_4      track 0 fails in full, the others pass in one beat,   ``unit itc``, ``retry_verdicts``       covered
              matched bit-exactly from random RAM contents
-COVER_5      every verdict fails, R does not divide the budget     ``unit itc``                           unit only
+COVER_5      every verdict fails, R does not divide the budget     ``unit itc``, ``retry_verdicts``       covered
 COVER_6      bit-exact LLRs at WINDOWS 2, 7 and 8, two passes      ``two_pass_w2``, ``two_pass_w7``,      covered
                                                                    ``two_pass_w8``
 COVER_7      ITI taps start at zero and converge over sectors      ``unit col``                           unit only
@@ -144,9 +160,10 @@ COVER_9      throughput on back-to-back sectors, sink ready 90%    none         
 COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)              covered
 COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``          covered
 COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``    partly
-COVER_S2     retry on, slot in WAIT released when a sector would   none                                   not covered
+COVER_S2     retry on, slot in WAIT released when a sector would   ``wait_release``                       covered
              overrun
-COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``                           unit only
+COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``, ``retry_verdicts``,      covered
+                                                                   ``wait_release``
 COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                           covered
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``                          unit only
 ===========  ====================================================  =====================================  ===============
@@ -155,16 +172,19 @@ COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``
 test, so the message stream is not matched against the model for it. The gaps
 that remain are these:
 
-* No top-level case drives the verdict stream, so retry rounds, syndrome-pass
-  stops and the decoder-plane valid bits (COVER_3, COVER_4, COVER_EXT) are not
-  matched bit-exactly at the top level.
-* COVER_1 changes only the LLR scale between sectors, not every per-sector
-  setting.
+* COVER_1 changes every setting group between sectors in ``settings_retry``,
+  but not the values of the equalizer taps and target, the sync pattern, the
+  NCO step and nominal target or the asymmetry correction.
 * No test measures throughput, latency or accuracy (COVER_9, COVER_LAT,
   COVER_BER).
-* No case sends periodic or all-ones data with adaptation frozen
-  (COVER_FREEZE).
-* COVER_S2 needs a sector that arrives while every slot is in WAIT.
+* A cut can end a round after any of its passes, so ``pressure_cut`` accepts
+  the message of every shorter cut round and checks that at least one cut
+  happened. It does not predict the pass at which each cut lands, and it does
+  not tie the cut flag of a message to that of its statistics record.
+* ``freeze_periodic`` checks frozen adaptation through the LLRs and
+  statistics, which match a model whose target and canceller taps do not move.
+  The equalizer taps and front-end loop values are not visible at the ports,
+  so their freeze is checked only through those LLRs.
 * Only the cover points that can be seen at the ports of ``sol_top`` are
   written as ``cover property`` statements (``dv/coverage/sol_cover_top.sv``,
   bound into the top level in the coverage build). The others are reached by

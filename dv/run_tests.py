@@ -62,6 +62,7 @@ DEFAULT_SUITE = [
     test("overrun_recover", "overrun_recover.yaml", seed=34),
     test("settings_retry", "settings_retry.yaml", seed=35),
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
+    test("abort_after_three", "abort_after_three.yaml", seed=37),
 ]
 
 LONG_SUITE = [
