@@ -414,6 +414,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
     if spec:
         plusargs.append(f"+stats={out_dir}/stats.txt")
         plusargs.append(f"+verdict_gap_pct={int(spec.get('verdict_gap_pct', 20))}")
+        if spec.get("scenarios"):
+            plusargs.append("+expect_scenarios=" + ",".join(spec["scenarios"]))
     if "stall_until_sector" in sink:
         # Release the sink early enough that the held slots drain before the chosen sector's first bit
         until = pulse_clocks[int(sink["stall_until_sector"])] - int(sink.get("release_lead", 1200))

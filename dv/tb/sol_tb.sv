@@ -54,6 +54,8 @@ module sol_tb;
   logic                                             was_in_reset;
   logic                                             in_wait_state;
 
+  int                                               scenario_passed;
+  int                                               scenario_failed;
   int                                               timeout;
   int                                               drain;
   int                                               total_passed;
@@ -129,6 +131,13 @@ module sol_tb;
       .done   (apb_done),
       .passed (apb_passed),
       .failed (apb_failed)
+  );
+
+  sol_tb_lifecycle_monitor u_lifecycle (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_gate   (read_gate),
+      .sector_pulse(sector_pulse)
   );
 
   // Decoder, scoreboard and checks per track
@@ -360,8 +369,9 @@ module sol_tb;
 
   // Report the results
   task automatic report(input bit timed_out);
-    total_passed = apb_passed + reset_passed;
-    total_failed = apb_failed + reset_failed;
+    u_lifecycle.finish(scenario_passed, scenario_failed);
+    total_passed = apb_passed + reset_passed + scenario_passed;
+    total_failed = apb_failed + reset_failed + scenario_failed;
 `ifdef SOL_TB_BOUNDARY
     for (int k = 0; k < BOUNDARIES * NTRACKS; k++) begin
       if (boundary_passed[k] + boundary_failed[k] != 0) begin
