@@ -22,53 +22,64 @@ You run the unit testbenches with ``make test-units`` (or ``make unit-NAME`` and
 ``make test-top``. The row detector's build corners run with
 ``dv/unit/row/run.sh``.
 
-====================  ==============================  =============================================
-Test                  Where                           What it drives
-====================  ==============================  =============================================
-``unit sync``         ``dv/unit/sync``                mark errors at every lane offset, skews,
-                                                      missing readers, sync failures, resets
-``unit itr``          ``dv/unit/itr``                 front end and timing recovery acquisition
-                                                      at both rate ends, offsets and 16 phases
-``unit row``          ``dv/unit/row``                 row lanes against the model's vectors, six
-                                                      build corners, random initial state
-``unit col``          ``dv/unit/col``                 canceller and column stage, tap adaptation
-                                                      and convergence
-``unit itc``          ``dv/unit/itc``                 scheduler and sector buffer handoff, cuts,
-                                                      overruns, merging, retry rounds, resets
-``unit regs``         ``dv/unit/regs``                reset values, strobes, errors, banks,
-                                                      interrupts, statistics queue, reset
-``single``            top, every build of the suite   one sector, one pass
-``back_to_back``      top                             four sectors with their own settings, sink
-                                                      ready 60%
-``rate_050``          top                             rate ratio 0.5
-``rate_094``          top                             rate ratio 0.94
-``skew_limit``        top                             reader skews 0, 32 and 64 bits
-``asperity``          top                             200-bit thermal asperity in mid-sector
-``gate_after_last``   top                             gate falls 16 bits after the last data bit
-``gate_mid``          top                             gate falls in mid-sector, next sector follows
-``sync_fail``         top                             a sector whose mark no reader matches
-``merge_stall``       top                             ten sync failures while the sink stalls
-``reset_mid``         top                             reset in mid-traffic, pulse in the first
-                                                      clock after it
-``two_pass_w*``       top, WINDOWS 2, 7 and 8         two passes with ITI taps loaded
-``retry_verdicts``    top                             retry on, the older sector fails until its
-                                                      eight passes are spent, the younger passes,
-                                                      one track fails alone, a stray verdict
-``gate_retry``        top                             gate falls while the older sector runs a
-                                                      retry round, next sector follows
-``wait_release``      top                             every slot sent or waiting when a sector
-                                                      arrives, late failing verdict
-``pressure_cut``      top                             back-to-back sectors, budget 6, so rounds
-                                                      are cut
-``overrun_recover``   top                             sink stalls until two sectors overrun, then
-                                                      a sector and a sync failure follow
-``settings_retry``    top                             every setting group changes between sectors,
-                                                      two sectors armed during a retry round
-``freeze_periodic``   top                             periodic and all-ones data, adaptation
-                                                      frozen and then on
-``abort_after_three`` top                             gate falls in the fourth of five sectors
-``full_sector``       top, long suite                 one 36,864-bit sector, two passes
-====================  ==============================  =============================================
+======================  ==============================  =============================================
+Test                    Where                           What it drives
+======================  ==============================  =============================================
+``unit sync``           ``dv/unit/sync``                mark errors at every lane offset, skews,
+                                                        missing readers, sync failures, resets
+``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
+                                                        at both rate ends, offsets and 16 phases
+``unit row``            ``dv/unit/row``                 row lanes against the model's vectors, six
+                                                        build corners, random initial state
+``unit col``            ``dv/unit/col``                 canceller and column stage, tap adaptation
+                                                        and convergence
+``unit itc``            ``dv/unit/itc``                 scheduler and sector buffer handoff, cuts,
+                                                        overruns, merging, retry rounds, resets
+``unit regs``           ``dv/unit/regs``                reset values, strobes, errors, banks,
+                                                        interrupts, statistics queue, reset
+``single``              top, every build of the suite   one sector, one pass
+``back_to_back``        top                             four sectors with their own settings, sink
+                                                        ready 60%
+``rate_050``            top                             rate ratio 0.5
+``rate_094``            top                             rate ratio 0.94
+``skew_limit``          top                             reader skews 0, 32 and 64 bits
+``asperity``            top                             200-bit thermal asperity in mid-sector
+``gate_after_last``     top                             gate falls 16 bits after the last data bit
+``gate_mid``            top                             gate falls in mid-sector, next sector follows
+``sync_fail``           top                             a sector whose mark no reader matches
+``merge_stall``         top                             ten sync failures while the sink stalls
+``reset_mid``           top                             reset in mid-traffic, pulse in the first
+                                                        clock after it
+``two_pass_w*``         top, WINDOWS 2, 7 and 8         two passes with ITI taps loaded
+``retry_verdicts``      top                             retry on, the older sector fails until its
+                                                        eight passes are spent, the younger passes,
+                                                        one track fails alone, a stray verdict
+``gate_retry``          top                             gate falls while the older sector runs a
+                                                        retry round, next sector follows
+``wait_release``        top                             every slot sent or waiting when a sector
+                                                        arrives, late failing verdict
+``pressure_cut``        top                             back-to-back sectors, budget 6, so rounds
+                                                        are cut
+``overrun_recover``     top                             sink stalls until two sectors overrun, then
+                                                        a sector and a sync failure follow
+``settings_retry``      top                             every setting group changes between sectors,
+                                                        two sectors armed during a retry round
+``freeze_periodic``     top                             periodic and all-ones data, adaptation
+                                                        frozen and then on
+``abort_after_three``   top                             gate falls in the fourth of five sectors
+``full_sector``         top, long suite                 one 36,864-bit sector, two passes
+======================  ==============================  =============================================
+
+The lifecycle tests, from ``retry_verdicts`` on, script the decoder model's
+verdicts. A pass verdict is one beat long, and a fail verdict carries ``N / 8``
+beats whose ``Le_dec`` values are the written bits at a fixed confidence. The
+scoreboard takes round-0 and one-beat messages in tag order and each retry
+round only after the round before it, and it matches every message bit-exactly
+with the model. Each of these tests reads every statistics record over APB and
+matches it with the model's record, checks the counters at the end, and raises
+and clears the interrupts that its scenario sets. A monitor on the scheduler's
+ports fails the test when its scenario is not reached: a waiting slot released
+for a new sector, a gate fall or a sector pulse during a retry round, or a cut.
 
 Features
 --------
