@@ -36,11 +36,14 @@ def entry_of(case, index):
     return (entries[index] or {}) if index < len(entries) else {}
 
 
-def decoder_values(cfg, data, track, confidence):
-    """Le_dec of a failing verdict: the written bits with a fixed confidence."""
+def decoder_values(cfg, data, track, confidence, wrong_every=0):
+    """Le_dec of a failing verdict: the written bits with a fixed confidence, every k-th one wrong."""
     limit = (1 << (cfg["LLR_W"] - 1)) - 1
     value = min(int(confidence), limit)
-    return value * (2 * np.asarray(data[track], dtype=np.int64) - 1)
+    symbols = 2 * np.asarray(data[track], dtype=np.int64) - 1
+    if wrong_every:
+        symbols[::int(wrong_every)] *= -1
+    return value * symbols
 
 
 def record_iti(outcome):
@@ -165,6 +168,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
         fail_rounds = set(verdict.get("fail", []))
         fail_tracks = verdict.get("tracks", list(range(tracks)))
         confidence = int(verdict.get("confidence", 8))
+        wrong_every = int(verdict.get("wrong_every", 0))
         not_before = 0
         if "after_sector" in verdict:
             not_before = pulse_lines[int(verdict["after_sector"])] + int(verdict.get("delay", 400))
@@ -177,7 +181,8 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
             for t in range(tracks):
                 item = dict(tag=tag, round=round_, not_before=not_before, **{"pass": int(t not in failing)})
                 if t in failing:
-                    item["beats"] = messages.pack_beats(decoder_values(cfg, data, t, confidence), cfg["LLR_W"])
+                    item["beats"] = messages.pack_beats(decoder_values(cfg, data, t, confidence, wrong_every),
+                                                        cfg["LLR_W"])
                 verdicts[t].append(item)
             events["verdicts"] += tracks
             if index in spec.get("released", []):
@@ -194,7 +199,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
                 break
             le_dec = np.zeros((tracks, sector["n"]), dtype=np.int64)
             for t in failing:
-                le_dec[t] = decoder_values(cfg, data, t, confidence)
+                le_dec[t] = decoder_values(cfg, data, t, confidence, wrong_every)
             result = detect.retry_round(cfg, sector, last, le_dec, taps, budget)
             used += result["passes"]
             round_ += 1
