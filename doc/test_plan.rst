@@ -58,6 +58,8 @@ Test                    Where                           What it drives
                                                         retry round, next sector follows
 ``wait_release``        top                             every slot sent or waiting when a sector
                                                         arrives, late failing verdict
+``wait_pressure``       top                             a waiting slot released by pressure while
+                                                        the third sector fills
 ``pressure_cut``        top                             back-to-back sectors, budget 6, so rounds
                                                         are cut
 ``overrun_recover``     top                             sink stalls until two sectors overrun, then
@@ -79,7 +81,8 @@ with the model. Each of these tests reads every statistics record over APB and
 matches it with the model's record, checks the counters at the end, and raises
 and clears the interrupts that its scenario sets. A monitor on the scheduler's
 ports fails the test when its scenario is not reached: a waiting slot released
-for a new sector, a gate fall or a sector pulse during a retry round, or a cut.
+for a new sector or by pressure, a gate fall or a sector pulse during a retry
+round, or a cut.
 
 Features
 --------
@@ -171,7 +174,7 @@ COVER_9      throughput on back-to-back sectors, sink ready 90%    none         
 COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)              covered
 COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``          covered
 COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``    partly
-COVER_S2     retry on, slot in WAIT released when a sector would   ``wait_release``                       covered
+COVER_S2     retry on, slot in WAIT released when a sector would   ``wait_release``, ``wait_pressure``    covered
              overrun
 COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``, ``retry_verdicts``,      covered
                                                                    ``wait_release``

@@ -113,6 +113,18 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
         for index in range(1, len(programmed)):
             programmed[index] = programmed[index] or programmed[index - 1]
 
+    # The running taps of the detection model follow tag order, so a sector that a cut, an overrun
+    # or a retry round takes out of that order must not hand its taps to the next first pass.
+    for outcome in outcomes:
+        if outcome["kind"] != "ok" or tracks == 1:
+            continue
+        det = outcome["record"]["det"]
+        reorders = spec.get("pressure") or overruns or int(det["retry_enable"])
+        multi = detect.round_budget(det) > 1 or int(det["retry_enable"])
+        if reorders and multi and not all(int(x["load"]) for x in record_iti(outcome)[:tracks]):
+            raise ValueError(f"tag {outcome['tag']}: load the canceller taps in a case with cuts, overruns "
+                             "or retry rounds")
+
     for outcome in outcomes:
         index = outcome["index"]
         entry = entry_of(case, index)

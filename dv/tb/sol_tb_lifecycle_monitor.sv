@@ -8,6 +8,8 @@ module sol_tb_lifecycle_monitor (
 );
 
   localparam int unsigned SLOTS = 3;
+  localparam int FREE = 0;
+  localparam int FILL = 1;
   localparam int READY = 2;
   localparam int ITER = 3;
   localparam int SEND = 4;
@@ -18,10 +20,13 @@ module sol_tb_lifecycle_monitor (
     GATE_IN_RETRY,
     PULSE_IN_RETRY,
     CUT,
+    PRESSURE_RELEASE,
     SCENARIOS
   } scenario_e;
 
-  string       names       [SCENARIOS] = '{"wait_release", "gate_in_retry", "pulse_in_retry", "cut"};
+  string       names       [SCENARIOS] = '{
+      "wait_release", "gate_in_retry", "pulse_in_retry", "cut", "pressure_release"
+  };
   int          seen        [SCENARIOS];
   string       wanted;
   int          state       [SLOTS];
@@ -32,6 +37,8 @@ module sol_tb_lifecycle_monitor (
   bit          all_sent;
   bit          any_waiting;
   bit          in_retry;
+  bit          filling;
+  bit          freed;
 
   initial begin
     foreach (seen[k]) seen[k] = 0;
@@ -50,7 +57,11 @@ module sol_tb_lifecycle_monitor (
       all_sent = 1'b1;
       any_waiting = 1'b0;
       in_retry = 1'b0;
+      filling = 1'b0;
+      freed = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
+        filling |= (last_state[s] == FILL);
+        freed |= (last_state[s] == WAIT && state[s] == FREE);
         all_sent &= (last_state[s] == SEND || last_state[s] == WAIT);
         any_waiting |= (last_state[s] == WAIT);
         in_retry |= (round[s] != 0 && (state[s] == READY || state[s] == ITER));
@@ -68,6 +79,11 @@ module sol_tb_lifecycle_monitor (
       if (sector_pulse && read_gate && in_retry) begin
         seen[PULSE_IN_RETRY]++;
         $display("monitor: sector pulse during a retry round at time %0t", $time);
+      end
+      // A waiting slot is freed while another fills, which a verdict can also do
+      if (filling && freed) begin
+        seen[PRESSURE_RELEASE]++;
+        $display("monitor: a waiting slot was freed while a sector fills at time %0t", $time);
       end
       if (sol_tb.u_dut.u_itc.evt.cut) begin
         seen[CUT]++;
