@@ -69,6 +69,8 @@ Test                    Where                           What it drives
 ``freeze_periodic``     top                             periodic and all-ones data, adaptation
                                                         frozen and then on
 ``abort_after_three``   top                             gate falls in the fourth of five sectors
+``stat_missing``        top                             asperity over one reader's mark, so the
+                                                        record shows a missing reader and erasures
 ``full_sector``         top, long suite                 one 36,864-bit sector, two passes
 ======================  ==============================  =============================================
 
@@ -110,7 +112,7 @@ LLR stream, tags, backpressure           ``back_to_back``, ``reset_mid``     COV
 Verdict stream at the top level          ``retry_verdicts``, ``gate_retry``  COVER_EXT         covered
 APB registers and banks                  ``unit regs``                       COVER_REGS        covered
 Interrupt line                           ``unit regs``, lifecycle tests      COVER_IRQ         covered
-Statistics queue                         ``unit regs``, lifecycle tests      COVER_STAT        covered
+Statistics queue                         ``unit regs``, ``stat_missing``     COVER_STAT        covered
 Budget cut of the oldest sector          ``unit itc``, ``pressure_cut``      COVER_CUT         covered
 Overrun message                          ``unit itc``, ``overrun_recover``   COVER_OVERRUN     covered
 Merged one-beat messages                 ``unit itc``, ``merge_stall``       COVER_11          covered

@@ -64,6 +64,7 @@ DEFAULT_SUITE = [
     test("settings_retry", "settings_retry.yaml", seed=35),
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
     test("abort_after_three", "abort_after_three.yaml", seed=37),
+    test("stat_missing", "stat_missing.yaml", seed=39),
 ]
 
 LONG_SUITE = [
