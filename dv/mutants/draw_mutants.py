@@ -34,9 +34,10 @@ OPERATORS = [
 
 # Test that each unit's mutants run against
 TESTS = {
-    "fe": "unit-itr",
+    "fe": "unit-fe",
     "itr": "unit-itr",
     "sync": "unit-sync",
+    "eq2d": "unit-eq2d",
     "row": "unit-row",
     "sbuf": "unit-itc",
     "ram": "unit-itc",
@@ -108,9 +109,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="solingen")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--add", choices=("control", "data"),
+                        help="append --count rows of one kind to the existing table")
     args = parser.parse_args()
+    if args.add:
+        add_rows(args.add, args.count, args.seed)
+        return
     if TABLE.exists():
-        sys.exit("draw: the table exists already; later draws only add rows by hand")
+        sys.exit("draw: the table exists already; use --add to append rows")
 
     rows = candidates()
     keyed = {f"{r[0]}:{r[1]}": r for r in rows}
@@ -125,6 +131,25 @@ def main():
         table.write("# Deliberate test bugs. Each row is applied to a copy of the RTL, never to the product.\n")
         table.write("id\tfile\tline\tunit\tkind\told\tnew\ttest\n")
         for index, (path, number, unit, kind, old, new, code) in enumerate(picked, start=1):
+            mutated = code.replace(old, new, 1)
+            table.write(f"m{index:02d}\t{path}\t{number}\t{unit}\t{kind}\t{code}\t{mutated}\t{TESTS.get(unit, 'top')}\n")
+
+
+def add_rows(kind, count, seed):
+    """Append rows for lines that are gone, drawn from lines that no row uses yet."""
+    lines = TABLE.read_text().splitlines()
+    used = set()
+    last = 0
+    for line in lines:
+        fields = line.split("\t")
+        if re.match(r"^m\d+$", fields[0]):
+            used.add(f"{fields[1]}:{fields[5]}")
+            last = max(last, int(fields[0][1:]))
+    keyed = {f"{r[0]}:{r[1]}": r for r in candidates() if r[3] == kind and f"{r[0]}:{r[6]}" not in used}
+    picked = [keyed[k] for k in shuffled(list(keyed), seed)[:count]]
+    print(f"draw: {len(keyed)} unused {kind} lines, {len(picked)} added")
+    with TABLE.open("a") as table:
+        for index, (path, number, unit, kind, old, new, code) in enumerate(picked, start=last + 1):
             mutated = code.replace(old, new, 1)
             table.write(f"m{index:02d}\t{path}\t{number}\t{unit}\t{kind}\t{code}\t{mutated}\t{TESTS.get(unit, 'top')}\n")
 
