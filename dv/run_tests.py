@@ -67,6 +67,16 @@ DEFAULT_SUITE = [
     test("acq_050_plus", "acq_050_plus.yaml", seed=34),
     test("acq_094_minus", "acq_094_minus.yaml", seed=35),
     test("acq_094_plus", "acq_094_plus.yaml", seed=36),
+    test("retry_verdicts", "retry_verdicts.yaml", seed=30, plusargs="+ready_pct=70"),
+    test("gate_retry", "gate_retry.yaml", seed=31),
+    test("wait_release", "wait_release.yaml", seed=32),
+    test("wait_pressure", "wait_pressure.yaml", seed=38),
+    test("pressure_cut", "pressure_cut.yaml", seed=50),
+    test("overrun_recover", "overrun_recover.yaml", seed=34),
+    test("settings_retry", "settings_retry.yaml", seed=35),
+    test("freeze_periodic", "freeze_periodic.yaml", seed=36),
+    test("abort_after_three", "abort_after_three.yaml", seed=37),
+    test("stat_missing", "stat_missing.yaml", seed=39),
 ]
 
 LONG_SUITE = [
