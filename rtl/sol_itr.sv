@@ -390,6 +390,27 @@ module sol_itr #(
   side_t side6;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Slice every lane for all four histories ahead of the decision chain
+  logic [LANES-1:0][3:0] candidate;
+
+  always_comb begin
+    y_t                        previous_y;
+    logic signed [LEVEL_W-1:0] h1;
+    logic signed [LEVEL_W-1:0] h2;
+    logic signed [LEVEL_W-1:0] slice;
+    h1 = LEVEL_W'($signed(set5.nominal[1]));
+    h2 = LEVEL_W'($signed(set5.nominal[2]));
+    previous_y = pending_y;
+    for (int i = 0; i < LANES; i++) begin
+      for (int guess = 0; guess < 4; guess++) begin
+        slice = LEVEL_W'(y5[i]) + LEVEL_W'(previous_y) - tap_term(h1 + h2, guess[0]) -
+            tap_term(h2, guess[1]);
+        candidate[i][guess] = slice >= 0;
+      end
+      previous_y = y5[i];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history       <= '0;
@@ -403,7 +424,6 @@ module sol_itr #(
       y_t                        held_y;
       logic                      held_erase;
       logic        [        1:0] position;
-      logic signed [LEVEL_W-1:0] slice;
       logic signed [LEVEL_W-1:0] level;
       logic signed [LEVEL_W-1:0] error;
       logic                      decision;
@@ -422,15 +442,14 @@ module sol_itr #(
       out.bank <= side5.bank;
       for (int i = 0; i < LANES; i++) begin
         if (3'(i) < side5.count) begin
-          // Decide the pending bit, from the preamble while aided
+          // Decide the pending bit from its sample and this one, or from the preamble while aided
           position = side5.quarter[i] + side5.offset;
           if (side5.aided[i]) begin
             past[0]  = preamble_bit(position - 2'd2);
             past[1]  = preamble_bit(position - 2'd3);
             decision = preamble_bit(position - 2'd1);
           end else begin
-            slice = LEVEL_W'(y5[i]) - tap_term(h2, past[0]);
-            decision = slice >= 0;
+            decision = candidate[i][past];
           end
 
           // Level and error of the pending bit
