@@ -482,6 +482,10 @@ def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
                     grad_taps[k] += error * (1 if window[k] >= 0 else -1)
                 for i in range(mem):
                     grad_target[i] += error * past[i]
+        # A word whose decisions repeat the word before it does not adapt
+        if bits[-4:] == (bits[-8:-4] if len(bits) >= 8 else [0] * 4):
+            grad_taps = [0] * 10
+            grad_target = [0] * mem
         acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - (g >> tap_shift))) for a, g in zip(acc_taps, grad_taps)]
         acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + (g >> target_shift)))
                       for b, g in zip(acc_target, grad_target)]
@@ -505,6 +509,22 @@ def test_eq_matches_reference_with_fast_adaptation():
     result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, settings)
     assert list(result["z"][0]) == expected_z
     assert list(result["target"][0]) == expected_target
+
+
+def test_eq_repeated_words_do_not_adapt():
+    # On 2T data every word repeats the one before, so nothing adapts, and one changed word adapts once
+    bits = ((np.arange(256 + 16) % 4) < 2).astype(np.int64)
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    settings = eq_settings(2, 2, target=[8, 0], shift=0)
+    periodic = Equalizer(1, 2, 2)
+    periodic.sector(y, erase, n_bits, 0, settings)
+    assert (periodic.taps[0] == np.asarray(settings[0]["taps"]) << 10).all()
+    assert (periodic.target[0] == np.array([8, 0]) << 10).all()
+    bits[100:104] = [1, 0, 1, 0]
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    changed = Equalizer(1, 2, 2)
+    changed.sector(y, erase, n_bits, 0, settings)
+    assert (changed.target[0] != np.array([8, 0]) << 10).any()
 
 
 def test_eq_erasure_or_and_mask():
@@ -554,6 +574,29 @@ def test_chan_bit_times():
     assert times.shape == (2, 512)
     assert np.allclose(np.diff(times[0]), 1.0 / result["bits_per_sample"])
     assert np.allclose(times[1] - times[0], 10.0 / result["bits_per_sample"])
+
+
+def test_chan_baseline_gain_and_slip():
+    c = chan.Channel(readers=2, tracks=1, snr_db=None, rate=0.75)
+    sectors = [chan.Sector(n=512), chan.Sector(n=512)]
+    plain = chan.generate(c, sectors, seed=5, keep_analog=True)
+    c.baseline = 2.0
+    offset = chan.generate(c, sectors, seed=5, keep_analog=True)
+    assert np.allclose(offset["analog"] - plain["analog"], 2.0)
+
+    # A 6.02 dB gain error doubles the second sector from its preamble on
+    c.baseline = 0.0
+    louder = chan.generate(c, [chan.Sector(n=512), chan.Sector(n=512, gain_db=20 * np.log10(2.0))], seed=5,
+                           keep_analog=True)
+    start = int(np.ceil((plain["sectors"][1]["data_start"] - 16 - 256 + 2) / plain["bits_per_sample"]))
+    assert np.allclose(louder["analog"][:, start:start + 400], 2 * plain["analog"][:, start:start + 400])
+    assert np.allclose(louder["analog"][:, :100], plain["analog"][:, :100])
+
+    # A write splice moves the sector's bits and its formatter timing by the slip
+    slipped = chan.generate(c, [chan.Sector(n=512), chan.Sector(n=512, slip=0.5)], seed=5)
+    shift = slipped["sectors"][1]["bit_time"] - plain["sectors"][1]["bit_time"]
+    assert np.allclose(shift, 0.5 / plain["bits_per_sample"])
+    assert np.array_equal(slipped["sectors"][0]["bit_time"], plain["sectors"][0]["bit_time"])
 
 
 # Whole sample path
