@@ -11,10 +11,7 @@ module sol_itr #(
     parameter type err_t = sol_pkg::sol_loop_err_t
 ) (
     input  logic  clk,
-    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use
-    // verilator lint_off SYNCASYNCNET
     input  logic  rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  in_t   in,
     input  set_t  set_bank[2],
     output bits_t out,

@@ -80,9 +80,7 @@ The front end's pipeline fill blocks (zeros with bank 0 and no marker) come
 first on ``in``, and they advance the NCO and the loops like any other block.
 In the top level seven blocks come before the first ADC block. Six are the
 front end's latency and read as zeros. The seventh is the front end's result
-for the block that the unreset ADC input register holds when reset ends, which
-is zero after power-up but is the last ADC block of the reset after a reset in
-mid-traffic.
+for the ADC input register's reset value, a block of zeros.
 
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
 block's bank and ``F`` the frequency integrator as it is in clock ``c``. If
