@@ -8,10 +8,7 @@ module sol_eq2d #(
     parameter type desc_t = sol_pkg::sol_eq_desc_t
 ) (
     input  logic     clk,
-    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use.
-    // verilator lint_off SYNCASYNCNET
     input  logic     rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  aligned_t in,
     input  set_t     set_bank[2],
     output wr_req_t  out,

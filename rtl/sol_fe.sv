@@ -10,10 +10,7 @@ module sol_fe #(
     parameter type out_t = sol_pkg::sol_fe_out_t
 ) (
     input  logic                                          clk,
-    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use
-    // verilator lint_off SYNCASYNCNET
     input  logic                                          rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  logic [sol_pkg::LANES-1:0][sol_pkg::ADC_W-1:0] adc,
     input  logic                                          read_gate,
     input  logic                                          sector_pulse,

@@ -91,8 +91,6 @@ module sol_pass1d #(
   end
 
 `ifndef SYNTHESIS
-  // Only the assertions sample rst_n synchronously, through disable iff
-  // verilator lint_off SYNCASYNCNET
   for (genvar w = 0; w < WINDOWS; w++) begin : g_check
     logic [ROW_DELAY-1:0] row_valid_q;
 
@@ -109,7 +107,6 @@ module sol_pass1d #(
       g_lane[w].write_now |-> row_valid_q[ROW_DELAY-1])
     else $error("sol_pass1d: lane %0d has no row output for a segment entry", w);
   end
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -8,10 +8,7 @@ module sol_sync #(
     parameter type evt_t = sol_pkg::sol_sync_evt_t
 ) (
     input  logic                          clk,
-    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use.
-    // verilator lint_off SYNCASYNCNET
     input  logic                          rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  bits_t                         bits            [CFG.READERS],
     input  set_t                          set_bank        [          2],
     input  logic     [sol_pkg::POS_W-1:0] sector_bits_bank[          2],

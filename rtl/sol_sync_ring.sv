@@ -8,10 +8,7 @@ module sol_sync_ring #(
     localparam int unsigned COUNT_W = $clog2(PORTS + 1)
 ) (
     input  logic                          clk,
-    // The assertions' disable iff reads rst_n, which Verilator counts as a synchronous use.
-    // verilator lint_off SYNCASYNCNET
     input  logic                          rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  logic [COUNT_W-1:0]            wr_count,
     input  logic [  PORTS-1:0][WIDTH-1:0] wr_data,
     input  logic [  IDX_W-1:0]            rd_idx,
