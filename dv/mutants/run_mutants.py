@@ -14,6 +14,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 # Top-level tests that the mutants of units without a testbench of their own run against
 TOP_TESTS = ("single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "tracks_1", "two_pass_w8")
@@ -30,6 +31,13 @@ def listed(path):
     if not path.exists():
         return set()
     return {l.split()[0] for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")}
+
+
+def known_issues():
+    if not KNOWN_ISSUES.exists():
+        return set()
+    lines = KNOWN_ISSUES.read_text().splitlines()
+    return {l.split(":")[0].strip() for l in lines if l.strip() and not l.startswith("#")}
 
 
 def apply(row, copy):
@@ -60,8 +68,12 @@ def run_test(row, copy, build):
     if test.startswith("unit-"):
         command = ["make", "--no-print-directory", test, f"BUILD={build}"]
     else:
-        # A row that names its own top-level tests runs those instead of the common set
+        # A row that names its own top-level tests runs those instead of the common set. Tests that
+        # fail without the mutant are left out, because their failure would count as a kill.
         names = TOP_TESTS if test == "top" else test.split(",")
+        names = [name for name in names if name not in known_issues()]
+        if not names:
+            return 1, "every top-level test of the row is a known issue, so none ran"
         command = ["make", "--no-print-directory", "test-top", f"BUILD={build}",
                    "TOP_ARGS=" + " ".join(f"--only {name}" for name in names)]
     result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=1800)
