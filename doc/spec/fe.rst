@@ -200,6 +200,13 @@ bank are used for its window sums and flags. The flag is set for the sample
 that ends the first window over the threshold, and is held for
 ``ta_hangover`` samples after the last such window.
 
+An asperity that decays slowly keeps swamping the signal after its window sum
+has dropped below the threshold, and the equalizer adapts on every sample that
+is not flagged. Set ``ta_hangover`` to cover that tail, measured from the point
+where the sum falls below ``ta_threshold``, rather than lowering the threshold
+into the range of ordinary data. The reset value of 16 samples covers only an
+asperity that ends abruptly.
+
 Reset
 -----
 
