@@ -229,7 +229,7 @@ module sol_sbuf
     // Start head reads from a registered base, which keeps an adder off the path to the macros
     pass_rd_addr = AW'(pass_rd_word);
     if (pass_rd_part == PART_HEAD) begin
-      pass_rd_addr = head_base + AW'(pass_rd_word);
+      pass_rd_addr = AW'(32'(head_base) + 32'(pass_rd_word));
     end
     for (int b = 0; b < NWIN; b++) begin
       unique case (pass_rd_part)
