@@ -441,6 +441,8 @@ module sol_itc_tb;
           c.user.overrun
           ));
       check(stress || !has_good, $sformatf("track %0d: overrun of tag %0d outside stress", t, tag));
+      for (int i = 0; i < count; i++)
+        if (kind_of[(tag+i)%MAX_TAGS] == KIND_GOOD) data_expected -= exp_rounds[(tag+i)%MAX_TAGS];
       if (t == 0 && count > 1) merged_seen++;
       if (t == 0 && c.user.overrun) overruns_seen++;
     end else begin
@@ -553,6 +555,50 @@ module sol_itc_tb;
     if (rst_n && evt.mismatch) mismatches++;
   end
 
+  // Check the slot rule at every first data bit: a free slot, else the oldest waiting one
+  int wait_takes = 0;
+  bit first_q = 1'b0;
+  bit room_q, from_wait_q;
+  int oldest_wait_q;
+  int alloc_order[SLOTS];
+  int allocations = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_q <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) alloc_order[s] = 0;
+    end else begin
+      if (first_q) begin
+        check(fill.valid == room_q, $sformatf("slot taken %0d with room %0d at a first data bit",
+                                              fill.valid, room_q));
+        if (from_wait_q) begin
+          wait_takes++;
+          check(fill.valid && int'(fill.slot) == oldest_wait_q, $sformatf(
+                "new sector took slot %0d, oldest waiting slot is %0d", fill.slot, oldest_wait_q));
+        end
+        if (fill.valid) alloc_order[fill.slot] = ++allocations;
+      end
+      first_q <= wr[0].valid && wr[0].first;
+      if (wr[0].valid && wr[0].first) begin
+        bit any_free, any_wait;
+        int oldest;
+        any_free = 1'b0;
+        any_wait = 1'b0;
+        oldest = -1;
+        for (int s = 0; s < SLOTS; s++) begin
+          any_free |= (slot_state[s] == SLOT_FREE);
+          if (slot_state[s] == SLOT_WAIT) begin
+            any_wait = 1;
+            if (oldest < 0 || alloc_order[s] < alloc_order[oldest]) oldest = s;
+          end
+        end
+        room_q <= any_free || any_wait;
+        from_wait_q <= !any_free && any_wait;
+        oldest_wait_q <= oldest;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Decoder stub: one verdict per message and track, full-length when it fails
 
@@ -565,6 +611,7 @@ module sol_itc_tb;
   } verdict_job_t;
 
   verdict_job_t verdict_jobs[NTRK][$];
+  bit verdict_hold = 1'b0;
   bit verdict_busy[NTRK];
   verdict_job_t verdict_now[NTRK];
   int verdict_wait[NTRK];
@@ -602,7 +649,7 @@ module sol_itc_tb;
       for (int t = 0; t < NTRK; t++) begin
         verdict[t] <= '0;
         ext_wr[t]  <= '0;
-        if (!verdict_busy[t] && verdict_jobs[t].size() > 0) begin
+        if (!verdict_busy[t] && verdict_jobs[t].size() > 0 && !verdict_hold) begin
           if (verdict_wait[t] < int'(VERDICT_DELAY) + 7 * t) begin
             verdict_wait[t]++;
           end else begin
@@ -884,6 +931,37 @@ module sol_itc_tb;
     check(mismatches == 1, $sformatf("%0d mismatches, expected 1", mismatches));
     for (int s = 0; s < SLOTS; s++)
     check(slot_state[s] == SLOT_FREE, $sformatf("slot %0d taken by a stray verdict", s));
+
+    $display("[%0t] retry on under a slow sink: new sectors take waiting slots", $time);
+    stress = 1'b1;
+    data_expected = 0;
+    data_seen = 0;
+    set_budget(2, 1, 2, 6);
+    // Send the oldest sector through the third one's FILL, so that it waits only afterwards
+    for (int round = 0; round < 3; round++) begin
+      ready_percent = 24 + 2 * round;
+      verdict_hold  = 1'b1;
+      for (int i = 0; i < 4; i++) sector(KIND_GOOD, N / 8 + 44 + 25 * round, 0);
+      verdict_hold  = 1'b0;
+      ready_percent = 90;
+      idle(3000);
+    end
+
+    // Hold two sectors in SEND through a third one's FILL, so that both wait when the fourth comes
+    verdict_hold  = 1'b1;
+    ready_percent = 0;
+    sector(KIND_GOOD, 3 * N / 4, 0);
+    sector(KIND_GOOD, 3 * N / 4, 0);
+    sector(KIND_GOOD, 0, 0);
+    ready_percent = 100;
+    idle(2 * int'(BEATS) + 100);
+    sector(KIND_GOOD, 100, 0);
+    verdict_hold  = 1'b0;
+    ready_percent = 90;
+    drain("waiting slots", 200000);
+    check(wait_takes > 0, "no sector found only a waiting slot");
+    $display("[%0t] waiting slots: %0d sectors took a waiting slot", $time, wait_takes);
+    stress = 1'b0;
 
     $display("[%0t] reset in mid-traffic, sector pulse right after it", $time);
     ready_percent = 30;
