@@ -15,7 +15,7 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from . import chan as channel  # noqa: E402
-from . import detect, messages  # noqa: E402
+from . import detect, lifecycle, messages  # noqa: E402
 from . import sample_path  # noqa: E402
 
 RESET_LINES = 8
@@ -154,13 +154,19 @@ def channel_from_case(cfg, case):
     return chan
 
 
-def sectors_from_case(case):
+def sectors_from_case(case, tracks=3):
     defaults = dict(case.get("sector", {}))
     sectors = []
     for entry in case.get("sectors", [{}]):
         fields = dict(defaults)
         fields.update(entry or {})
         fields.pop("settings", None)
+        fields.pop("verdict", None)
+        pattern = fields.pop("pattern", None)
+        if pattern is not None:
+            # Repeat a written bit pattern on every track
+            n = int(fields.get("n", channel.Sector.n))
+            fields["data"] = np.resize(np.asarray(pattern, dtype=np.int8), (tracks, n))
         sectors.append(channel.Sector(**fields))
     return sectors
 
@@ -191,11 +197,11 @@ def detect_records(cfg, records, tag_start, gates):
     outcomes = []
     tag = tag_start
     running = np.zeros((cfg["TRACKS"], 2, detect.ITI_TAPS), dtype=np.int64)
-    for record, gate in zip(records, gates):
+    for index, (record, gate) in enumerate(zip(records, gates)):
         if not gate:
             continue
         kind = record["kind"]
-        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record)
+        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record, index=index)
         if kind == "ok":
             sector = dict(n=record["n"], z=np.asarray(record["z"]), erase=np.asarray(record["erase"]),
                           target=np.asarray(record["target"]).reshape(cfg["TRACKS"], cfg["ISI_MEM"]),
@@ -207,6 +213,7 @@ def detect_records(cfg, records, tag_start, gates):
             outcome["l_out"] = result["l_out"]
             outcome["trace"] = result["trace"]
             outcome["passes"] = result["passes"]
+            outcome["running"] = result["running"]
             log(f"tag {tag}: {record['n']} bits, {result['passes']} passes, "
                 f"{time.time() - started:.1f} s")
         else:
@@ -259,12 +266,13 @@ def due_sectors(case, truth, settings):
     """Whether the case means each pulsed sector to deliver decisions, from the case alone.
 
     A sector is not due when the gate falls before its last bit, when its mark differs from the
-    programmed pattern, or when the stalled sink leaves it no slot.
+    programmed pattern, or when the stalled sink leaves it no slot or the case says it overruns.
     """
     due = []
     pattern = None
     slots_left = SLOTS if case.get("sink", {}).get("holds_every_slot") else None
-    for sector, entry in zip([s for s in truth if s["pulse_clock"] is not None], settings):
+    overruns = set((case.get("lifecycle") or {}).get("overrun", []))
+    for index, (sector, entry) in enumerate(zip([s for s in truth if s["pulse_clock"] is not None], settings)):
         if entry is not None:
             pattern = int(entry["sync"]["pattern"])
         ok = sector["gate_fall"] is None or sector["gate_fall"] >= sector["n"]
@@ -272,7 +280,7 @@ def due_sectors(case, truth, settings):
         if ok and slots_left is not None:
             ok = slots_left > 0
             slots_left -= 1
-        due.append(ok)
+        due.append(ok and index not in overruns)
     return due
 
 
@@ -313,7 +321,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
 
     # Channel stimulus
     chan = channel_from_case(cfg, case)
-    sectors = sectors_from_case(case)
+    sectors = sectors_from_case(case, cfg["TRACKS"])
     for sector in sectors:
         if sector.n < detect.min_sector_bits(cfg):
             raise ValueError(f"sector of {sector.n} bits is below the minimum for WINDOWS {cfg['WINDOWS']}")
@@ -342,6 +350,10 @@ def build(case_path, out_dir, overrides=None, seed=None):
     # Sample path, before and after a reset
     script = ApbScript()
     script.access(RESET_LINES + 1, OP_CHECK, ID, ID_VALUE)
+    spec = case.get("lifecycle")
+    if spec and spec.get("irq"):
+        script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, 0x7F)
+        script.access(RESET_LINES + 1, lifecycle.OP_IRQ, 0, 0)
     shadow_regs = register_image(cfg, reset_settings(cfg))
     segments = []
     if release is None:
@@ -405,6 +417,16 @@ def build(case_path, out_dir, overrides=None, seed=None):
             expected[t].extend(per_track[t])
 
 
+    # Retry rounds, verdicts, cuts, overruns and statistics
+    if spec:
+        if reset:
+            raise ValueError("a lifecycle case cannot have a reset")
+        lines = [RESET_LINES + c for c in pulse_clocks]
+        planned = lifecycle.plan(cfg, case, all_outcomes, generated["sectors"], lines, settings)
+        expected = planned["expected"]
+        lifecycle.apb_checks(script, spec, planned, script.next_free)
+        messages.write_stats(os.path.join(out_dir, "stats.txt"), planned["stats"])
+
     # Stimulus file
     with open(os.path.join(out_dir, "stim.txt"), "w") as handle:
         word_bits = 6
@@ -421,7 +443,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
     # Expected messages and verdicts
     for t in range(cfg["TRACKS"]):
         messages.write_expected(os.path.join(out_dir, f"exp_t{t}.txt"), expected[t])
-        verdicts = []
+        verdicts = planned["verdicts"][t] if spec else []
         if case.get("verdicts") == "pass":
             verdicts = [dict(tag=m.tag, round=0, **{"pass": 1}) for m in expected[t]
                         if m != "reset" and not m.one_beat]
@@ -439,6 +461,16 @@ def build(case_path, out_dir, overrides=None, seed=None):
                 f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
     if "bit_errors" in case:
         plusargs.append(f"+bit_errors={int(case['bit_errors'])}")
+    if spec:
+        plusargs.append(f"+stats={out_dir}/stats.txt")
+        plusargs.append(f"+verdict_gap_pct={int(spec.get('verdict_gap_pct', 20))}")
+        if spec.get("scenarios"):
+            plusargs.append("+expect_scenarios=" + ",".join(spec["scenarios"]))
+    if "stall_until_sector" in sink:
+        # Release the sink early enough that the held slots drain before the chosen sector's first bit
+        until = pulse_clocks[int(sink["stall_until_sector"])] - int(sink.get("release_lead", 1200))
+        sink = dict(sink, stall_from=0, stall_cycles=until)
+        log(f"sink stalls until clock {until}")
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")
