@@ -48,25 +48,7 @@ def log(message):
 
 # Shadow set at reset, as the register map gives it
 def reset_settings(cfg):
-    readers, tracks, mem = cfg["READERS"], cfg["TRACKS"], cfg["ISI_MEM"]
-    eq = []
-    for t in range(tracks):
-        taps = np.zeros((readers, 10), dtype=np.int64)
-        taps[min(t, readers - 1), 4] = 0x100
-        target = np.zeros(mem, dtype=np.int64)
-        target[0] = 0x20
-        target[1] = 0x10
-        eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0, target_freeze=0))
-    iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
-    return dict(
-        fe=dict(asym=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
-                baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
-        itr=dict(step=0x11111, nominal=[0x20, 0x30, 0x10], kp_shift=4, ki_shift=6, loop_freeze=0, acq_enable=1),
-        sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
-        eq=eq,
-        iti=iti,
-        det=dict(sector_bits=0x800, llr_scale=0x10, otf_passes=8, retry_passes=8, retry_round=2, retry_enable=0),
-    )
+    return sample_path.default_settings(cfg)
 
 
 def u(value, width):
@@ -308,6 +290,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
 
     expected = [[] for _ in range(cfg["TRACKS"])]
     all_outcomes = []
+    traced_outcomes = []
     for number, (first, last, indices) in enumerate(segments):
         after_reset = number > 0
         if after_reset:
@@ -317,8 +300,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
             line = RESET_LINES + pulse_clocks[index]
             entry = settings[index]
             if after_reset and position == 0:
-                # Hand the sample path the reset values as an explicit set, because the design runs this
-                # sector from the reset bank while an access completes in the same clock.
+                # Leave this pulse unarmed, because ARM is clear after reset and the sector runs from bank 0.
                 # Write during reset, which is held until reset ends, then complete one access in the first clock.
                 script.access(line - int(reset["length"]) + 2, OP_WRITE, IRQ_ENABLE, 0x7F)
                 if script.access(line - 1, OP_WRITE, DET_LLR, 0x5A) != line - 1:
@@ -326,7 +308,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
                 script.access(line + 1, OP_CHECK, DET_LLR, 0x5A)
                 script.access(line + 1, OP_CHECK, IRQ_ENABLE, 0x7F)
                 shadow_regs[DET_LLR] = 0x5A
-                sequence.append(reset_settings(cfg))
+                sequence.append(None)
                 continue
             if entry is None:
                 sequence.append(None)
@@ -353,6 +335,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
                         outcome["kind"] = "overrun"
                         log(f"tag {outcome['tag']}: overrun while the sink stalls")
         all_outcomes.extend(outcomes)
+        traced_outcomes = outcomes if after_reset else traced_outcomes + outcomes
         per_track = messages.sector_messages(cfg, outcomes)
         for t in range(cfg["TRACKS"]):
             if after_reset:
@@ -382,8 +365,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
                         if m != "reset" and not m.one_beat]
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
-    if not reset:
-        write_traces(cfg, all_outcomes, out_dir)
+    # Trace only the sectors after the last reset, which the testbench compares from that reset on
+    write_traces(cfg, traced_outcomes, out_dir)
 
     # Plusargs for the testbench
     sink = case.get("sink", {})
