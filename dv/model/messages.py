@@ -167,10 +167,14 @@ def write_expected(path, messages):
 
 
 def write_verdicts(path, verdicts):
-    """Verdict script of one track: a header per verdict, then one TDATA word a line."""
+    """Verdict script of one track: a header per verdict, then one TDATA word a line.
+
+    A verdict marked after_reset (header R) is offered in the first clock after the next reset in mid-traffic.
+    """
     with open(path, "w") as handle:
         for verdict in verdicts:
             beats = verdict.get("beats", [0])
-            handle.write(f"V {verdict['tag']:x} {verdict.get('round', 0):x} {int(verdict['pass']):x} {len(beats)}\n")
+            kind = "R" if verdict.get("after_reset") else "V"
+            handle.write(f"{kind} {verdict['tag']:x} {verdict.get('round', 0):x} {int(verdict['pass']):x} {len(beats)}\n")
             for word in beats:
                 handle.write(f"{word:x}\n")

@@ -31,8 +31,13 @@ CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTO
 ARM = 0x010
 ID = 0x000
 ID_VALUE = 0x534F0100
-DET_LLR = 0x164
+IRQ_STATUS = 0x020
 IRQ_ENABLE = 0x024
+VERDICTS = 0x038
+MISMATCH = 1 << 6
+IRQ_BEFORE_RESET = 0x7F
+IRQ_AROUND_RESET = 0x55
+RESET_VERDICT_TAG = 0xFF
 TRACK_BASE = 0x400
 TRACK_STRIDE = 0x200
 
@@ -40,6 +45,7 @@ SLOTS = 3
 
 OP_WRITE = 0
 OP_CHECK = 1
+OP_POLL = 2
 
 
 def log(message):
@@ -124,6 +130,29 @@ def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, lab
         shadow_regs[addr] = value
     script.access(cycle, OP_WRITE, ARM, 1)
     return len(changed)
+
+
+def reset_accesses(script, cfg, kind, assert_line, release_line):
+    """Place the register access that is in its access phase at the first clock edge after reset, and the
+    checks that follow it.
+
+    The access is held through reset and completes one clock later, and a held write is read back by the
+    register master. The verdict offered after reset must be counted and must not raise MISMATCH, because
+    RETRY_ENABLE is clear after reset.
+    """
+    starts = dict(write_in_progress=assert_line - 1, write_in_reset=assert_line + 2,
+                  write_at_release=release_line - 1, read_at_release=release_line - 1)
+    if kind not in starts:
+        raise ValueError(f"unknown register access around reset: {kind}")
+    if kind == "read_at_release":
+        placed = script.access(starts[kind], OP_CHECK, IRQ_ENABLE, 0)
+    else:
+        placed = script.access(starts[kind], OP_WRITE, IRQ_ENABLE, IRQ_AROUND_RESET)
+    if placed != starts[kind]:
+        raise ValueError(f"the {kind} access cannot start at line {starts[kind]}, the bus is busy until {placed}")
+    script.next_free = release_line + 8
+    script.access(release_line + 8, OP_POLL, VERDICTS, cfg["TRACKS"])
+    script.access(release_line + 8, OP_CHECK, IRQ_STATUS, 0, MISMATCH)
 
 
 def channel_from_case(cfg, case):
@@ -268,25 +297,36 @@ def build(case_path, out_dir, overrides=None, seed=None):
     settings = sector_settings(cfg, case, chan, sectors)
     pulse_clocks = [int(c) for c in np.flatnonzero(pulse)]
 
-    # Reset in mid-traffic, released right before a chosen pulse
+    # Reset in mid-traffic, released right before a chosen pulse or asserted a number of clocks after one
     reset = case.get("reset")
     rst_n = np.ones(clocks, dtype=bool)
     release = None
     if reset:
-        release = pulse_clocks[int(reset["release_at_sector"])]
-        rst_n[release - int(reset["length"]):release] = False
+        if "release_at_sector" in reset:
+            release = pulse_clocks[int(reset["release_at_sector"])]
+            asserted = release - int(reset["length"])
+        else:
+            asserted = pulse_clocks[int(reset["assert_at_sector"])] + int(reset["offset"])
+            release = asserted + int(reset["length"])
+        if not 0 < asserted < release < clocks:
+            raise ValueError(f"reset from clock {asserted} to {release} does not fit the {clocks} clocks")
+        rst_n[asserted:release] = False
 
     # Sample path, before and after a reset
     script = ApbScript()
     script.access(RESET_LINES + 1, OP_CHECK, ID, ID_VALUE)
+    if reset:
+        script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, IRQ_BEFORE_RESET)
     shadow_regs = register_image(cfg, reset_settings(cfg))
     segments = []
     if release is None:
         segments.append((0, clocks, list(range(len(pulse_clocks)))))
     else:
-        split = int(reset["release_at_sector"])
-        segments.append((0, release - int(reset["length"]), list(range(split))))
-        segments.append((release, clocks, list(range(split, len(pulse_clocks)))))
+        # A pulse sampled in reset is not taken
+        segments.append((0, asserted, [i for i, c in enumerate(pulse_clocks) if c < asserted]))
+        segments.append((release, clocks, [i for i, c in enumerate(pulse_clocks) if c >= release]))
+        dropped = len(pulse_clocks) - len(segments[0][2]) - len(segments[1][2])
+        log(f"reset from clock {asserted} to {release}, {dropped} sector pulses in reset")
 
     expected = [[] for _ in range(cfg["TRACKS"])]
     all_outcomes = []
@@ -295,19 +335,14 @@ def build(case_path, out_dir, overrides=None, seed=None):
         after_reset = number > 0
         if after_reset:
             shadow_regs = register_image(cfg, reset_settings(cfg))
+            reset_accesses(script, cfg, reset.get("apb", "write_in_reset"), RESET_LINES + asserted,
+                           RESET_LINES + release)
         sequence = []
         for position, index in enumerate(indices):
             line = RESET_LINES + pulse_clocks[index]
             entry = settings[index]
-            if after_reset and position == 0:
-                # Leave this pulse unarmed, because ARM is clear after reset and the sector runs from bank 0.
-                # Write during reset, which is held until reset ends, then complete one access in the first clock.
-                script.access(line - int(reset["length"]) + 2, OP_WRITE, IRQ_ENABLE, 0x7F)
-                if script.access(line - 1, OP_WRITE, DET_LLR, 0x5A) != line - 1:
-                    raise ValueError("the first access after reset cannot be placed in its clock")
-                script.access(line + 1, OP_CHECK, DET_LLR, 0x5A)
-                script.access(line + 1, OP_CHECK, IRQ_ENABLE, 0x7F)
-                shadow_regs[DET_LLR] = 0x5A
+            if after_reset and position == 0 and pulse_clocks[index] == release:
+                # Leave a pulse in the first clock after reset unarmed, which runs its sector from bank 0
                 sequence.append(None)
                 continue
             if entry is None:
@@ -363,6 +398,9 @@ def build(case_path, out_dir, overrides=None, seed=None):
         if case.get("verdicts") == "pass":
             verdicts = [dict(tag=m.tag, round=0, **{"pass": 1}) for m in expected[t]
                         if m != "reset" and not m.one_beat]
+        if reset:
+            # Offer a pass verdict that answers no message in the first clock after reset
+            verdicts.insert(0, dict(tag=RESET_VERDICT_TAG, round=0, after_reset=True, **{"pass": 1}))
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
     # Trace only the sectors after the last reset, which the testbench compares from that reset on
@@ -373,6 +411,10 @@ def build(case_path, out_dir, overrides=None, seed=None):
     plusargs = [f"+stim={out_dir}/stim.txt", f"+apb={out_dir}/apb.txt", f"+expected={out_dir}",
                 f"+verdicts={out_dir}", f"+traces={out_dir}", f"+ready_pct={int(sink.get('ready_pct', 100))}",
                 f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
+    if reset:
+        plusargs.append("+ready_in_reset")
+        if "during" in reset:
+            plusargs.append(f"+reset_during={reset['during']}")
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")

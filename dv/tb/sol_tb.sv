@@ -53,6 +53,15 @@ module sol_tb;
   int                                               resets;
   logic                                             was_in_reset;
   logic                                             in_wait_state;
+  logic                                             first_clock;
+  logic                                             has_operated;
+  bit                                               offer_after_reset;
+  logic [   NTRACKS-1:0]                            writing;
+  logic [   NTRACKS-1:0][  NWINDOWS-1:0]            passing;
+  logic [           7:0]                            fill_history;
+  logic [           7:0]                            pass_history;
+  string                                            activity;
+  string                                            wanted;
 
   int                                               timeout;
   int                                               drain;
@@ -303,6 +312,62 @@ module sol_tb;
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else $error("irq unknown");
 
+  // Accept no transfer in reset
+  for (genvar t = 0; t < NTRACKS; t++) begin : g_reset_check
+    a_llr_none_in_reset :
+    assert property (@(posedge clk) rst_n !== 1'b1 |-> !(llr_tvalid[t] && llr_tready[t]))
+    else $error("llr%0d: beat transferred in reset", t);
+
+    a_ext_none_in_reset :
+    assert property (@(posedge clk) rst_n !== 1'b1 |-> !(ext_tvalid[t] && ext_tready[t]))
+    else $error("ext%0d: verdict beat transferred in reset", t);
+  end
+
+  a_apb_none_in_reset :
+  assert property (@(posedge clk) rst_n !== 1'b1 |-> !(psel && penable && pready))
+  else $error("apb: access completed in reset");
+
+  // Note what the block was doing when reset was asserted
+  // The writer and the pass engine are seen at the equalizer outputs and the row detector inputs.
+  for (genvar t = 0; t < NTRACKS; t++) begin : g_activity
+    assign writing[t] = u_dut.g_track[t].u_eq2d.out.valid;
+    for (genvar w = 0; w < NWINDOWS; w++) begin : g_lane
+      assign passing[t][w] = u_dut.g_track[t].u_row.in[w].valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_history <= {fill_history[6:0], |writing};
+    pass_history <= {pass_history[6:0], |passing};
+  end
+
+  always @(negedge rst_n) begin
+    if (has_operated) begin
+      activity = "";
+      if (|fill_history || |writing) activity = {activity, " fill"};
+      if (|pass_history || |passing) activity = {activity, " pass"};
+      if (|(llr_tvalid & ~llr_tready)) activity = {activity, " send_stalled"};
+      else if (|llr_tvalid) activity = {activity, " send"};
+      if (psel && penable && pwrite) activity = {activity, " apb_write"};
+      $display("tb: reset asserted at cycle %0d during:%s", cycle, activity == "" ? " nothing" : activity);
+      if ($value$plusargs("reset_during=%s", wanted)) begin
+        if (!has_word(activity, wanted)) begin
+          $display("tb: FAIL reset at cycle %0d was meant to fall during %s", cycle, wanted);
+          reset_failed++;
+        end else begin
+          reset_passed++;
+        end
+      end
+    end
+  end
+
+  function automatic bit has_word(input string text, input string word);
+    for (int i = 0; i + word.len() <= text.len(); i++) begin
+      if (text.substr(i, i + word.len() - 1) == word) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Check the ports in and after reset
   // An access that is in its access phase at the first clock after reset must see one wait state and
   // then complete, which is how the block holds an access that was started in reset.
@@ -312,6 +377,39 @@ module sol_tb;
     resets        = 0;
     was_in_reset  = 1'b0;
     in_wait_state = 1'b0;
+    first_clock   = 1'b0;
+    has_operated  = 1'b0;
+    fill_history  = '0;
+    pass_history  = '0;
+    offer_after_reset = $test$plusargs("ready_in_reset");
+  end
+
+  // Check the streams in the first clocks after a reset in mid-traffic
+  // The sink holds TREADY high through reset and the decoder offers a verdict beat from the first edge of
+  // operation, so every LLR stream sees TREADY at that edge and every verdict stream takes the beat at the next.
+  always @(posedge clk) begin
+    first_clock  <= 1'b0;
+    has_operated <= has_operated || rst_n === 1'b1;
+    if (offer_after_reset && rst_n === 1'b1 && was_in_reset && has_operated) begin
+      first_clock <= 1'b1;
+      if (llr_tready !== '1) begin
+        $display("tb: FAIL sink not ready in the first clock after reset (llr_tready %b)", llr_tready);
+        reset_failed++;
+      end
+    end
+    if (first_clock) begin
+      for (int t = 0; t < NTRACKS; t++) begin
+        if (ext_tvalid[t] === 1'b1 && ext_tready[t] === 1'b1) begin
+          $display("tb: verdict beat of track %0d offered in the first clock after reset taken at cycle %0d",
+                   t, cycle);
+          reset_passed++;
+        end else begin
+          $display("tb: FAIL verdict beat of track %0d not taken at cycle %0d (tvalid %b tready %b)", t,
+                   cycle, ext_tvalid[t], ext_tready[t]);
+          reset_failed++;
+        end
+      end
+    end
   end
 
   always @(posedge clk) begin

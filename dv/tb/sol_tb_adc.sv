@@ -14,6 +14,7 @@ module sol_tb_adc
 
   localparam int unsigned ADC_WORD_W = NREADERS * LANES * ADC_W;
   localparam realtime RESET_AT = 0.5ns;
+  localparam realtime ASSERT_DELAY = 0.6ns;
 
   string                  path;
   int                     fd;
@@ -54,7 +55,12 @@ module sol_tb_adc
   always @(posedge clk) begin
     if (!done) begin
       if ($fscanf(fd, "%h %h %h %h\n", line_rst_n, line_gate, line_pulse, line_adc) == 4) begin
-        rst_n        <= line_rst_n;
+        // Assert reset between clock edges, because assertion is asynchronous, and release it at the edge
+        if (rst_n === 1'b1 && line_rst_n === 1'b0) begin
+          rst_n <= #(ASSERT_DELAY) 1'b0;
+        end else begin
+          rst_n <= line_rst_n;
+        end
         read_gate    <= line_gate;
         sector_pulse <= line_pulse;
         adc_data     <= line_adc;

@@ -61,9 +61,15 @@ module sol_tb_apb
     penable <= 1'b1;
     waits = 0;
     @(posedge clk);
+
+    // Count the wait states outside reset only, and note a reset that falls inside the access
+    held = held || !rst_n;
     while (!pready && waits < WAIT_LIMIT) begin
       @(posedge clk);
-      waits++;
+      held = held || !rst_n;
+      if (rst_n) begin
+        waits++;
+      end
     end
     if (!pready) begin
       $error("apb: no pready within %0d clocks at address %h", WAIT_LIMIT, address);

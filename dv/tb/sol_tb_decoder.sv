@@ -30,6 +30,10 @@ module sol_tb_decoder
   localparam int unsigned KEYS = 1 << (TAG_W + ROUND_W);
 
   int                          ready_pct;
+  bit                          ready_in_reset;
+  int                          releases;
+  logic                        was_operating;
+  string                       kind;
   int                          stall_from;
   int                          stall_cycles;
   string                       dir;
@@ -52,20 +56,32 @@ module sol_tb_decoder
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("stall_from=%d", stall_from));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    ready_in_reset = $test$plusargs("ready_in_reset");
+    releases       = 0;
+    was_operating  = 1'b0;
     for (int k = 0; k < KEYS; k++) begin
       received[k] = 1'b0;
     end
   end
 
   // Drive a random ready with an optional stall window
+  // A sink may hold TREADY high in reset, which makes a transfer in reset visible to the checks.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_tready <= 1'b0;
+      llr_tready <= ready_in_reset;
     end else if (stall_from >= 0 && int'(cycle) >= stall_from
                  && int'(cycle) < stall_from + stall_cycles) begin
       llr_tready <= 1'b0;
     end else begin
       llr_tready <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // Count the first clock edges of operation after each reset
+  always @(posedge clk) begin
+    was_operating <= (rst_n === 1'b1);
+    if (rst_n === 1'b1 && !was_operating) begin
+      releases <= releases + 1;
     end
   end
 
@@ -94,14 +110,25 @@ module sol_tb_decoder
     end else begin
       $display("decoder %0d: verdicts from %s", TRACK, path);
       while ($fscanf(
-          fd, "V %h %h %h %d\n", verdict_tag, verdict_round, verdict_pass, verdict_beats
-      ) == 4) begin
-        while (!received[{
-          verdict_tag, verdict_round
-        }]) begin
+          fd, "%s %h %h %h %d\n", kind, verdict_tag, verdict_round, verdict_pass, verdict_beats
+      ) == 5) begin
+
+        // Offer an R verdict from the first clock edge of operation after a reset in mid-traffic
+        if (kind == "R") begin
           @(posedge clk);
+          while (!(rst_n === 1'b1 && !was_operating && releases > 0)) begin
+            @(posedge clk);
+          end
+          $display("decoder %0d: offering verdict tag %0d in the first clock after reset at cycle %0d",
+                   TRACK, verdict_tag, cycle);
+        end else begin
+          while (!received[{
+            verdict_tag, verdict_round
+          }]) begin
+            @(posedge clk);
+          end
+          received[{verdict_tag, verdict_round}] = 1'b0;
         end
-        received[{verdict_tag, verdict_round}] = 1'b0;
         user.tag = verdict_tag;
         user.round = verdict_round;
         user.pass = verdict_pass;
