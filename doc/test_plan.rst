@@ -84,7 +84,7 @@ Statistics queue                         ``unit regs``                       COV
 Budget cut of the oldest sector          ``unit itc``                        COVER_CUT         unit only
 Overrun message                          ``unit itc``                        COVER_OVERRUN     unit only
 Merged one-beat messages                 ``unit itc``, ``merge_stall``       COVER_11          covered
-Reset in mid-traffic, first access       ``reset_mid``, ``unit regs``        COVER_RESET       covered
+Reset in fill, pass, send, APB write     ``reset_*``, ``unit regs``          COVER_RESET       covered
 Every build parameter value              top-level suite builds              COVER_BUILD       partly
 =======================================  ==================================  ================  ===============
 
