@@ -33,7 +33,13 @@ ID = 0x000
 ID_VALUE = 0x534F0100
 IRQ_STATUS = 0x020
 IRQ_ENABLE = 0x024
+SECTORS = 0x030
+OVERRUNS = 0x034
 VERDICTS = 0x038
+STAT_DROPS = 0x03C
+STAT_LEVEL = 0x040
+RESET_CLEARED = (ARM, IRQ_STATUS, SECTORS, OVERRUNS, STAT_DROPS, STAT_LEVEL)
+RESET_SHADOW_CHECKS = 6
 MISMATCH = 1 << 6
 IRQ_BEFORE_RESET = 0x7F
 IRQ_AROUND_RESET = 0x55
@@ -132,12 +138,14 @@ def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, lab
     return len(changed)
 
 
-def reset_accesses(script, cfg, kind, assert_line, release_line):
+def reset_accesses(script, cfg, kind, assert_line, release_line, rewritten):
     """Place the register access that is in its access phase at the first clock edge after reset, and the
     checks that follow it.
 
     The access is held through reset and completes one clock later, and a held write is read back by the
-    register master. The verdict offered after reset must be counted and must not raise MISMATCH, because
+    register master. No sector can finish in the clocks that follow, so the counters, the statistics queue,
+    ARM and the interrupt status read 0, and the shadow registers written before reset read their reset
+    values. The verdict offered after reset must be counted and must not raise MISMATCH, because
     RETRY_ENABLE is clear after reset.
     """
     starts = dict(write_in_progress=assert_line - 1, write_in_reset=assert_line + 2,
@@ -151,6 +159,10 @@ def reset_accesses(script, cfg, kind, assert_line, release_line):
     if placed != starts[kind]:
         raise ValueError(f"the {kind} access cannot start at line {starts[kind]}, the bus is busy until {placed}")
     script.next_free = release_line + 8
+    for addr in RESET_CLEARED:
+        script.access(release_line + 8, OP_CHECK, addr, 0)
+    for addr, value in rewritten[:RESET_SHADOW_CHECKS]:
+        script.access(release_line + 8, OP_CHECK, addr, value)
     script.access(release_line + 8, OP_POLL, VERDICTS, cfg["TRACKS"])
     script.access(release_line + 8, OP_CHECK, IRQ_STATUS, 0, MISMATCH)
 
@@ -334,9 +346,12 @@ def build(case_path, out_dir, overrides=None, seed=None):
     for number, (first, last, indices) in enumerate(segments):
         after_reset = number > 0
         if after_reset:
-            shadow_regs = register_image(cfg, reset_settings(cfg))
+            reset_regs = register_image(cfg, reset_settings(cfg))
+            rewritten = [(addr, reset_regs[addr]) for addr in sorted(reset_regs)
+                         if shadow_regs[addr] != reset_regs[addr]]
+            shadow_regs = reset_regs
             reset_accesses(script, cfg, reset.get("apb", "write_in_reset"), RESET_LINES + asserted,
-                           RESET_LINES + release)
+                           RESET_LINES + release, rewritten)
         sequence = []
         for position, index in enumerate(indices):
             line = RESET_LINES + pulse_clocks[index]
