@@ -43,6 +43,7 @@ DEFAULT_SUITE = [
     test("reset_send", "reset_send.yaml", seed=17),
     test("reset_apb", "reset_apb.yaml", seed=18),
     test("reset_pulse", "reset_pulse.yaml", seed=19),
+    test("reset_short", "reset_short.yaml", seed=21),
     test("readers_2", "single.yaml", build=dict(READERS=2)),
     test("readers_4", "single.yaml", build=dict(READERS=4)),
     test("tracks_1", "single.yaml", build=dict(TRACKS=1)),
