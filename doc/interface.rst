@@ -180,7 +180,13 @@ that edge, so an APB access in its access phase at that edge is extended by
 one wait state, and the first verdict beat can be taken at the following edge.
 An APB access that starts in reset is held the same way and completes after
 reset as an ordinary access, so a write issued during reset takes effect once
-reset ends.
+reset ends. So is an access whose access phase has begun when reset is
+asserted, and a write in it takes effect once reset ends.
+
+The ADC input register is cleared in reset like the formatter inputs, so no
+ADC block is taken while the block is in reset. The first ADC block that
+enters the front end is the one sampled at the first clock edge at which
+``rst_n`` is high, and the block before it reads as zero.
 
 APB4
 ----
@@ -300,7 +306,7 @@ Offset       Register             Reset        Fields
                                                ``[24]`` GAIN_FREEZE
 ``0x104``    ``FE_BASELINE``      0x00080000   ``[7:0]`` BASELINE, ``[19:16]`` BASELINE_SHIFT,
                                                ``[24]`` BASELINE_FREEZE
-``0x108``    ``FE_ASYM``          0x00000000   ``[7:0]`` ASYM
+``0x108``    ``FE_ASYM``          0x00000000   ``[7:0]`` ASYM, ``[23:16]`` PREAMBLE_LEVEL
 ``0x10C``    ``FE_TA``            0x001000C8   ``[9:0]`` TA_THRESHOLD, ``[25:16]`` TA_HANGOVER,
                                                ``[31]`` TA_ENABLE
 ``0x120``    ``ITR_STEP``         0x00011111   ``[17:0]`` STEP
@@ -347,9 +353,10 @@ writing 0 disarms it. The registered sector pulse copies an armed shadow set
 into the bank that is not active, makes that bank active, tags the start marker
 with it and clears ``ARM``, all in one clock. A pulse while ``ARM`` is clear
 copies nothing and tags the marker with the active bank. Each unit switches
-to the tagged bank when the start marker reaches it, and the detection settings
-and adapted target of a sector are captured into its slot at its last bit, so
-you can write the shadow set for the next sector as soon as ``ARM`` reads 0.
+to the tagged bank when the start marker reaches it, and the detection
+settings, canceller settings and adapted target of a sector are captured into
+its slot at its last bit, so you can write the shadow set for the next sector
+as soon as ``ARM`` reads 0.
 
 The copy takes place at the clock edge after the one that samples
 ``sector_pulse`` high, and it uses the shadow registers and ``ARM`` as they
@@ -364,11 +371,9 @@ following holds.
   and leaves ``ARM`` set, so the next pulse copies it again.
 * A write of 0 to ``ARM`` while it is set does not stop this copy.
 
-The canceller settings (``ITI_TAP`` and ``ITI_CTRL``) are not captured into
-the slot. Every pass reads them from the bank the sector was filled from, so
-they change under a sector that is still iterating when a second later sector
-is armed. Keep them unchanged for two armed sectors, or arm them only when the
-scheduler is idle, if this matters to you.
+Every setting that a sector uses after its last bit is held in its slot, so
+its on-the-fly and retry passes run from the bank it was filled from however
+many later sectors you arm meanwhile.
 
 Writing the shadow set while ``ARM`` is set is allowed, and the pulse copies
 whatever the registers hold at that time. To change only some settings, you

@@ -15,8 +15,7 @@ Ports
 Port                 Dir    Type                             Meaning
 ===================  =====  ===============================  ==============================================
 ``clk``, ``rst_n``   in     1                                clock, asynchronous reset active low
-``sector_pulse``     in     1                                formatter sector pulse
-``read_gate``        in     1                                formatter read gate
+``sector_start``     in     1                                sector pulse while the read gate is high
 ``sync_evt``         in     ``sol_sync_evt_t``               sync outcome of the oldest sector
 ``wr``               in     ``sol_wr_req_t [T]``             writer stream of every track
 ``eq_desc``          in     ``sol_eq_desc_t [T]``            adapted target and energies, per track
@@ -53,7 +52,8 @@ Type                   Fields
 ``sol_pass_rsp_t``     ``done``, ``changed``
 ``sol_pass_desc_t``    ``active``, ``slot``, ``tag``, ``round``, ``pass_index``,
                        ``first_pass``, ``seg``, ``bits``, ``det``, ``start_state``,
-                       ``target [T]``, ``iti_taps [T]``, ``iti_valid``
+                       ``target [T]``, ``iti_taps [T]``, ``iti_ctrl [T]``, ``iti_valid``
+``sol_iti_ctrl_t``     ``load``, ``shift``, ``freeze``
 ``sol_itc_evt_t``      ``overrun``, ``sync_fail``, ``aborted``, ``cut``, ``mismatch``,
                        ``verdicts`` (tracks that consumed a verdict in the clock)
 =====================  =====================================================================
@@ -67,8 +67,11 @@ Sector lifecycle
 ----------------
 
 Tags come from an 8-bit counter that is 0 after reset. Each clock with
-``sector_pulse`` and ``read_gate`` high pushes the counter value into the
-acquisition queue (four entries) and increments the counter.
+``sector_start`` high pushes the counter value into the acquisition queue (four
+entries) and increments the counter. ``sol_top`` forms ``sector_start`` once,
+from the registered sector pulse and read gate, and the front ends and
+``sol_regs`` take the same signal, so a pulse that one of them ignores is
+ignored by all.
 
 ``sol_sync`` reports exactly one ``sync_evt`` per sector, in sector order. It
 applies to the oldest queue entry that has no outcome yet.
@@ -104,16 +107,52 @@ accumulator is below ``N / 32``, ``S`` grows by one and the accumulator by
 ``WINDOWS``. ``fill.seg`` shows the count as it grows.
 
 ``wr.last`` ends ``FILL``. In that clock the slot captures ``N``, ``S``,
-``set.det`` and the start state (``set.sync.pattern[ISI_MEM-1:0]``, the last
-``ISI_MEM`` bits of the sync mark, with bit 0 the last one). The slot becomes
-``READY`` once every track's ``eq_desc.valid`` has been seen, in the
-``wr.last`` clock or later, and no earlier than four clocks after ``wr.last``,
-so that the buffer has written the last word while the slot is in ``FILL``. The slot keeps each track's ``target`` and the sums
+``set.det``, the start state (``set.sync.pattern[ISI_MEM-1:0]``, the last
+``ISI_MEM`` bits of the sync mark, with bit 0 the last one) and, for every
+track ``t``, the canceller settings ``set.iti[t]`` (see slot settings below).
+The slot becomes ``READY`` once every track's ``eq_desc.valid`` has been seen,
+in the ``wr.last`` clock or later, and no earlier than four clocks after
+``wr.last``, so that the buffer has written the last word while the slot is in
+``FILL``. The slot keeps each track's ``target`` and the sums
 over the tracks of ``err_energy``, ``sig_energy`` and ``erasures``, each
 saturated to its width. ``eq_desc`` is ignored when no slot waits for it.
 
 ``wr.aborted`` in ``FILL`` frees the slot at once, and the sector becomes a
 one-beat ``aborted`` sector.
+
+Slot settings
+-------------
+
+Every setting that a sector uses after ``FILL`` is held in its slot, so every
+pass of the sector, in round 0 and in every retry round, runs from the bank it
+was filled from even after firmware has armed two later sectors. No pass reads
+a setting bank. ``pass_desc`` carries the slot's settings to the lane stages
+as follows.
+
+==============================  ==============================================
+``pass_desc`` field             Source, captured in ``FILL``
+==============================  ==============================================
+``det``                         ``set.det`` at ``wr.last`` (sector length,
+                                LLR scale, budgets and retry enable)
+``start_state``                 ``set.sync.pattern[ISI_MEM-1:0]`` at ``wr.last``
+``target[t]``                   ``eq_desc[t].target``, the adapted target
+``iti_ctrl[t]``                 ``load``, ``shift`` and ``freeze`` of
+                                ``set.iti[t]`` at ``wr.last``
+``iti_taps[t]``                 ``set.iti[t].taps`` at ``wr.last``, then the
+                                taps after each pass
+==============================  ==============================================
+
+The slot keeps one tap field per track. It holds the bank's taps from
+``wr.last`` until the first pass of the slot ends, and the canceller reads
+them in that pass only when ``iti_ctrl[t].load`` is set. After every pass it
+holds the pass's ``iti_taps`` and ``iti_valid`` is set, so the canceller
+resumes from them. Sharing the field keeps the cost of the canceller settings
+to the ``load``, ``shift`` and ``freeze`` bits.
+
+The settings take ``37 + ISI_MEM + T * (8 * ISI_MEM + 86)`` flops per slot
+with a 16-bit sector length, of which ``6 * T`` bits (18 in the default
+build) serve the canceller settings alone. The default build holds 395 bits
+per slot and 1,185 in all.
 
 Pass engine
 -----------
@@ -157,6 +196,28 @@ slot gets the ``cut`` flag and the ``cut`` event pulse once. A ``READY`` slot
 that is cut still runs one pass. An ``ITER`` slot that is cut finishes the
 pass it is in, or ends its round at once when no pass of it is running. A cut
 slot never enters ``WAIT``.
+
+Sink stalls at full rate
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+On back-to-back sectors the three slots hold one sector in ``FILL``, one in
+its passes and one being sent. With ``T`` the sector period in clocks, ``F``
+the clocks of ``FILL``, ``P`` the clocks of one pass (about
+``32 * (S + 2) + 150``) and ``B`` the on-the-fly budget, a sector's slot must be
+free again ``3T`` after its ``FILL`` began. A sink stall of ``D`` clocks in the
+sending of each sector therefore causes no cut and no overrun as long as both
+of the following hold.
+
+* ``N / 8 + D <= T``, so that sending keeps up with the sectors.
+* ``F + B * P + N / 8 + D <= 3T``, so that the slot is free in time.
+
+At 1.5 Gb/s (3.75 bits per clock) with ``N`` = 36,864, ``WINDOWS`` 8 and two
+passes, ``T`` is at least 9,830 clocks, ``F`` about 9,835 and ``P`` about 4,820,
+so the first rule binds and a stall of up to 5,222 clocks per sector (0.53 T)
+is absorbed. A single stall can be longer, up to about 5,400 clocks. These
+figures follow from the rules of this section and were not measured here. A
+stalled sink never cuts the oldest sector while it is being sent, because
+pressure cuts only a slot in ``READY`` or ``ITER``.
 
 Messages
 --------

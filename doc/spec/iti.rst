@@ -224,6 +224,13 @@ that take part, so a shift of 9 (``2^17``) suits a full 36,864-bit sector and
 smaller shifts converge faster but noisier. The register default of 8 gives
 about 0.45 of the least-squares step on a full sector.
 
+Set ``freeze`` for sectors whose neighbour data is constant over long runs
+(all ones, for example). The five taps of a neighbour then see the same
+symbol, so only their sum is observable, and the update moves all five
+together by the same step. The top-level test ``freeze_periodic`` (``make
+test-top``) measured up to 7 LSB in one pass on all-ones data at shift 8, and
+at most 1 LSB on periodic ``111000`` data.
+
 Update timing
 -------------
 

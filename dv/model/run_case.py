@@ -15,7 +15,7 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from . import chan as channel  # noqa: E402
-from . import detect, messages  # noqa: E402
+from . import detect, lifecycle, messages  # noqa: E402
 from . import sample_path  # noqa: E402
 
 RESET_LINES = 8
@@ -73,7 +73,7 @@ def register_image(cfg, settings):
     regs = {
         0x100: u(fe["gain"], 12) | u(fe["gain_shift"], 4) << 16 | u(fe["gain_freeze"], 1) << 24,
         0x104: u(fe["baseline"], 8) | u(fe["baseline_shift"], 4) << 16 | u(fe["baseline_freeze"], 1) << 24,
-        0x108: u(fe["asym"], 8),
+        0x108: u(fe["asym"], 8) | u(fe["preamble_level"], 8) << 16,
         0x10C: u(fe["ta_threshold"], 10) | u(fe["ta_hangover"], 10) << 16 | u(fe["ta_enable"], 1) << 31,
         0x120: u(itr["step"], 18),
         0x124: u(itr["nominal"][0], 8) | u(itr["nominal"][1], 8) << 8 | u(itr["nominal"][2], 8) << 16,
@@ -177,13 +177,19 @@ def channel_from_case(cfg, case):
     return chan
 
 
-def sectors_from_case(case):
+def sectors_from_case(case, tracks=3):
     defaults = dict(case.get("sector", {}))
     sectors = []
     for entry in case.get("sectors", [{}]):
         fields = dict(defaults)
         fields.update(entry or {})
         fields.pop("settings", None)
+        fields.pop("verdict", None)
+        pattern = fields.pop("pattern", None)
+        if pattern is not None:
+            # Repeat a written bit pattern on every track
+            n = int(fields.get("n", channel.Sector.n))
+            fields["data"] = np.resize(np.asarray(pattern, dtype=np.int8), (tracks, n))
         sectors.append(channel.Sector(**fields))
     return sectors
 
@@ -214,11 +220,11 @@ def detect_records(cfg, records, tag_start, gates):
     outcomes = []
     tag = tag_start
     running = np.zeros((cfg["TRACKS"], 2, detect.ITI_TAPS), dtype=np.int64)
-    for record, gate in zip(records, gates):
+    for index, (record, gate) in enumerate(zip(records, gates)):
         if not gate:
             continue
         kind = record["kind"]
-        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record)
+        outcome = dict(tag=tag, kind=kind, missing=record.get("missing", []), record=record, index=index)
         if kind == "ok":
             sector = dict(n=record["n"], z=np.asarray(record["z"]), erase=np.asarray(record["erase"]),
                           target=np.asarray(record["target"]).reshape(cfg["TRACKS"], cfg["ISI_MEM"]),
@@ -230,6 +236,7 @@ def detect_records(cfg, records, tag_start, gates):
             outcome["l_out"] = result["l_out"]
             outcome["trace"] = result["trace"]
             outcome["passes"] = result["passes"]
+            outcome["running"] = result["running"]
             log(f"tag {tag}: {record['n']} bits, {result['passes']} passes, "
                 f"{time.time() - started:.1f} s")
         else:
@@ -278,6 +285,52 @@ def bit_errors(outcomes, truth):
     return report
 
 
+def due_sectors(case, truth, settings):
+    """Whether the case means each pulsed sector to deliver decisions, from the case alone.
+
+    A sector is not due when the gate falls before its last bit, when its mark differs from the
+    programmed pattern, or when the stalled sink leaves it no slot or the case says it overruns.
+    """
+    due = []
+    pattern = None
+    slots_left = SLOTS if case.get("sink", {}).get("holds_every_slot") else None
+    overruns = set((case.get("lifecycle") or {}).get("overrun", []))
+    for index, (sector, entry) in enumerate(zip([s for s in truth if s["pulse_clock"] is not None], settings)):
+        if entry is not None:
+            pattern = int(entry["sync"]["pattern"])
+        ok = sector["gate_fall"] is None or sector["gate_fall"] >= sector["n"]
+        ok = ok and pattern is not None and sector["sync"] == pattern
+        if ok and slots_left is not None:
+            ok = slots_left > 0
+            slots_left -= 1
+        due.append(ok and index not in overruns)
+    return due
+
+
+def write_written_bits(cfg, out_dir, truth, segments, gate, pulse_clocks, due):
+    """Data bits of every sector that takes a tag, per track, keyed by reset epoch and tag.
+
+    A sector is marked due when it must deliver decisions. Sectors before a reset never are,
+    because the reset may cut their messages.
+    """
+    pulsed = [sector for sector in truth if sector["pulse_clock"] is not None]
+    if len(pulsed) != len(pulse_clocks):
+        raise ValueError(f"{len(pulse_clocks)} sector pulses for {len(pulsed)} pulsed sectors")
+    for t in range(cfg["TRACKS"]):
+        with open(os.path.join(out_dir, f"bits_t{t}.txt"), "w") as handle:
+            for epoch, (_, _, indices) in enumerate(segments):
+                tag = 0
+                last = epoch == len(segments) - 1
+                for index in indices:
+                    if not gate[pulse_clocks[index]]:
+                        continue
+                    data = np.asarray(pulsed[index]["data"][t], dtype=np.int64).reshape(-1, messages.BEAT_LLRS)
+                    handle.write(f"S {epoch} {tag % 256} {len(data)} {int(last and due[index])}\n")
+                    for row in data:
+                        handle.write(f"{int(sum(int(b) << i for i, b in enumerate(row))):02x}\n")
+                    tag += 1
+
+
 def build(case_path, out_dir, overrides=None, seed=None):
     with open(case_path) as handle:
         case = yaml.safe_load(handle) or {}
@@ -291,7 +344,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
 
     # Channel stimulus
     chan = channel_from_case(cfg, case)
-    sectors = sectors_from_case(case)
+    sectors = sectors_from_case(case, cfg["TRACKS"])
     for sector in sectors:
         if sector.n < detect.min_sector_bits(cfg):
             raise ValueError(f"sector of {sector.n} bits is below the minimum for WINDOWS {cfg['WINDOWS']}")
@@ -327,6 +380,10 @@ def build(case_path, out_dir, overrides=None, seed=None):
     # Sample path, before and after a reset
     script = ApbScript()
     script.access(RESET_LINES + 1, OP_CHECK, ID, ID_VALUE)
+    spec = case.get("lifecycle")
+    if spec and spec.get("irq"):
+        script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, 0x7F)
+        script.access(RESET_LINES + 1, lifecycle.OP_IRQ, 0, 0)
     if reset:
         script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, IRQ_BEFORE_RESET)
     shadow_regs = register_image(cfg, reset_settings(cfg))
@@ -368,9 +425,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
             log(f"sector {index}: {count} register writes before line {line}")
             sequence.append(entry)
         started = time.time()
-        held = adc[first - 1] if after_reset else None
-        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence,
-                                              held=held)
+        # Start every segment from a cleared ADC input register, which reset clears
+        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence)
         log(f"sample path: {len(records)} records in {time.time() - started:.1f} s")
         gates = [bool(gate[pulse_clocks[index]]) for index in indices]
         outcomes = detect_records(cfg, records, 0, gates)
@@ -393,6 +449,16 @@ def build(case_path, out_dir, overrides=None, seed=None):
             expected[t].extend(per_track[t])
 
 
+    # Retry rounds, verdicts, cuts, overruns and statistics
+    if spec:
+        if reset:
+            raise ValueError("a lifecycle case cannot have a reset")
+        lines = [RESET_LINES + c for c in pulse_clocks]
+        planned = lifecycle.plan(cfg, case, all_outcomes, generated["sectors"], lines, settings)
+        expected = planned["expected"]
+        lifecycle.apb_checks(script, spec, planned, script.next_free)
+        messages.write_stats(os.path.join(out_dir, "stats.txt"), planned["stats"])
+
     # Stimulus file
     with open(os.path.join(out_dir, "stim.txt"), "w") as handle:
         word_bits = 6
@@ -409,7 +475,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
     # Expected messages and verdicts
     for t in range(cfg["TRACKS"]):
         messages.write_expected(os.path.join(out_dir, f"exp_t{t}.txt"), expected[t])
-        verdicts = []
+        verdicts = planned["verdicts"][t] if spec else []
         if case.get("verdicts") == "pass":
             verdicts = [dict(tag=m.tag, round=0, **{"pass": 1}) for m in expected[t]
                         if m != "reset" and not m.one_beat]
@@ -418,6 +484,9 @@ def build(case_path, out_dir, overrides=None, seed=None):
             verdicts.insert(0, dict(tag=RESET_VERDICT_TAG, round=0, after_reset=True, **{"pass": 1}))
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
+    due = due_sectors(case, generated["sectors"], settings)
+    write_written_bits(cfg, out_dir, generated["sectors"], segments, gate, pulse_clocks, due)
+
     # Trace only the sectors after the last reset, which the testbench compares from that reset on
     write_traces(cfg, traced_outcomes, out_dir)
 
@@ -430,6 +499,18 @@ def build(case_path, out_dir, overrides=None, seed=None):
         plusargs.append("+ready_in_reset")
         if "during" in reset:
             plusargs.append(f"+reset_during={reset['during']}")
+    if "bit_errors" in case:
+        plusargs.append(f"+bit_errors={int(case['bit_errors'])}")
+    if spec:
+        plusargs.append(f"+stats={out_dir}/stats.txt")
+        plusargs.append(f"+verdict_gap_pct={int(spec.get('verdict_gap_pct', 20))}")
+        if spec.get("scenarios"):
+            plusargs.append("+expect_scenarios=" + ",".join(spec["scenarios"]))
+    if "stall_until_sector" in sink:
+        # Release the sink early enough that the held slots drain before the chosen sector's first bit
+        until = pulse_clocks[int(sink["stall_until_sector"])] - int(sink.get("release_lead", 1200))
+        sink = dict(sink, stall_from=0, stall_cycles=until)
+        log(f"sink stalls until clock {until}")
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")

@@ -2,7 +2,6 @@
 
 import os
 import sys
-import traceback
 
 import numpy as np
 
@@ -10,13 +9,13 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     __package__ = "model"
 
-from model import chan, float_path, sample_path  # noqa: E402
+from model import chan, float_path, sample_path, selftest  # noqa: E402
 from model.eq2d import Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.sync import Sync  # noqa: E402
 
-FE_SET = dict(asym=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
+FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
 PATTERN = 0x069D
 
@@ -78,7 +77,7 @@ def nco_run(settings, blocks, ted=None):
         bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
         if ted and c in ted:
             timer.ted_sums[c] = ted[c]
-        result.append(([b["instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
+        result.append(([b["nco_instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
     return result
 
 
@@ -91,10 +90,11 @@ def test_nco_step_and_count():
 
 
 def test_nco_interpolates_ramp():
-    # The window holds 0 .. 6, so a bit at time p reads p + 1
+    # The window holds 0 .. 6, so a bit at time p reads p + 1, and each lane carries the bit before
     timer = TimingRecovery()
     bits, _ = timer.block(0, list(range(7)), [False] * 7, False, False, dict(ITR_SET, step=0x10000))
-    assert [b["y"] for b in bits] == [1, 2, 3, 4]
+    assert [b["y"] for b in bits] == [0, 1, 2, 3]
+    assert timer.pending_y == 4
 
 
 def test_nco_tracking_kick_clamps_at_zero():
@@ -106,7 +106,7 @@ def test_nco_tracking_kick_clamps_at_zero():
     assert not any(result[9][2])
 
 
-def test_nco_acquisition_kick_slips_and_seeds():
+def test_nco_acquisition_kick_slips_and_aids():
     timer = TimingRecovery()
     settings = dict(ITR_SET, step=0x14000)
     for c in range(8):
@@ -114,20 +114,49 @@ def test_nco_acquisition_kick_slips_and_seeds():
 
     # Make block 9 the acquisition block and give it a kick 100 past the block start
     timer.tracking = False
-    timer.acq = dict(c0=0, bit=30, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
+    timer.number = 30
+    timer.acq = dict(c0=0, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
     previous, _ = timer.block(8, [0] * 7, [False] * 7, False, False, settings)
+    assert not any(b["valid"] for b in previous)
     timer.acq["C"] = timer.phase + 100
     bits, _ = timer.block(9, [0] * 7, [False] * 7, False, False, settings)
     assert bits[0]["slipped"]
-    assert bits[0]["instant"] - (9 << 18) == 0x14000 - 100
+    assert bits[0]["nco_instant"] - (9 << 18) == 0x14000 - 100
     assert timer.tracking and timer.acq is None
+    assert timer.offset == 2 and timer.aiding
 
-    # A zero sample shows the seeded symbols through the first decision
-    r = (30 + len(previous)) % 4
-    a1 = 1 if (r - 1 + 1 + 1) % 4 < 2 else -1
-    a2 = 1 if (r - 2 + 1 + 1) % 4 < 2 else -1
-    a = 1 if -(40 * a1 + 20 * a2) >= 0 else -1
-    assert bits[0]["level"] == 20 * a + 40 * a1 + 20 * a2
+    # Every pending bit takes its preamble symbol, whatever the zero samples say
+    first = 30 + len(previous)
+    for i, bit in enumerate(bits):
+        a, s1, s2 = (1 if (first + i + d + 2) % 4 < 2 else -1 for d in (-1, -2, -3))
+        assert bit["dec"] == (a > 0)
+        assert bit["level"] == 20 * a + 40 * s1 + 20 * s2
+        assert bit["valid"]
+
+    # Aiding ends at bit 128
+    timer.number = 127
+    bits, _ = timer.block(10, [0] * 7, [False] * 7, False, False, settings)
+    assert bits[0]["dec"] == (1 if (127 - 1 + 2) % 4 < 2 else 0)
+    # The slicer then decides alone, and a zero sample leaves v = -h2 * s1
+    s1 = 2 * bits[0]["dec"] - 1
+    for bit in bits[1:]:
+        assert bit["dec"] == (s1 < 0)
+        s1 = 2 * bit["dec"] - 1
+
+
+def test_slicer_decides_from_next_sample():
+    # With h1 > h0 the sample of bit n carries the sign of bit n - 1
+    timer = TimingRecovery()
+    settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16])
+    rng = np.random.default_rng(4)
+    symbols = [-1, -1] + list(2 * rng.integers(0, 2, 40) - 1)
+    ideal = [16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] for n in range(2, len(symbols))]
+    samples = [0] + ideal + [0, 0]
+    decided = []
+    for c in range(len(ideal) // 4):
+        bits, _ = timer.block(c, samples[4 * c:4 * c + 7], [False] * 7, False, False, settings)
+        decided += [2 * b["dec"] - 1 for b in bits]
+    assert decided[2:] == symbols[3:3 + len(decided) - 2]
 
 
 def test_nco_kick_clamp():
@@ -143,25 +172,25 @@ def test_nco_parks_below_one_sample():
 def test_acquisition_hand_computed():
     # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
     timer = TimingRecovery()
-    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b40=10, p40=0x8000)
+    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
     assert (acq["th1"], acq["th2"], acq["th_ref"]) == (0, 0, 0)
     assert acq["m2"] == -512 and acq["dm"] == 0
-    assert acq["J"] == 26 and acq["F"] == 0
+    assert acq["J"] == 24 and acq["F"] == 0
     assert acq["C"] == -34952 and acq["shift"] == 0
     assert acq["k"] == 2
 
 
 def test_acquisition_drift_and_wrap():
     timer = TimingRecovery()
-    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b40=10, p40=0x8000)
+    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
     dm = acq["dm"]
     assert dm == acq["th2"] > 0
     assert acq["F"] == -((dm * 0x11111 + 64) >> 7)
-    dist = 4 * (26 - 10) * 65536 + 0x11111 - 0x8000
+    dist = 4 * (24 - 10) * 65536 + 0x11111 - 0x8000
     raw = ((acq["m2"] * 0x11111 + 512) >> 10) + ((dm * dist + 16384) >> 15)
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
@@ -224,6 +253,32 @@ def test_fe_thermal_asperity_flags():
         count = 3 if r else max(count - 1, 0)
     assert flags == expected
     assert flags[6] and not flags[5]
+
+
+def test_fe_preamble_acquisition():
+    # A 2T tone of +-10 ADC steps on a +2 offset: S = 64 * 8, M = 32 * 48 + 32 * 32
+    settings = dict(FE_SET, preamble_level=29)
+    front = FrontEnd()
+    block = [12, 12, -8, -8]
+    for n in range(32):
+        front.block(block, n == 0, settings, 0, 0)
+        if n < 31:
+            assert front.gain_acc == 1024 * 256 and front.base_acc == 0
+    q = (29 << 16) // (32 * 48 + 32 * 32)
+    assert front.gain_acc == q * 256
+    assert front.base_acc == ((64 * 8 * q + (1 << 15)) >> 16) * 256
+    x, _ = front.block(block, False, settings, 0, 0)
+    assert x[0] == ((48 * q + 512) >> 10) - (front.base_acc >> 8)
+
+    # A second start marker inside the window cancels the estimate, and level 0 never sets one
+    front = FrontEnd()
+    for n in range(40):
+        front.block(block, n in (0, 20), settings, 0, 0)
+    assert front.gain_acc == 1024 * 256
+    front = FrontEnd()
+    for n in range(40):
+        front.block(block, n == 0, FE_SET, 0, 0)
+    assert front.gain_acc == 1024 * 256
 
 
 def test_fe_erasure_freezes_loops():
@@ -326,6 +381,22 @@ def test_sync_gate_fall():
     assert kept.outcome == "ok"
 
 
+def test_sync_no_pop_in_abort_clock():
+    # Whatever lane the fall rides on, the words popped before the kill clock are the sector's last
+    a = sync_stream(200, 40)
+    seen_pop_clock = False
+    for fall_at in range(60, 104):
+        sync = run_sync([a, a], fall_at=fall_at)
+        sector = sync.history[0]
+        assert sector.outcome == "abort", fall_at
+        kill = sector.end_clock - 1
+        assert all(clock <= kill for clock in sector.word_clocks), fall_at
+        marker = [e for e in sync.out if e["aborted"]]
+        assert len(marker) == 1 and marker[0]["clock"] == kill + 1
+        seen_pop_clock |= sector.word_clocks[-1] == kill
+    assert seen_pop_clock
+
+
 # Equalizer
 def eq_settings(readers, mem, gain=256, freeze=0, target=None, shift=8):
     taps = np.zeros((readers, 10), dtype=np.int64)
@@ -411,6 +482,10 @@ def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
                     grad_taps[k] += error * (1 if window[k] >= 0 else -1)
                 for i in range(mem):
                     grad_target[i] += error * past[i]
+        # A word whose decisions repeat the word before it does not adapt
+        if bits[-4:] == (bits[-8:-4] if len(bits) >= 8 else [0] * 4):
+            grad_taps = [0] * 10
+            grad_target = [0] * mem
         acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - (g >> tap_shift))) for a, g in zip(acc_taps, grad_taps)]
         acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + (g >> target_shift)))
                       for b, g in zip(acc_target, grad_target)]
@@ -434,6 +509,22 @@ def test_eq_matches_reference_with_fast_adaptation():
     result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, settings)
     assert list(result["z"][0]) == expected_z
     assert list(result["target"][0]) == expected_target
+
+
+def test_eq_repeated_words_do_not_adapt():
+    # On 2T data every word repeats the one before, so nothing adapts, and one changed word adapts once
+    bits = ((np.arange(256 + 16) % 4) < 2).astype(np.int64)
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    settings = eq_settings(2, 2, target=[8, 0], shift=0)
+    periodic = Equalizer(1, 2, 2)
+    periodic.sector(y, erase, n_bits, 0, settings)
+    assert (periodic.taps[0] == np.asarray(settings[0]["taps"]) << 10).all()
+    assert (periodic.target[0] == np.array([8, 0]) << 10).all()
+    bits[100:104] = [1, 0, 1, 0]
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    changed = Equalizer(1, 2, 2)
+    changed.sector(y, erase, n_bits, 0, settings)
+    assert (changed.target[0] != np.array([8, 0]) << 10).any()
 
 
 def test_eq_erasure_or_and_mask():
@@ -483,6 +574,29 @@ def test_chan_bit_times():
     assert times.shape == (2, 512)
     assert np.allclose(np.diff(times[0]), 1.0 / result["bits_per_sample"])
     assert np.allclose(times[1] - times[0], 10.0 / result["bits_per_sample"])
+
+
+def test_chan_baseline_gain_and_slip():
+    c = chan.Channel(readers=2, tracks=1, snr_db=None, rate=0.75)
+    sectors = [chan.Sector(n=512), chan.Sector(n=512)]
+    plain = chan.generate(c, sectors, seed=5, keep_analog=True)
+    c.baseline = 2.0
+    offset = chan.generate(c, sectors, seed=5, keep_analog=True)
+    assert np.allclose(offset["analog"] - plain["analog"], 2.0)
+
+    # A 6.02 dB gain error doubles the second sector from its preamble on
+    c.baseline = 0.0
+    louder = chan.generate(c, [chan.Sector(n=512), chan.Sector(n=512, gain_db=20 * np.log10(2.0))], seed=5,
+                           keep_analog=True)
+    start = int(np.ceil((plain["sectors"][1]["data_start"] - 16 - 256 + 2) / plain["bits_per_sample"]))
+    assert np.allclose(louder["analog"][:, start:start + 400], 2 * plain["analog"][:, start:start + 400])
+    assert np.allclose(louder["analog"][:, :100], plain["analog"][:, :100])
+
+    # A write splice moves the sector's bits and its formatter timing by the slip
+    slipped = chan.generate(c, [chan.Sector(n=512), chan.Sector(n=512, slip=0.5)], seed=5)
+    shift = slipped["sectors"][1]["bit_time"] - plain["sectors"][1]["bit_time"]
+    assert np.allclose(shift, 0.5 / plain["bits_per_sample"])
+    assert np.array_equal(slipped["sectors"][0]["bit_time"], plain["sectors"][0]["bit_time"])
 
 
 # Whole sample path
@@ -666,7 +780,8 @@ def test_path_missing_reader_realigned():
     stimulus, records = multi_sector_case(sectors, sequence, snr=30.0, asperities=[(1, 2, -24, 40, 45.0)])
     assert records[0]["missing"] == [False, False, False]
     assert records[1]["missing"] == [False, False, True]
-    assert records[1]["skew"] == records[0]["skew"]
+    # Only the missing reader keeps its stored skew, and the found readers measure theirs again
+    assert records[1]["skew"][2] == records[0]["skew"][2]
     truth = stimulus["sectors"][1]["data"][2]
     assert np.mean(records[1]["decisions"][2][8:-8] != truth[8:-8]) < 0.01
 
@@ -701,23 +816,5 @@ def test_float_path_records():
     assert records[0]["z"].shape == (3, 1024)
 
 
-def run_all():
-    tests = [(name, func) for name, func in list(globals().items()) if name.startswith("test_") and callable(func)]
-    passed = failed = 0
-    for name, func in tests:
-        print(f"running {name}", flush=True)
-        try:
-            func()
-        except Exception:
-            failed += 1
-            print(f"FAIL {name}")
-            traceback.print_exc(limit=2)
-        else:
-            passed += 1
-            print(f"ok   {name}")
-    print(f"{passed} passed, {failed} failed")
-    return failed
-
-
 if __name__ == "__main__":
-    sys.exit(1 if run_all() else 0)
+    sys.exit(1 if selftest.run_all(dict(globals()), "test_sample_path") else 0)
