@@ -116,7 +116,7 @@ Statistics queue                         ``unit regs``, ``stat_missing``     COV
 Budget cut of the oldest sector          ``unit itc``, ``pressure_cut``      COVER_CUT         covered
 Overrun message                          ``unit itc``, ``overrun_recover``   COVER_OVERRUN     covered
 Merged one-beat messages                 ``unit itc``, ``merge_stall``       COVER_11          covered
-Reset in mid-traffic, first access       ``reset_mid``, ``unit regs``        COVER_RESET       covered
+Reset in fill, pass, send, APB write     ``reset_*``, ``unit regs``          COVER_RESET       covered
 Every build parameter value              top-level suite builds              COVER_BUILD       partly
 =======================================  ==================================  ================  ===============
 

@@ -31,8 +31,19 @@ CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTO
 ARM = 0x010
 ID = 0x000
 ID_VALUE = 0x534F0100
-DET_LLR = 0x164
+IRQ_STATUS = 0x020
 IRQ_ENABLE = 0x024
+SECTORS = 0x030
+OVERRUNS = 0x034
+VERDICTS = 0x038
+STAT_DROPS = 0x03C
+STAT_LEVEL = 0x040
+RESET_CLEARED = (ARM, IRQ_STATUS, SECTORS, OVERRUNS, STAT_DROPS, STAT_LEVEL)
+RESET_SHADOW_CHECKS = 6
+MISMATCH = 1 << 6
+IRQ_BEFORE_RESET = 0x7F
+IRQ_AROUND_RESET = 0x55
+RESET_VERDICT_TAG = 0xFF
 TRACK_BASE = 0x400
 TRACK_STRIDE = 0x200
 
@@ -40,6 +51,7 @@ SLOTS = 3
 
 OP_WRITE = 0
 OP_CHECK = 1
+OP_POLL = 2
 
 
 def log(message):
@@ -48,25 +60,7 @@ def log(message):
 
 # Shadow set at reset, as the register map gives it
 def reset_settings(cfg):
-    readers, tracks, mem = cfg["READERS"], cfg["TRACKS"], cfg["ISI_MEM"]
-    eq = []
-    for t in range(tracks):
-        taps = np.zeros((readers, 10), dtype=np.int64)
-        taps[min(t, readers - 1), 4] = 0x100
-        target = np.zeros(mem, dtype=np.int64)
-        target[0] = 0x20
-        target[1] = 0x10
-        eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0, target_freeze=0))
-    iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
-    return dict(
-        fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
-                baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
-        itr=dict(step=0x11111, nominal=[0x20, 0x30, 0x10], kp_shift=4, ki_shift=6, loop_freeze=0, acq_enable=1),
-        sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
-        eq=eq,
-        iti=iti,
-        det=dict(sector_bits=0x800, llr_scale=0x10, otf_passes=8, retry_passes=8, retry_round=2, retry_enable=0),
-    )
+    return sample_path.default_settings(cfg)
 
 
 def u(value, width):
@@ -142,6 +136,35 @@ def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, lab
         shadow_regs[addr] = value
     script.access(cycle, OP_WRITE, ARM, 1)
     return len(changed)
+
+
+def reset_accesses(script, cfg, kind, assert_line, release_line, rewritten):
+    """Place the register access that is in its access phase at the first clock edge after reset, and the
+    checks that follow it.
+
+    The access is held through reset and completes one clock later, and a held write is read back by the
+    register master. No sector can finish in the clocks that follow, so the counters, the statistics queue,
+    ARM and the interrupt status read 0, and the shadow registers written before reset read their reset
+    values. The verdict offered after reset must be counted and must not raise MISMATCH, because
+    RETRY_ENABLE is clear after reset.
+    """
+    starts = dict(write_in_progress=assert_line - 1, write_in_reset=assert_line + 2,
+                  write_at_release=release_line - 1, read_at_release=release_line - 1)
+    if kind not in starts:
+        raise ValueError(f"unknown register access around reset: {kind}")
+    if kind == "read_at_release":
+        placed = script.access(starts[kind], OP_CHECK, IRQ_ENABLE, 0)
+    else:
+        placed = script.access(starts[kind], OP_WRITE, IRQ_ENABLE, IRQ_AROUND_RESET)
+    if placed != starts[kind]:
+        raise ValueError(f"the {kind} access cannot start at line {starts[kind]}, the bus is busy until {placed}")
+    script.next_free = release_line + 8
+    for addr in RESET_CLEARED:
+        script.access(release_line + 8, OP_CHECK, addr, 0)
+    for addr, value in rewritten[:RESET_SHADOW_CHECKS]:
+        script.access(release_line + 8, OP_CHECK, addr, value)
+    script.access(release_line + 8, OP_POLL, VERDICTS, cfg["TRACKS"])
+    script.access(release_line + 8, OP_CHECK, IRQ_STATUS, 0, MISMATCH)
 
 
 def channel_from_case(cfg, case):
@@ -339,13 +362,20 @@ def build(case_path, out_dir, overrides=None, seed=None):
     settings = sector_settings(cfg, case, chan, sectors)
     pulse_clocks = [int(c) for c in np.flatnonzero(pulse)]
 
-    # Reset in mid-traffic, released right before a chosen pulse
+    # Reset in mid-traffic, released right before a chosen pulse or asserted a number of clocks after one
     reset = case.get("reset")
     rst_n = np.ones(clocks, dtype=bool)
     release = None
     if reset:
-        release = pulse_clocks[int(reset["release_at_sector"])]
-        rst_n[release - int(reset["length"]):release] = False
+        if "release_at_sector" in reset:
+            release = pulse_clocks[int(reset["release_at_sector"])]
+            asserted = release - int(reset["length"])
+        else:
+            asserted = pulse_clocks[int(reset["assert_at_sector"])] + int(reset["offset"])
+            release = asserted + int(reset["length"])
+        if not 0 < asserted < release < clocks:
+            raise ValueError(f"reset from clock {asserted} to {release} does not fit the {clocks} clocks")
+        rst_n[asserted:release] = False
 
     # Sample path, before and after a reset
     script = ApbScript()
@@ -354,36 +384,38 @@ def build(case_path, out_dir, overrides=None, seed=None):
     if spec and spec.get("irq"):
         script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, 0x7F)
         script.access(RESET_LINES + 1, lifecycle.OP_IRQ, 0, 0)
+    if reset:
+        script.access(RESET_LINES + 1, OP_WRITE, IRQ_ENABLE, IRQ_BEFORE_RESET)
     shadow_regs = register_image(cfg, reset_settings(cfg))
     segments = []
     if release is None:
         segments.append((0, clocks, list(range(len(pulse_clocks)))))
     else:
-        split = int(reset["release_at_sector"])
-        segments.append((0, release - int(reset["length"]), list(range(split))))
-        segments.append((release, clocks, list(range(split, len(pulse_clocks)))))
+        # A pulse sampled in reset is not taken
+        segments.append((0, asserted, [i for i, c in enumerate(pulse_clocks) if c < asserted]))
+        segments.append((release, clocks, [i for i, c in enumerate(pulse_clocks) if c >= release]))
+        dropped = len(pulse_clocks) - len(segments[0][2]) - len(segments[1][2])
+        log(f"reset from clock {asserted} to {release}, {dropped} sector pulses in reset")
 
     expected = [[] for _ in range(cfg["TRACKS"])]
     all_outcomes = []
+    traced_outcomes = []
     for number, (first, last, indices) in enumerate(segments):
         after_reset = number > 0
         if after_reset:
-            shadow_regs = register_image(cfg, reset_settings(cfg))
+            reset_regs = register_image(cfg, reset_settings(cfg))
+            rewritten = [(addr, reset_regs[addr]) for addr in sorted(reset_regs)
+                         if shadow_regs[addr] != reset_regs[addr]]
+            shadow_regs = reset_regs
+            reset_accesses(script, cfg, reset.get("apb", "write_in_reset"), RESET_LINES + asserted,
+                           RESET_LINES + release, rewritten)
         sequence = []
         for position, index in enumerate(indices):
             line = RESET_LINES + pulse_clocks[index]
             entry = settings[index]
-            if after_reset and position == 0:
-                # Hand the sample path the reset values as an explicit set, because the design runs this
-                # sector from the reset bank while an access completes in the same clock.
-                # Write during reset, which is held until reset ends, then complete one access in the first clock.
-                script.access(line - int(reset["length"]) + 2, OP_WRITE, IRQ_ENABLE, 0x7F)
-                if script.access(line - 1, OP_WRITE, DET_LLR, 0x5A) != line - 1:
-                    raise ValueError("the first access after reset cannot be placed in its clock")
-                script.access(line + 1, OP_CHECK, DET_LLR, 0x5A)
-                script.access(line + 1, OP_CHECK, IRQ_ENABLE, 0x7F)
-                shadow_regs[DET_LLR] = 0x5A
-                sequence.append(reset_settings(cfg))
+            if after_reset and position == 0 and pulse_clocks[index] == release:
+                # Leave a pulse in the first clock after reset unarmed, which runs its sector from bank 0
+                sequence.append(None)
                 continue
             if entry is None:
                 sequence.append(None)
@@ -393,9 +425,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
             log(f"sector {index}: {count} register writes before line {line}")
             sequence.append(entry)
         started = time.time()
-        held = adc[first - 1] if after_reset else None
-        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence,
-                                              held=held)
+        # Start every segment from a cleared ADC input register, which reset clears
+        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence)
         log(f"sample path: {len(records)} records in {time.time() - started:.1f} s")
         gates = [bool(gate[pulse_clocks[index]]) for index in indices]
         outcomes = detect_records(cfg, records, 0, gates)
@@ -410,6 +441,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
                         outcome["kind"] = "overrun"
                         log(f"tag {outcome['tag']}: overrun while the sink stalls")
         all_outcomes.extend(outcomes)
+        traced_outcomes = outcomes if after_reset else traced_outcomes + outcomes
         per_track = messages.sector_messages(cfg, outcomes)
         for t in range(cfg["TRACKS"]):
             if after_reset:
@@ -447,18 +479,26 @@ def build(case_path, out_dir, overrides=None, seed=None):
         if case.get("verdicts") == "pass":
             verdicts = [dict(tag=m.tag, round=0, **{"pass": 1}) for m in expected[t]
                         if m != "reset" and not m.one_beat]
+        if reset:
+            # Offer a pass verdict that answers no message in the first clock after reset
+            verdicts.insert(0, dict(tag=RESET_VERDICT_TAG, round=0, after_reset=True, **{"pass": 1}))
         messages.write_verdicts(os.path.join(out_dir, f"verdict_t{t}.txt"), verdicts)
     script.write(os.path.join(out_dir, "apb.txt"))
     due = due_sectors(case, generated["sectors"], settings)
     write_written_bits(cfg, out_dir, generated["sectors"], segments, gate, pulse_clocks, due)
-    if not reset:
-        write_traces(cfg, all_outcomes, out_dir)
+
+    # Trace only the sectors after the last reset, which the testbench compares from that reset on
+    write_traces(cfg, traced_outcomes, out_dir)
 
     # Plusargs for the testbench
     sink = case.get("sink", {})
     plusargs = [f"+stim={out_dir}/stim.txt", f"+apb={out_dir}/apb.txt", f"+expected={out_dir}",
                 f"+verdicts={out_dir}", f"+traces={out_dir}", f"+ready_pct={int(sink.get('ready_pct', 100))}",
                 f"+timeout={TIMEOUT_FACTOR * (clocks + RESET_LINES) + 20000}", f"+drain={DRAIN_CLOCKS}"]
+    if reset:
+        plusargs.append("+ready_in_reset")
+        if "during" in reset:
+            plusargs.append(f"+reset_during={reset['during']}")
     if "bit_errors" in case:
         plusargs.append(f"+bit_errors={int(case['bit_errors'])}")
     if spec:
