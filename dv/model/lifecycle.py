@@ -132,7 +132,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
         kind = "overrun" if index in overruns and outcome["kind"] == "ok" else outcome["kind"]
         events["sectors"] += 1
 
-        # One-beat sectors
+        # Expect one beat for an aborted, failed or overrun sector
         if kind != "ok":
             flag = KIND_FLAG[kind]
             for t in range(tracks):
@@ -148,7 +148,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
         trace = outcome["trace"]
         natural = outcome["passes"]
 
-        # Round 0, and every shorter round that a cut can leave
+        # Expect round 0, and every shorter round that a cut can leave
         for t in range(tracks):
             message = data_message(cfg, outcome, t, outcome["l_out"])
             if spec.get("pressure"):
@@ -173,7 +173,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
             if (frozen and target_move) or (iti_frozen and tap_move):
                 raise ValueError(f"tag {tag}: a frozen setting moved in the model")
 
-        # Verdicts and retry rounds
+        # Script the verdicts and run the retry rounds they cause
         if not int(det["retry_enable"]) and not entry.get("verdict"):
             continue
         verdict = dict(entry.get("verdict") or {})
@@ -223,7 +223,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
                 f"{used} used, {bit_errors(result['l_out'], data)} bit errors, "
                 f"failing tracks {failing}")
 
-    # Verdicts that match no slot, sent after a chosen message of track 0
+    # Send verdicts that match no slot after a chosen message of track 0
     for item in spec.get("stray_verdicts", []):
         trigger = (int(item["after_tag"]) % TAG_MOD, int(item.get("after_round", 0)))
         verdicts[0].append(dict(tag=int(item["tag"]), round=int(item.get("round", 0)),

@@ -67,7 +67,7 @@ module sol_tb_lifecycle_monitor (
         in_retry |= (round[s] != 0 && (state[s] == READY || state[s] == ITER));
       end
 
-      // A slot is allocated while every slot was sent or waiting
+      // Count an allocation while every slot was sent or waiting
       if (sol_tb.u_dut.u_itc.fill.valid && !last_fill && all_sent && any_waiting) begin
         seen[WAIT_RELEASE]++;
         $display("monitor: a waiting slot was released for a new sector at time %0t", $time);
@@ -80,7 +80,8 @@ module sol_tb_lifecycle_monitor (
         seen[PULSE_IN_RETRY]++;
         $display("monitor: sector pulse during a retry round at time %0t", $time);
       end
-      // A waiting slot is freed while another fills, which a verdict can also do
+      // Count a waiting slot freed while another fills
+      // A verdict can free it too, so a case that expects this holds its verdicts back.
       if (filling && freed) begin
         seen[PRESSURE_RELEASE]++;
         $display("monitor: a waiting slot was freed while a sector fills at time %0t", $time);

@@ -26,7 +26,7 @@ module sol_tb_scoreboard
   localparam int unsigned KEY_W = TAG_W + ROUND_W;
   localparam int unsigned MAX_ALTS = 16;
 
-  // An expected message, with its alternatives chained through next_alt
+  // Expected message and its chain of alternatives
   typedef struct {
     sol_llr_user_t user;
     int            beats;
@@ -127,8 +127,8 @@ module sol_tb_scoreboard
   assign done = (head >= order.size()) && (retry_left == 0);
 
   // Pick the expected message for a first beat
-  // Round 0 and one-beat messages must come in tag order, and a retry round only after the round
-  // before it has left.
+  // Round-0 and one-beat messages must come in tag order, and a retry round only after the round
+  // before it has left on this track.
   function automatic int first_of(input sol_llr_user_t user, output bit ordered);
     ordered = 1'b0;
     if (user.round != 0) begin
@@ -213,7 +213,7 @@ module sol_tb_scoreboard
       end else begin
         want = expected[candidates[0]].user;
 
-        // A merged one-beat message stands for count consecutive expected ones
+        // Expand a merged one-beat message over the expected ones it stands for
         if (beat == 0 && from_order && expected[candidates[0]].beats == 1 && seen.count > 1) begin
           merged = int'(seen.count) - 1;
           for (int k = 1; k <= merged; k++) begin
