@@ -35,9 +35,14 @@ module sol_tb_decoder
     int                 beats;
     int                 first;
     int                 not_before;
+    bit                 after_reset;
   } verdict_t;
 
   int                           ready_pct;
+  bit                           ready_in_reset;
+  int                           releases;
+  logic                         was_operating;
+  string                        kind;
   int                           gap_pct;
   int                           stall_from;
   int                           stall_cycles;
@@ -70,6 +75,9 @@ module sol_tb_decoder
     void'($value$plusargs("verdict_gap_pct=%d", gap_pct));
     void'($value$plusargs("stall_from=%d", stall_from));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    ready_in_reset = $test$plusargs("ready_in_reset");
+    releases       = 0;
+    was_operating  = 1'b0;
     if ($value$plusargs("verdicts=%s", dir)) begin
       path = $sformatf("%s/verdict_t%0d.txt", dir, TRACK);
       fd   = $fopen(path, "r");
@@ -77,7 +85,8 @@ module sol_tb_decoder
     if (fd != 0) begin
       while ($fscanf(
           fd,
-          "V %h %h %h %h %h %d %d\n",
+          "%s %h %h %h %h %h %d %d\n",
+          kind,
           trigger_tag,
           trigger_round,
           verdict_tag,
@@ -85,10 +94,11 @@ module sol_tb_decoder
           verdict_pass,
           verdict_beats,
           not_before
-      ) == 7) begin
+      ) == 8) begin
         script.push_back('{trigger: {trigger_tag, trigger_round},
                            user: '{tag: verdict_tag, round: verdict_round, pass: verdict_pass},
-                           beats: verdict_beats, first: script_data.size(), not_before: not_before});
+                           beats: verdict_beats, first: script_data.size(), not_before: not_before,
+                           after_reset: (kind == "R")});
         for (int beat = 0; beat < verdict_beats; beat++) begin
           if ($fscanf(fd, "%h\n", beat_data) != 1) begin
             $fatal(1, "decoder %0d: %s ends inside a verdict", TRACK, path);
@@ -103,14 +113,23 @@ module sol_tb_decoder
   end
 
   // Drive a random ready with an optional stall window
+  // A sink may hold TREADY high in reset, which makes a transfer in reset visible to the checks.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_tready <= 1'b0;
+      llr_tready <= ready_in_reset;
     end else if (stall_from >= 0 && int'(cycle) >= stall_from
                  && int'(cycle) < stall_from + stall_cycles) begin
       llr_tready <= 1'b0;
     end else begin
       llr_tready <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  // Count the first clock edges of operation after each reset
+  always @(posedge clk) begin
+    was_operating <= (rst_n === 1'b1);
+    if (rst_n === 1'b1 && !was_operating) begin
+      releases <= releases + 1;
     end
   end
 
@@ -155,12 +174,24 @@ module sol_tb_decoder
     #0;
     while (sent < script.size()) begin
       @(posedge clk);
+
+      // Offer the R verdicts from the first clock edge of operation after a reset in mid-traffic
+      if (rst_n === 1'b1 && !was_operating && releases > 0) begin
+        for (int index = 0; index < script.size(); index++) begin
+          if (!used[index] && script[index].after_reset) begin
+            used[index] = 1'b1;
+            $display("decoder %0d: offering verdict tag %0d in the first clock after reset at cycle %0d",
+                     TRACK, script[index].user.tag, cycle);
+            send_verdict(index);
+          end
+        end
+      end
       if (finished.size() == 0) begin
         continue;
       end
       key = finished.pop_front();
       for (int index = 0; index < script.size(); index++) begin
-        if (!used[index] && script[index].trigger == key) begin
+        if (!used[index] && !script[index].after_reset && script[index].trigger == key) begin
           used[index] = 1'b1;
           while (int'(cycle) < script[index].not_before) begin
             @(posedge clk);
