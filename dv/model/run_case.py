@@ -255,6 +255,20 @@ def bit_errors(outcomes, truth):
     return report
 
 
+def write_last_samples(path, generated, idle):
+    """Stimulus line of the last sample of every sector that gets a tag, the one that holds its last data
+    bit at the latest reader. Sectors the model aborts are listed too, so that the testbench fails them."""
+    tag = 0
+    with open(path, "w") as handle:
+        for truth in generated["sectors"]:
+            pulse_clock = truth["pulse_clock"]
+            if pulse_clock is None or not generated["gate"][pulse_clock]:
+                continue
+            sample = int(np.ceil(np.asarray(truth["bit_time"])[:, -1].max()))
+            handle.write(f"{tag} {RESET_LINES + idle + sample // channel.LANES}\n")
+            tag += 1
+
+
 def build(case_path, out_dir, overrides=None, seed=None):
     with open(case_path) as handle:
         case = yaml.safe_load(handle) or {}
@@ -393,6 +407,13 @@ def build(case_path, out_dir, overrides=None, seed=None):
     if "stall_from" in sink:
         plusargs.append(f"+stall_from={RESET_LINES + int(sink['stall_from'])}")
         plusargs.append(f"+stall_cycles={int(sink['stall_cycles'])}")
+        if "stall_every" in sink:
+            plusargs.append(f"+stall_every={int(sink['stall_every'])}")
+    latency = case.get("latency")
+    if latency and not reset:
+        write_last_samples(os.path.join(out_dir, "last_sample.txt"), generated, idle)
+        plusargs += [f"+last_sample={out_dir}/last_sample.txt", f"+latency_limit={int(latency['limit'])}",
+                     f"+sector_clocks={int(latency['sector_clocks'])}"]
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
         handle.write(" ".join(plusargs) + "\n")
 

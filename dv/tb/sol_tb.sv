@@ -54,6 +54,14 @@ module sol_tb;
   logic                                             was_in_reset;
   logic                                             in_wait_state;
 
+  int                                               latency_expected;
+  int                                               latency_measured;
+  int                                               latency_failed;
+  int                                               latency_worst;
+  longint                                           latency_total;
+  int                                               latency_limit;
+  int                                               sector_clocks;
+
   int                                               timeout;
   int                                               drain;
   int                                               total_passed;
@@ -201,6 +209,24 @@ module sol_tb;
         .tlast (ext_tlast[t])
     );
   end
+
+  // Time every sector from its last sample to its last beat
+  sol_tb_latency u_latency (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cycle        (cycle),
+      .tvalid       (llr_tvalid),
+      .tready       (llr_tready),
+      .tuser        (llr_tuser),
+      .tlast        (llr_tlast),
+      .expected     (latency_expected),
+      .measured     (latency_measured),
+      .failed       (latency_failed),
+      .worst        (latency_worst),
+      .total        (latency_total),
+      .limit        (latency_limit),
+      .sector_clocks(sector_clocks)
+  );
 
 `ifdef SOL_TB_BOUNDARY
   // Compare unit boundaries with the model traces
@@ -379,6 +405,16 @@ module sol_tb;
         $display("scoreboard %0d: FAIL messages still missing at the end", t);
         total_failed++;
       end
+    end
+    if (latency_expected != 0) begin
+      $display("latency: %0d of %0d sectors measured, worst %0d clocks (%.3f T), mean %.0f clocks (%.3f T), limit %0d",
+               latency_measured, latency_expected, latency_worst,
+               real'(latency_worst) / sector_clocks,
+               real'(latency_total) / (latency_measured > 0 ? latency_measured : 1),
+               real'(latency_total) / (latency_measured > 0 ? latency_measured : 1) / sector_clocks,
+               latency_limit);
+      total_passed += (latency_failed == 0 && latency_measured == latency_expected) ? 1 : 0;
+      total_failed += latency_failed + (latency_expected - latency_measured);
     end
     if (timed_out) begin
       total_failed++;

@@ -32,6 +32,7 @@ module sol_tb_decoder
   int                          ready_pct;
   int                          stall_from;
   int                          stall_cycles;
+  int                          stall_every;
   string                       dir;
   string                       path;
   int                          fd;
@@ -49,20 +50,22 @@ module sol_tb_decoder
     ready_pct    = 100;
     stall_from   = -1;
     stall_cycles = 0;
+    stall_every  = 32'h7fff_ffff;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("stall_from=%d", stall_from));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    void'($value$plusargs("stall_every=%d", stall_every));
     for (int k = 0; k < KEYS; k++) begin
       received[k] = 1'b0;
     end
   end
 
-  // Drive a random ready with an optional stall window
+  // Drive a random ready with an optional stall window, repeated every stall_every cycles
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_tready <= 1'b0;
     end else if (stall_from >= 0 && int'(cycle) >= stall_from
-                 && int'(cycle) < stall_from + stall_cycles) begin
+                 && (int'(cycle) - stall_from) % stall_every < stall_cycles) begin
       llr_tready <= 1'b0;
     end else begin
       llr_tready <= ($urandom_range(99) < ready_pct);

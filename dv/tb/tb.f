@@ -6,4 +6,5 @@ dv/tb/sol_tb_decoder.sv
 dv/tb/sol_tb_scoreboard.sv
 dv/tb/sol_tb_axis_check.sv
 dv/tb/sol_tb_lane_monitor.sv
+dv/tb/sol_tb_latency.sv
 dv/tb/sol_tb.sv
