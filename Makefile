@@ -21,7 +21,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-top vtest-top test-long unit-% vunit-% mutants formal coverage clean
+.PHONY: all check lint elab test test-units test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy clean
 
 all: lint elab test
 
@@ -45,7 +45,7 @@ elab-%:
 	@$(ELAB_CMD) $(call sdefs,$*) > $(BUILD)/elab-$*.log 2>&1 \
 	  || { cat $(BUILD)/elab-$*.log; exit 1; }
 
-test: test-units test-top
+test: test-units test-top test-throughput
 
 test-units:
 	$(PYTHON) dv/run_units.py --jobs $(JOBS) --build $(BUILD)/units $(UNITS)
@@ -53,6 +53,10 @@ test-units:
 test-top:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_tests.py --suite default --build-dir $(BUILD)/top $(TOP_ARGS)
+
+test-throughput:
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
+	  $(PYTHON) dv/run_tests.py --suite throughput --build-dir $(BUILD)/throughput $(TOP_ARGS)
 
 vtest-top:
 	VERILATOR=verilator $(PYTHON) dv/run_tests.py --verilator --suite default --build-dir $(BUILD)/vtop $(TOP_ARGS)

@@ -57,6 +57,14 @@ DEFAULT_SUITE = [
     test("two_pass_w8", "two_pass.yaml", seed=14),
 ]
 
+# Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
+THROUGHPUT_SUITE = [
+    test("throughput", "throughput.yaml", seed=30),
+    test("throughput_ready", "throughput_ready.yaml", seed=30),
+    test("throughput_stall", "throughput_stall.yaml", seed=30),
+    test("throughput_snr28", "throughput_snr28.yaml", seed=30),
+]
+
 LONG_SUITE = [
     test("full_sector", "full_sector.yaml", seed=20),
 ]
@@ -166,7 +174,7 @@ def run_one(entry, build_root, use_verilator):
 
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests")
-    parser.add_argument("--suite", choices=("default", "long", "all"), default="default")
+    parser.add_argument("--suite", choices=("default", "throughput", "long", "all"), default="default")
     parser.add_argument("--verilator", action="store_true", help="run under Verilator instead of the simulator")
     parser.add_argument("--only", action="append", default=[], help="run only the named tests")
     parser.add_argument("--boundary", action="store_true",
@@ -181,7 +189,8 @@ def main():
         TB_LIST[0] = args.tb_list
     if args.boundary:
         BOUNDARY.append("+define+SOL_TB_BOUNDARY")
-    suite = {"default": DEFAULT_SUITE, "long": LONG_SUITE, "all": DEFAULT_SUITE + LONG_SUITE}[args.suite]
+    suite = {"default": DEFAULT_SUITE, "throughput": THROUGHPUT_SUITE, "long": LONG_SUITE,
+             "all": DEFAULT_SUITE + THROUGHPUT_SUITE + LONG_SUITE}[args.suite]
     BUILD_JOBS[0] = args.jobs
     unknown = sorted(set(args.only) - {entry["name"] for entry in suite})
     if unknown:
