@@ -65,6 +65,11 @@ test-long:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_tests.py --suite long --build-dir $(BUILD)/long $(TOP_ARGS)
 
+# Fixed-point against double-precision BER, outside CI
+accuracy:
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
+	  $(PYTHON) dv/run_accuracy.py --jobs 3 --build $(BUILD)/accuracy $(ACCURACY_ARGS)
+
 # Run one unit testbench in the simulator
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
