@@ -5,7 +5,6 @@ import argparse
 import json
 import math
 import multiprocessing
-import multiprocessing.pool
 import os
 import sys
 import time
@@ -106,9 +105,12 @@ def rtl_check(job):
     with open(path, "w") as handle:
         yaml.safe_dump(case, handle)
     entry = run_tests.test(name, path, seed=case["seed"])
-    ok, detail = run_tests.run_one(entry, build_root, False)
-    with open(os.path.join(build_root, "tests", name, "summary.json")) as handle:
-        errors = json.load(handle)["bit_errors"]
+    try:
+        ok, detail = run_tests.run_one(entry, build_root, False)
+        with open(os.path.join(build_root, "tests", name, "summary.json")) as handle:
+            errors = json.load(handle)["bit_errors"]
+    except Exception as error:  # a replay that cannot run fails
+        return snr, index, False, f"could not run: {error}", None
     return snr, index, ok, detail, errors
 
 
@@ -193,16 +195,17 @@ def main():
     log(f"models took {model_seconds / 60:.1f} minutes")
 
     # Bit-exact replay of the first sectors of every point in the simulator
+    # Replay in processes, not threads, because the case builder redirects its own standard output.
     passed = 0 if failed else 1
     replays = [(snr, index, args.build) for snr in points for index in range(min(args.rtl_sectors, args.sectors))]
     if not replays:
         log("the simulator replay was skipped")
     started = time.time()
-    with multiprocessing.pool.ThreadPool(args.jobs) as pool:
+    with multiprocessing.Pool(args.jobs) as pool:
         for snr, index, ok, detail, errors in pool.imap_unordered(rtl_check, replays):
             # Check that the simulator's case is the sector that the models ran
             ours = [r for r in results if r["snr"] == snr and r["index"] == index][0]
-            if ours["fixed"] is not None and errors != [sum(ours["fixed"])]:
+            if ok and ours["fixed"] is not None and errors != [sum(ours["fixed"])]:
                 ok, detail = False, f"{detail}, but the case's model errors {errors} differ from {ours['fixed']}"
             log(f"{'PASS' if ok else 'FAIL'} simulator replay of sector {index} at {snr} dB: {detail}")
             passed += 1 if ok else 0

@@ -53,7 +53,7 @@ module sol_tb_latency
     end
   end
 
-  // Time the last beat of every round-0 message against the sector's last sample
+  // Time the last beat of every round-0 data message against the sector's last sample
   // The stimulus line of a clock is driven after that clock's edge, so the design takes it one clock later.
   always @(posedge clk) begin
     if (rst_n && expected != 0) begin
@@ -66,7 +66,7 @@ module sol_tb_latency
                        user.tag, t, user.cut, user.overrun, user.aborted, user.sync_fail);
               failed++;
             end
-            if (tlast[t]) begin
+            if (tlast[t] && !(user.overrun || user.aborted || user.sync_fail)) begin
               if (!tracks_done.exists(int'(user.tag))) begin
                 tracks_done[int'(user.tag)] = '0;
               end
