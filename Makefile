@@ -14,14 +14,14 @@ BUILDS := default READERS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
   WINDOWS=2 WINDOWS=3 WINDOWS=4 WINDOWS=5 WINDOWS=6 WINDOWS=7 LLR_W=5 LLR_W=7
 
 # Unit testbenches run by make test
-UNITS ?= sync row itc col regs itr
+UNITS ?= sync row itc col regs itr fe
 
 vdefs = $(if $(filter default,$(1)),,+define+SOL_$(1))
 sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy clean
+.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy clean
 
 all: lint elab test
 
@@ -45,10 +45,15 @@ elab-%:
 	@$(ELAB_CMD) $(call sdefs,$*) > $(BUILD)/elab-$*.log 2>&1 \
 	  || { cat $(BUILD)/elab-$*.log; exit 1; }
 
-test: test-units test-top test-throughput
+test: test-units test-model test-top test-throughput
 
 test-units:
 	$(PYTHON) dv/run_units.py --jobs $(JOBS) --build $(BUILD)/units $(UNITS)
+
+# Run the self-tests of the reference models
+test-model:
+	cd dv && $(PYTHON) model/test_detect.py
+	cd dv && $(PYTHON) model/test_sample_path.py
 
 test-top:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
