@@ -109,10 +109,10 @@ Gate dropped mid-iteration, next sector in    ``gate_mid``, ``unit itc``     COV
 Path-metric spread in the modulo range        row assertions, ``unit row``   COVER_10          covered
 Every sector leaves once, in order            top scoreboard, ``unit itc``   COVER_ORDER       covered
 Passes never exceed the budget                itc assertion, ``unit itc``    COVER_5           covered
-Throughput, three tracks at 1.5 Gb/s          none                           COVER_9           not covered
-Accuracy within 0.3 dB of the float model     none                           COVER_BER       not covered
+Throughput, three tracks at 1.5 Gb/s          ``throughput*``                COVER_9           covered
+Accuracy within 0.3 dB of the float model     ``make accuracy``              COVER_BER       not met
 Acquisition within 100 bits, RMS phase error  ``unit itr``                   COVER_8         covered
-Latency under two sector times                none                           COVER_LAT         not covered
+Latency under two sector times                ``throughput*``                COVER_LAT         covered
 ============================================  =============================  ==============  ===============
 
 The gate test drops the gate while the sector is still in FILL and the previous
@@ -140,7 +140,7 @@ COVER_6      bit-exact LLRs at WINDOWS 2, 7 and 8, two passes      ``two_pass_w2
 COVER_7      ITI taps start at zero and converge over sectors      ``unit col``                           unit only
 COVER_8      acquisition at rate 0.5 and 0.94, offsets of ±0.5%,   ``unit itr``                           covered
              16 start phases
-COVER_9      throughput on back-to-back sectors, sink ready 90%    none                                   not covered
+COVER_9      throughput on back-to-back sectors, sink ready 90%    ``throughput``                         covered
 COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)              covered
 COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``          covered
 COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``    partly
@@ -160,8 +160,10 @@ that remain are these:
   matched bit-exactly at the top level.
 * COVER_1 changes only the LLR scale between sectors, not every per-sector
   setting.
-* No test measures throughput, latency or accuracy (COVER_9, COVER_LAT,
-  COVER_BER).
+* The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
+  described with their results in ``doc/performance.rst``. The accuracy run
+  (COVER_BER) cannot measure the gap yet, because the timing loops lose lock
+  at the SNRs where the BER reaches 1e-3.
 * No case sends periodic or all-ones data with adaptation frozen
   (COVER_FREEZE).
 * COVER_S2 needs a sector that arrives while every slot is in WAIT.

@@ -1,0 +1,121 @@
+Performance
+===========
+
+The requirements set three performance targets for the default build at
+400 MHz: throughput, latency and accuracy. The throughput and latency tests run
+in the top-level testbench as part of ``make test``. The accuracy run takes
+about half an hour and runs outside CI with ``make accuracy``. Every figure
+below names the make target that measured it.
+
+Throughput and latency
+----------------------
+
+The throughput group (``make test-throughput``, run by ``make test``) drives
+six back-to-back 36,864-bit sectors on three tracks at a rate ratio of 0.9375,
+which is 1.5 Gb/s at 1.6 GS/s. The sectors are separated by the formatter's
+minimum gap of the specification (a 208-bit preamble and an 80-bit postamble),
+so one sector period is 9,912 clocks, of which the sector itself takes
+T = 9,830 clocks. Every sector gets two passes on the fly, and the ITI
+canceller adapts from zero taps.
+
+A test passes when every message matches the bit-exact model and leaves once
+and in order, when no message carries the ``cut``, ``overrun``, ``aborted`` or
+``sync_fail`` flag, and when every sector's latency is at most 2T
+(19,660 clocks). The latency of a sector is counted from the clock whose ADC
+samples hold its last data bit at the latest reader to the clock in which the
+last beat of its round-0 message is accepted on the last track.
+``dv/tb/sol_tb_latency.sv`` measures it and prints the worst and the mean.
+
+The stall test stalls the sink for half a sector time (4,915 clocks) once in
+every sector period and keeps it ready in every other cycle. Half a sector
+time is the stall per sector that the Budgets section of the Solingen-TDMR
+architecture gives as absorbed at full rate.
+
+====================  ==================================  ===================  ===================
+Test                  Sink                                Worst latency        Mean latency
+====================  ==================================  ===================  ===================
+``throughput``        ready on a random 90% of cycles     14,827 (1.508 T)     14,777 (1.503 T)
+``throughput_ready``  always ready                        14,276 (1.452 T)     14,276 (1.452 T)
+``throughput_stall``  stalled 4,915 of every 9,912        19,009 (1.934 T)     19,008 (1.934 T)
+                      clocks, otherwise ready
+``throughput_snr28``  as ``throughput``, at 28 dB         14,827 (1.508 T)     14,809 (1.507 T)
+                                                          over 2 of 6 sectors  over 2 of 6 sectors
+====================  ==================================  ===================  ===================
+
+Latencies are in clocks. In every test every sector that was delivered met the
+latency limit, and no message carried a cut or overrun flag. The stall test
+comes within 0.07 T of the limit, so a longer stall per sector is not
+absorbed. The first three tests run at an SNR of 34 dB.
+
+At this revision the tests fail for reasons outside the scheduler, and each
+is listed in ``dv/known_issues.txt``.
+
+* At 28 dB one reader's timing loop loses lock in the second and later
+  back-to-back sectors, and tags 1, 2, 4 and 5 abort in the model and in the
+  RTL alike (``throughput_snr28``).
+* Since the latest sample-path changes, the RTL's LLRs differ from the model's
+  in every message of the 34 dB tests, as they do in the one-sector
+  ``make test-long``. The equalized samples already differ by one LSB at
+  scattered positions part of the way into each sector. Before those changes
+  the three 34 dB tests passed every check that the testbench then had (the
+  per-track bit-error check came with the same changes), with the same
+  latencies.
+
+The group took 6.5 minutes for the first three tests on a lightly loaded
+machine and 13 minutes for all four on a machine loaded well beyond its cores.
+
+Accuracy
+--------
+
+The accuracy target compares the hard-decision BER after two passes of the
+fixed-point detector with that of a double-precision model of the same
+algorithm, at BER 1e-3. ``make accuracy`` runs ``dv/run_accuracy.py``.
+
+The double-precision model is ``dv/model/float_path.py`` for the sample path
+and ``dv/model/float_detect.py`` for detection. It runs the same units in the
+same order with the same loops and delays: the front end's gain and baseline
+loops, timing recovery with the Lagrange cubic interpolator, the
+Mueller-Muller detector, the second-order loop and preamble acquisition, the
+sync and deskew model, the two-dimensional equalizer with sign-data LMS and
+target adaptation, and in each pass the ITI canceller with its tap adaptation,
+the row max-log-MAP lanes with the same segments, warm-ups and start penalty,
+and the column trellis, under the same pass budget and early stop. It leaves
+out every quantization, rounding and saturation of the fixed-point units.
+The soft-symbol table is replaced by the tanh that it samples, the angle
+function of acquisition by ``atan2``, and the canceller's taps, LLRs, a-priori
+values and path metrics are unbounded. The loop limits that are part of the
+algorithm (gain, baseline, kick, frequency and equalizer tap ranges) are kept.
+Both models take the same 6-bit ADC samples, so the ADC is not part of the
+comparison.
+
+Each SNR point runs 19 single full sectors of 36,864 bits on three tracks
+(2,101,248 bits) with their own channel seed. The channel has the default
+pulse (PW50 of 2 bits), three readers, two outer interfering tracks and white
+noise, at a rate ratio of 0.9375 with no rate offset, jitter or skew. The SNR
+is the pulse amplitude over the noise deviation. The fixed-point side is the
+bit-exact model. The RTL is matched to it bit for bit in the simulator on the
+first SECTORS_RTL sectors of every point. Running the RTL on every sector
+would take about RTL_TIME on this machine.
+
+A sector that aborts or fails sync in a model is counted as lost and left out
+of that model's BER. A point counts toward the gap only if each model
+delivered at least two million bits there, and the gap is interpolated on
+log10 BER between the two points around 1e-3.
+
+=======  ================================  ================================
+SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
+=======  ================================  ================================
+23.0     4.98e-01 (16)                     4.97e-01 (16)
+24.0     3.73e-01 (15)                     3.31e-01 (16)
+25.0     1.66e-01 (10)                     1.65e-01 (13)
+26.0     1.66e-01 (16)                     1.24e-01 (15)
+=======  ================================  ================================
+
+The target is not met, because the gap cannot be measured. From 26 dB down
+most sectors abort in both models, because one reader's timing loop loses lock
+and runs ahead of the others until its deskew ring overflows, and the sectors
+that are delivered lose lock part of the way through. No point therefore has
+two million delivered bits in either model. In shorter trial sectors at 23
+and 24 dB the decisions were free of errors for as long as the loops held, so
+BER 1e-3 lies at an SNR at which the timing loops do not hold a full sector.
+The run has to be repeated once timing recovery holds lock there.
