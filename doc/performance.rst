@@ -38,8 +38,8 @@ Test                  Sink                                Worst latency        M
 ``throughput_ready``  always ready                        14,276 (1.452 T)     14,276 (1.452 T)
 ``throughput_stall``  stalled 4,915 of every 9,912        19,009 (1.934 T)     19,008 (1.934 T)
                       clocks, otherwise ready
-``throughput_snr28``  as ``throughput``, at 28 dB         14,827 (1.508 T)     14,809 (1.507 T)
-                                                          over 2 of 6 sectors  over 2 of 6 sectors
+``throughput_snr28``  as ``throughput``, at 28 dB         14,827 (1.508 T)     14,784 (1.504 T)
+                                                          over 3 of 6 sectors  over 3 of 6 sectors
 ====================  ==================================  ===================  ===================
 
 Latencies are in clocks. In every test every sector that was delivered met the
@@ -50,9 +50,10 @@ absorbed. The first three tests run at an SNR of 34 dB.
 At this revision the tests fail for reasons outside the scheduler, and each
 is listed in ``dv/known_issues.txt``.
 
-* At 28 dB one reader's timing loop loses lock in the second and later
-  back-to-back sectors, and tags 1, 2, 4 and 5 abort in the model and in the
-  RTL alike (``throughput_snr28``).
+* At 28 dB timing loops lose lock in back-to-back full sectors until a
+  reader's deskew ring overflows (``throughput_snr28``). Before the latest
+  timing recovery changes tags 1, 2, 4 and 5 aborted in the model and the RTL
+  alike. Since then the model aborts tag 1 and the RTL aborts tags 3, 4 and 5.
 * Since the latest sample-path changes, the RTL's LLRs differ from the model's
   in every message of the 34 dB tests, as they do in the one-sector
   ``make test-long``. The equalized samples already differ by one LSB at
