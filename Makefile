@@ -70,7 +70,7 @@ test-long:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_tests.py --suite long --build-dir $(BUILD)/long $(TOP_ARGS)
 
-# Fixed-point against double-precision BER, outside CI
+# Compare the fixed-point BER with the double-precision model's, outside CI
 accuracy:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_accuracy.py --jobs 3 --build $(BUILD)/accuracy $(ACCURACY_ARGS)

@@ -133,7 +133,7 @@ def main():
         log(f"FAIL fewer than {MIN_BITS} bits per point")
         failed += 1
 
-    # Both models on every sector, or the sectors of an earlier run
+    # Run both models on every sector, or take the results of an earlier run
     started = time.time()
     jobs = [(snr, index) for snr in points for index in range(args.sectors)]
     saved = os.path.join(args.build, "sectors.json")
@@ -158,7 +158,7 @@ def main():
             json.dump(results, handle, indent=1)
     model_seconds = time.time() - started
 
-    # Bit error rate per point over the delivered sectors
+    # Count each point's bit error rate over its delivered sectors
     table = []
     curves = dict(fixed=[], float=[])
     for snr in points:
@@ -178,7 +178,7 @@ def main():
                  for n in ("fixed", "float")]
         log(f"{row['snr']:6.1f}   {cells[0]:40s} {cells[1]}")
 
-    # Gap at the target BER
+    # Interpolate the gap at the target BER
     crossing = {name: snr_at(curves[name], TARGET_BER) for name in curves}
     for name, value in crossing.items():
         if value is None:
@@ -194,8 +194,8 @@ def main():
             failed += 1
     log(f"models took {model_seconds / 60:.1f} minutes")
 
-    # Bit-exact replay of the first sectors of every point in the simulator
-    # Replay in processes, not threads, because the case builder redirects its own standard output.
+    # Replay the first sectors of every point in the simulator
+    # Use processes, not threads, because the case builder redirects the standard output of its process.
     passed = 0 if failed else 1
     replays = [(snr, index, args.build) for snr in points for index in range(min(args.rtl_sectors, args.sectors))]
     if not replays:

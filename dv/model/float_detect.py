@@ -43,7 +43,7 @@ def iti_adapt(cfg, z, erase, void, part, soft_prev, l_out_prev, taps, target, se
     decision = np.where(l_out_prev > 0, 1.0, -1.0)
     g = np.asarray(target, dtype=float)
 
-    # Entries that take part
+    # Pick the entries that take part
     history_ok = np.ones(void.shape, dtype=bool)
     for k in range(1, mem + 1):
         history_ok[:, k:] &= ~void[:, :-k]
@@ -56,7 +56,7 @@ def iti_adapt(cfg, z, erase, void, part, soft_prev, l_out_prev, taps, target, se
         if int(setting[t]["freeze"]):
             continue
 
-        # Error against the previous-pass decisions
+        # Form the error against the previous-pass decisions
         ref = TARGET_ONE * decision[t]
         for k in range(1, mem + 1):
             shifted = np.zeros_like(decision[t])
@@ -112,7 +112,7 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
     pred = np.stack([(s >> 1), (s >> 1) | (1 << (mem - 1))], axis=1)
     nxt = np.stack([((s << 1) | 0) % states, ((s << 1) | 1) % states], axis=1)
 
-    # Forward recursion over the whole stream
+    # Run the forward recursion over the whole stream
     fwd = np.zeros((tracks, windows, entries, states))
     a_prev = np.zeros((tracks, windows, states))
     for j in range(entries):
@@ -126,7 +126,7 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
         a_prev -= a_prev.min(axis=-1, keepdims=True)
         fwd[:, :, j] = a_prev
 
-    # Warm-up and backward recursions of every sub-block
+    # Run the warm-up and backward recursions of every sub-block
     bwd = np.zeros((tracks, windows, entries, states))
     blocks = np.arange(1, seg + 1)
     w_metric = np.zeros((tracks, windows, seg, states))
@@ -159,11 +159,11 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
         l_out = np.where(work, le_row, 0.0)
         return np.zeros_like(le_row), l_out, work & ((l_out > 0) != (l_out_prev > 0))
 
-    # Soft symbols of the current pass inside the segment and the previous pass outside it
+    # Take soft symbols of the current pass inside the segment and the previous pass outside it
     lam = np.where(in_segment[None, None, :], le_row + le_col_prev + le_dec, l_out_prev + le_dec)
     soft = np.where(void[None], 0.0, soft_symbol(lam, llr_w))
 
-    # Observation per track
+    # Form the observation of each track
     g = np.asarray(target, dtype=float)
     c = np.asarray(taps, dtype=float)
     padded = np.pad(soft, ((0, 0), (0, 0), (4, 2)))
@@ -179,7 +179,7 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
                 f = f - c[t, n, k] * padded[other, :, base + off:base + off + entries]
         obs[t] = f / 16.0
 
-    # Path metrics of every hypothesis, in LLR units
+    # Score every hypothesis in LLR units
     paths = 1 << tracks
     apri = le_row + le_dec
     unit = float(1 << COL_SHIFT)
@@ -219,7 +219,7 @@ def run_pass(cfg, sector, prev, first_pass, taps):
         le_col_prev = gather(prev["le_col"], pos, void)
         le_dec = gather(prev["le_dec"], pos, void)
 
-    # Canceller and row lanes
+    # Run the canceller and the row lanes
     soft_prev = np.where(void[None], 0.0, soft_symbol(l_out_prev + le_dec, llr_w))
     z_cancel = iti_cancel(cfg, z, void, soft_prev, taps, first_pass)
     apriori = np.where(void[None], 0.0, le_col_prev + le_dec)
@@ -227,7 +227,7 @@ def run_pass(cfg, sector, prev, first_pass, taps):
     llr_scale = int(sector["det"]["llr_scale"])
     le_row = row_detect(cfg, z_cancel, erase, apriori, void, sector["target"], llr_scale, init_state)
 
-    # Column stage
+    # Run the column stage
     le_col, l_out, changed = column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec,
                                           sector["target"], taps, llr_scale)
 
