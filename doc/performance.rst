@@ -93,15 +93,26 @@ Each SNR point runs 19 single full sectors of 36,864 bits on three tracks
 (2,101,248 bits) with their own channel seed. The channel has the default
 pulse (PW50 of 2 bits), three readers, two outer interfering tracks and white
 noise, at a rate ratio of 0.9375 with no rate offset, jitter or skew. The SNR
-is the pulse amplitude over the noise deviation. The fixed-point side is the
-bit-exact model. The RTL is matched to it bit for bit in the simulator on the
-first SECTORS_RTL sectors of every point. Running the RTL on every sector
-would take about RTL_TIME on this machine.
+is the pulse amplitude over the noise deviation.
+
+The fixed-point side is the bit-exact model, and the RTL is matched to it in
+the simulator on a subset of the sectors. One full sector took 8.6 s in the
+bit-exact model and about 15 s in the simulator on a lightly loaded machine
+(``make test-long``), and a replay in the simulator needs the model's
+messages as well. All 76 sectors in the simulator would therefore take about
+half an hour on three processes on a quiet machine, and took about a minute
+per sector and process on the loaded machine of these runs. A replay passes
+when every message matches the model.
 
 A sector that aborts or fails sync in a model is counted as lost and left out
 of that model's BER. A point counts toward the gap only if each model
 delivered at least two million bits there, and the gap is interpolated on
 log10 BER between the two points around 1e-3.
+
+The first run was made on the revision before the delayed-decision slicer of
+timing recovery. The models took 20 minutes on three processes. The RTL
+matched the model on all 19 sectors at 23 dB and on the first sector at 24,
+25 and 26 dB.
 
 =======  ================================  ================================
 SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
@@ -112,11 +123,27 @@ SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
 26.0     1.66e-01 (16)                     1.24e-01 (15)
 =======  ================================  ================================
 
-The target is not met, because the gap cannot be measured. From 26 dB down
-most sectors abort in both models, because one reader's timing loop loses lock
-and runs ahead of the others until its deskew ring overflows, and the sectors
-that are delivered lose lock part of the way through. No point therefore has
-two million delivered bits in either model. In shorter trial sectors at 23
-and 24 dB the decisions were free of errors for as long as the loops held, so
-BER 1e-3 lies at an SNR at which the timing loops do not hold a full sector.
-The run has to be repeated once timing recovery holds lock there.
+The second run was made on the current revision at two points. The models
+took 9 minutes on three processes. Of the first four sectors at each point
+in the simulator, the four that abort in the model also abort in the RTL and
+match. The other four differ from the model: two that the model aborts are
+delivered by the RTL, and the LLRs of the two that both deliver differ. This
+is the same difference in the sample path that makes ``make test-long`` fail
+at this revision.
+
+=======  ================================  ================================
+SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
+=======  ================================  ================================
+24.0     3.53e-04 (16)                     0 (16)
+26.0     9.95e-05 (14)                     0 (12)
+=======  ================================  ================================
+
+The target is not met, because the gap cannot be measured. In both runs most
+sectors abort in both models from 26 dB down, because a reader's timing loop
+loses lock and runs ahead of or behind the others until its deskew ring
+overflows or the gate falls first. No point therefore has two million
+delivered bits in either model. In the first run the delivered sectors also
+lost lock part of the way through, which the second run no longer shows. The
+detector makes few errors at the SNRs where the loops still hold a sector, so
+BER 1e-3 lies below them. The run has to be repeated once timing recovery
+holds lock there.
