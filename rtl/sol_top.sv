@@ -105,13 +105,13 @@ module sol_top
     if (!rst_n) begin
       read_gate_q <= 1'b0;
       sector_pulse_q <= 1'b0;
+      adc_q <= '0;
     end else begin
       read_gate_q <= read_gate;
       sector_pulse_q <= sector_pulse;
+      adc_q <= adc_data;
     end
   end
-
-  always_ff @(posedge clk) adc_q <= adc_data;
 
   // Count a sector pulse only while the gate is high, for every unit
   assign sector_start = sector_pulse_q && read_gate_q;
@@ -418,8 +418,6 @@ module sol_top
   end
 
 `ifndef SYNTHESIS
-  // The checkers sample rst_n through disable iff, which is not a synchronous reset.
-  /* verilator lint_off SYNCASYNCNET */
   initial begin
     assert (CFG == SOL_CFG)
     else $fatal(1, "sol_top: CFG differs from the package build");
@@ -431,7 +429,6 @@ module sol_top
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pslverr));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

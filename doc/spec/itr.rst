@@ -3,7 +3,8 @@ Timing recovery (sol_itr)
 
 Each reader has one ``sol_itr``. It resamples the front end's output at the
 bit rate with an NCO and four cubic Farrow interpolators, takes tentative
-decisions one bit late against a 3-tap nominal target, and closes a
+decisions one bit late from two samples against a 3-tap nominal target, and
+closes a
 second-order loop on a Mueller-Muller timing error detector. At the start of a
 sector it acquires phase and frequency feed-forward from two DFT estimates on
 the 2T preamble, so the closed loop only has to track. Until the sync mark can
@@ -79,9 +80,7 @@ The front end's pipeline fill blocks (zeros with bank 0 and no marker) come
 first on ``in``, and they advance the NCO and the loops like any other block.
 In the top level seven blocks come before the first ADC block. Six are the
 front end's latency and read as zeros. The seventh is the front end's result
-for the block that the unreset ADC input register holds when reset ends, which
-is zero after power-up but is the last ADC block of the reset after a reset in
-mid-traffic.
+for the ADC input register's reset value, a block of zeros.
 
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
 block's bank and ``F`` the frequency integrator as it is in clock ``c``. If
@@ -116,13 +115,14 @@ of ``x[0]`` and ``x[1]``.
 Slicer and loop error
 ---------------------
 
-The slicer decides each bit from the sample of the bit after it. With
-``h1 > h0``, the sample ``y[n] = h0*a[n] + h1*a[n-1] + h2*a[n-2]`` has the
-sign of ``h1*a[n-1]`` once ``h2*a[n-2]`` is removed, whatever ``a[n]`` is, so
-a wrong symbol in the history cannot hold the slicer in a shifted state on
-the preamble or on data. Every nominal target in use has ``h1 > h0``. The
-rules below define the decisions for any target, but they are reliable only
-under that condition.
+The slicer decides each bit from its own sample and the sample of the bit
+after it. Once the two symbols before it are known, the two samples without
+their known parts are ``h0*a[n-1]`` and ``h0*a[n] + h1*a[n-1]``, and their sum
+``(h0 + h1)*a[n-1] + h0*a[n]`` has the sign of ``a[n-1]`` whatever ``a[n]``
+is, with a margin of ``h1``. Every nominal target in use has ``h1 > 0``. A
+wrong symbol in the history makes the next decision wrong only where the two
+symbols before that bit differ, so the slicer cannot hold a state one bit off
+on the preamble or on data.
 
 The slicer handles the bits in lane order across blocks and keeps this state:
 
@@ -141,8 +141,8 @@ pending bit ``n - 1`` is decided and sent:
 1. If bit ``n`` is aided (see Acquisition), ``s1`` and ``s2`` are replaced by
    ``P(n - 2 + o)`` and ``P(n - 3 + o)`` and the symbol is
    ``a = P(n - 1 + o)``.
-2. Otherwise ``v = y - h2*s1`` and the decision is ``dec = (v >= 0)``, with
-   symbol ``a = 2*dec - 1``.
+2. Otherwise ``v = (y - h2*s1) + (yp - h1*s1 - h2*s2)`` and the decision is
+   ``dec = (v >= 0)``, with symbol ``a = 2*dec - 1``.
 3. ``level = sat(h0*a + h1*s1 + h2*s2, Y_W)`` and
    ``err = sat(yp - level, ERR_W)``.
 4. The lane of bit ``n`` carries ``yp``, ``dec`` (``a = 1``), ``ep``,
@@ -303,9 +303,14 @@ The RMS phase error from bit 400 on must stay under 0.02 bit. Every decision on
 In one run of every ratio and offset the test forces the slicer's two history
 symbols to those of the bit before, at bit 600 of the acquisition. The decisions must
 be correct again within 8 bits and stay correct, and the phase error must stay
-within 0.05 bit. A wrong symbol in the history makes the next decision wrong
-only when the data alternates there, so an error burst ends at the first pair
-of equal symbols.
+within 0.05 bit. An error burst ends at the first bit whose symbol equals
+that of the bit before it.
+
+A last run at 0.94 and +0.5 % acquires first on a bank with another target
+and restarts on a second sector pulse timed so that the new start marker
+reaches the unit in the clock in which window 1 of the first acquisition
+completes. The restarted acquisition must use the new bank's target, and its
+RMS phase error and decisions must meet the limits above.
 
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
@@ -322,18 +327,21 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   12 of 16         134 bits           0.0098 bit
-0.5    +0.5 %   14 of 16         126 bits           0.0119 bit
-0.94   -0.5 %   11 of 16         173 bits           0.0142 bit
-0.94   +0.5 %   8 of 16          181 bits           0.0169 bit
+0.5    -0.5 %   13 of 16         120 bits           0.0093 bit
+0.5    +0.5 %   15 of 16         103 bits           0.0109 bit
+0.94   -0.5 %   13 of 16         177 bits           0.0144 bit
+0.94   +0.5 %   12 of 16         165 bits           0.0173 bit
 =====  =======  ===============  =================  ==============
 
 The RMS target is met in every run, and no decision from bit 128 on is wrong.
-The acquisition target is met in 45 of the 64 runs. A run that meets it
-acquires at block ``J``, which is bit 74 at a ratio of 0.5 and bit 98 at 0.94.
-In the late runs the kick of block ``J`` leaves more than 0.05 bit of phase
-error, and the loop then takes tens of bits to remove it. The error of the
-kick comes from the noise of the two 16-bit phase estimates (about 0.01 bit
-each), extrapolated from the centre of window 2 to block ``J``, which lies 34
-bits later at 0.5 and 58 bits later at 0.94 because of the 14 clocks between
-bit 47 and block ``J``.
+The acquisition target is met in 53 of the 64 runs. A run that meets it
+acquires at block ``J``, which is bit 76 at a ratio of 0.5 and bit 98 at 0.94.
+In the late runs the phase error leaves the 0.05 bit band after block ``J``
+and returns within about 80 bits. Two errors add up there. The kick carries
+the noise of the two phase estimates, extrapolated from the centre of window 2
+to block ``J`` (about 30 bits at 0.5 and 52 bits at 0.94). The frequency
+preset carries the noise of their difference, and the phase error integrates
+it over the nine clocks of loop latency before the loop can respond. Window 2
+cannot end later at a ratio of 0.94, because block ``J`` must stay within 100
+bits, so a larger margin needs less latency from bit 53 to block ``J`` or a
+higher preamble SNR than that of the test.
