@@ -20,7 +20,8 @@ canceller adapts from zero taps.
 
 A test passes when every message matches the bit-exact model and leaves once
 and in order, when no message carries the ``cut``, ``overrun``, ``aborted`` or
-``sync_fail`` flag, and when every sector's latency is at most 2T
+``sync_fail`` flag, when each track's hard decisions have no more bit errors
+than the case allows, and when every sector's latency is at most 2T
 (19,660 clocks). The latency of a sector is counted from the clock whose ADC
 samples hold its last data bit at the latest reader to the clock in which the
 last beat of its round-0 message is accepted on the last track.
@@ -31,39 +32,32 @@ every sector period and keeps it ready in every other cycle. Half a sector
 time is the stall per sector that the Budgets section of the Solingen-TDMR
 architecture gives as absorbed at full rate.
 
-====================  ==================================  ===================  ===================
-Test                  Sink                                Worst latency        Mean latency
-====================  ==================================  ===================  ===================
-``throughput``        ready on a random 90% of cycles     14,827 (1.508 T)     14,777 (1.503 T)
-``throughput_ready``  always ready                        14,276 (1.452 T)     14,276 (1.452 T)
-``throughput_stall``  stalled 4,915 of every 9,912        19,009 (1.934 T)     19,008 (1.934 T)
+====================  ==================================  ======  ===================  ===================
+Test                  Sink                                Result  Worst latency        Mean latency
+====================  ==================================  ======  ===================  ===================
+``throughput``        ready on a random 90% of cycles     pass    14,827 (1.508 T)     14,777 (1.503 T)
+``throughput_ready``  always ready                        pass    14,276 (1.452 T)     14,276 (1.452 T)
+``throughput_stall``  stalled 4,915 of every 9,912        pass    19,009 (1.934 T)     19,008 (1.934 T)
                       clocks, otherwise ready
-``throughput_snr28``  as ``throughput``, at 28 dB         14,827 (1.508 T)     14,784 (1.504 T)
-                                                          over 3 of 6 sectors  over 3 of 6 sectors
-====================  ==================================  ===================  ===================
+``throughput_snr28``  as ``throughput``, at 28 dB         fail    14,827 (1.508 T)     14,777 (1.503 T)
+====================  ==================================  ======  ===================  ===================
 
-Latencies are in clocks. In every test every sector that was delivered met the
-latency limit, and no message carried a cut or overrun flag. The stall test
-comes within 0.07 T of the limit, so a longer stall per sector is not
-absorbed. The first three tests run at an SNR of 34 dB.
+Latencies are in clocks. The first three tests run at an SNR of 34 dB, where
+each track had at most 3 bit errors over the six sectors against the case
+limit of 10. In every test every sector met the latency limit, and no message
+carried a cut or overrun flag. The stall test comes within 0.07 T of the
+limit. A trial with a stall of 6,500 clocks per period instead made the first
+three sectors miss the limit (worst 35,985 clocks, 3.66 T) and the fourth
+overrun, so the test fails when the stall is not absorbed.
 
-At this revision the tests fail for reasons outside the scheduler, and each
-is listed in ``dv/known_issues.txt``.
+``throughput_snr28`` delivers every sector and matches the model, but track 2
+has 11 bit errors over the six sectors, one above the case limit, and it is
+listed in ``dv/known_issues.txt``. On earlier revisions of timing recovery the
+loops lost lock at 28 dB in the second and later sectors, which then aborted.
 
-* At 28 dB timing loops lose lock in back-to-back full sectors until a
-  reader's deskew ring overflows (``throughput_snr28``). Before the latest
-  timing recovery changes tags 1, 2, 4 and 5 aborted in the model and the RTL
-  alike. Since then the model aborts tag 1 and the RTL aborts tags 3, 4 and 5.
-* Since the latest sample-path changes, the RTL's LLRs differ from the model's
-  in every message of the 34 dB tests, as they do in the one-sector
-  ``make test-long``. The equalized samples already differ by one LSB at
-  scattered positions part of the way into each sector. Before those changes
-  the three 34 dB tests passed every check that the testbench then had (the
-  per-track bit-error check came with the same changes), with the same
-  latencies.
-
-The group took 6.5 minutes for the first three tests on a lightly loaded
-machine and 13 minutes for all four on a machine loaded well beyond its cores.
+The group took 6.5 minutes for three tests on a lightly loaded machine. On the
+machine of these runs, loaded well beyond its cores, each test took 2 to 5
+minutes, most of it in the sample-path model.
 
 Accuracy
 --------
