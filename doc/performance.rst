@@ -1,9 +1,9 @@
 Performance
 ===========
 
-The requirements set three performance targets for the default build at
-400 MHz: throughput, latency and accuracy. The throughput and latency tests run
-in the top-level testbench as part of ``make test``. The accuracy run takes
+Three of the requirements' targets concern the performance of the default
+build at 400 MHz: throughput, latency and accuracy. The throughput and latency
+tests run in the top-level testbench as part of ``make test``. The accuracy run takes
 about half an hour and runs outside CI with ``make accuracy``. Every figure
 below names the make target that measured it.
 
