@@ -26,6 +26,7 @@ MIN_BITS = 2_000_000
 SNR_POINTS = (23.0, 24.0, 25.0, 26.0)
 SECTOR_BITS = 36864
 SEED_BASE = 1000
+LOCK_LOST = 0.1
 
 
 def log(message):
@@ -184,6 +185,28 @@ def main():
         cells = [f"{row[n]['ber']:.3e} ({row[n]['errors']}/{row[n]['bits']}, {row[n]['lost']})"
                  for n in ("fixed", "float")]
         log(f"{row['snr']:6.1f}   {cells[0]:40s} {cells[1]}")
+
+    # Count again without the tracks that lost timing lock, for information only
+    log("without tracks that lost lock (over 10% of their bits wrong), not the target's measure:")
+    locked = dict(fixed=[], float=[])
+    for snr in points:
+        cells = []
+        for name in ("fixed", "float"):
+            tracks = [e for r in results if r["snr"] == snr and r[name] is not None for e in r[name]
+                      if e < LOCK_LOST * SECTOR_BITS]
+            bits = len(tracks) * SECTOR_BITS
+            ber = sum(tracks) / bits if bits else float("nan")
+            if bits:
+                locked[name].append((snr, ber))
+            cells.append(f"{ber:.3e} ({sum(tracks)}/{bits})")
+        log(f"{snr:6.1f}   {cells[0]:40s} {cells[1]}")
+    crossing_locked = {name: snr_at(locked[name], TARGET_BER) for name in locked}
+    if None not in crossing_locked.values():
+        log(f"without those tracks the fixed model reaches BER {TARGET_BER:g} at {crossing_locked['fixed']:.2f} dB "
+            f"and the float model at {crossing_locked['float']:.2f} dB, "
+            f"gap {crossing_locked['fixed'] - crossing_locked['float']:.2f} dB")
+    else:
+        log("without those tracks a curve does not cross the target BER between the points")
 
     # Interpolate the gap at the target BER
     crossing = {name: snr_at(curves[name], TARGET_BER) for name in curves}
