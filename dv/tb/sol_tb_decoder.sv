@@ -46,6 +46,7 @@ module sol_tb_decoder
   int                           gap_pct;
   int                           stall_from;
   int                           stall_cycles;
+  int                           stall_every;
   string                        dir;
   string                        path;
   int                           fd;
@@ -70,11 +71,13 @@ module sol_tb_decoder
     gap_pct      = 0;
     stall_from   = -1;
     stall_cycles = 0;
+    stall_every  = 32'h7fff_ffff;
     fd           = 0;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("verdict_gap_pct=%d", gap_pct));
     void'($value$plusargs("stall_from=%d", stall_from));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    void'($value$plusargs("stall_every=%d", stall_every));
     ready_in_reset = $test$plusargs("ready_in_reset");
     releases       = 0;
     was_operating  = 1'b0;
@@ -112,13 +115,13 @@ module sol_tb_decoder
     used = new[script.size()];
   end
 
-  // Drive a random ready with an optional stall window
+  // Drive a random ready with an optional stall window, repeated every stall_every cycles
   // A sink may hold TREADY high in reset, which makes a transfer in reset visible to the checks.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_tready <= ready_in_reset;
     end else if (stall_from >= 0 && int'(cycle) >= stall_from
-                 && int'(cycle) < stall_from + stall_cycles) begin
+                 && (int'(cycle) - stall_from) % stall_every < stall_cycles) begin
       llr_tready <= 1'b0;
     end else begin
       llr_tready <= ($urandom_range(99) < ready_pct);
