@@ -174,14 +174,16 @@ def write_verdicts(path, verdicts):
     """Verdict script of one track: a header per verdict, then one TDATA word a line.
 
     A verdict is sent once the message (trigger tag, trigger round) has left on the track, and not
-    before the clock not_before. The trigger is the verdict's own message unless given.
+    before the clock not_before. The trigger is the verdict's own message unless given. A verdict marked
+    after_reset (header R) is offered instead in the first clock after a reset in mid-traffic.
     """
     with open(path, "w") as handle:
         for verdict in verdicts:
             beats = verdict.get("beats", [0])
             tag, round_ = verdict["tag"], verdict.get("round", 0)
             trigger = verdict.get("trigger", (tag, round_))
-            handle.write(f"V {trigger[0]:x} {trigger[1]:x} {tag:x} {round_:x} {int(verdict['pass']):x} "
+            kind = "R" if verdict.get("after_reset") else "V"
+            handle.write(f"{kind} {trigger[0]:x} {trigger[1]:x} {tag:x} {round_:x} {int(verdict['pass']):x} "
                          f"{len(beats)} {int(verdict.get('not_before', 0))}\n")
             for word in beats:
                 handle.write(f"{word:x}\n")

@@ -1,0 +1,143 @@
+Performance
+===========
+
+Three of the requirements' targets concern the performance of the default
+build at 400 MHz: throughput, latency and accuracy. The throughput and latency
+tests run in the top-level testbench as part of ``make test``. The accuracy run takes
+about half an hour and runs outside CI with ``make accuracy``. Every figure
+below names the make target that measured it.
+
+Throughput and latency
+----------------------
+
+The throughput group (``make test-throughput``, run by ``make test``) drives
+six back-to-back 36,864-bit sectors on three tracks at a rate ratio of 0.9375,
+which is 1.5 Gb/s at 1.6 GS/s. The sectors are separated by the formatter's
+minimum gap of the specification (a 208-bit preamble and an 80-bit postamble),
+so one sector period is 9,912 clocks, of which the sector itself takes
+T = 9,830 clocks. Every sector gets two passes on the fly, and the ITI
+canceller adapts from zero taps.
+
+A test passes when every message matches the bit-exact model and leaves once
+and in order, when no message carries the ``cut``, ``overrun``, ``aborted`` or
+``sync_fail`` flag, when each track's hard decisions have no more bit errors
+than the case allows, and when every sector's latency is at most 2T
+(19,660 clocks). The latency of a sector is counted from the clock whose ADC
+samples hold its last data bit at the latest reader to the clock in which the
+last beat of its round-0 message is accepted on the last track.
+``dv/tb/sol_tb_latency.sv`` measures it and prints the worst and the mean.
+
+The stall test stalls the sink for half a sector time (4,915 clocks) once in
+every sector period and keeps it ready in every other cycle. Half a sector
+time is the stall per sector that the Budgets section of the Solingen-TDMR
+architecture gives as absorbed at full rate.
+
+====================  ==================================  ======  ===================  ===================
+Test                  Sink                                Result  Worst latency        Mean latency
+====================  ==================================  ======  ===================  ===================
+``throughput``        ready on a random 90% of cycles     pass    14,827 (1.508 T)     14,777 (1.503 T)
+``throughput_ready``  always ready                        pass    14,276 (1.452 T)     14,276 (1.452 T)
+``throughput_stall``  stalled 4,915 of every 9,912        pass    19,009 (1.934 T)     19,008 (1.934 T)
+                      clocks, otherwise ready
+``throughput_snr28``  as ``throughput``, at 28 dB         fail    14,827 (1.508 T)     14,777 (1.503 T)
+====================  ==================================  ======  ===================  ===================
+
+Latencies are in clocks. The first three tests run at an SNR of 34 dB, where
+each track had at most 3 bit errors over the six sectors against the case
+limit of 10. In every test every sector met the latency limit, and no message
+carried a cut or overrun flag. The stall test comes within 0.07 T of the
+limit. A trial with a stall of 6,500 clocks per period instead made the first
+three sectors miss the limit (worst 35,985 clocks, 3.66 T) and the fourth
+overrun, so the test fails when the stall is not absorbed.
+
+``throughput_snr28`` delivers every sector and matches the model, but track 2
+has 11 bit errors over the six sectors, one above the case limit, and it is
+listed in ``dv/known_issues.txt``. On earlier revisions of timing recovery the
+loops lost lock at 28 dB in the second and later sectors, which then aborted.
+
+The group took 6.5 minutes for three tests on a lightly loaded machine. On the
+machine of these runs, loaded well beyond its cores, each test took 2 to 5
+minutes, most of it in the sample-path model.
+
+Accuracy
+--------
+
+The accuracy target compares the hard-decision BER after two passes of the
+fixed-point detector with that of a double-precision model of the same
+algorithm, at BER 1e-3. ``make accuracy`` runs ``dv/run_accuracy.py``.
+
+The double-precision model is ``dv/model/float_path.py`` for the sample path
+and ``dv/model/float_detect.py`` for detection. It runs the same units in the
+same order with the same loops and delays: the front end's gain and baseline
+loops, timing recovery with the Lagrange cubic interpolator, the
+Mueller-Muller detector, the second-order loop and preamble acquisition, the
+sync and deskew model, the two-dimensional equalizer with sign-data LMS and
+target adaptation, and in each pass the ITI canceller with its tap adaptation,
+the row max-log-MAP lanes with the same segments, warm-ups and start penalty,
+and the column trellis, under the same pass budget and early stop. It leaves
+out every quantization, rounding and saturation of the fixed-point units.
+The soft-symbol table is replaced by the tanh that it samples, the angle
+function of acquisition by ``atan2``, and the canceller's taps, LLRs, a-priori
+values and path metrics are unbounded. The loop limits that are part of the
+algorithm (gain, baseline, kick, frequency and equalizer tap ranges) are kept.
+Both models take the same 6-bit ADC samples, so the ADC is not part of the
+comparison.
+
+Each SNR point runs 19 single full sectors of 36,864 bits on three tracks
+(2,101,248 bits) with their own channel seed. The channel has the default
+pulse (PW50 of 2 bits), three readers, two outer interfering tracks and white
+noise, at a rate ratio of 0.9375 with no rate offset, jitter or skew. The SNR
+is the pulse amplitude over the noise deviation.
+
+The fixed-point side is the bit-exact model, and the RTL is matched to it in
+the simulator on a subset of the sectors. One full sector took 8.6 s in the
+bit-exact model and about 15 s in the simulator on a lightly loaded machine
+(``make test-long``), and a replay in the simulator needs the model's
+messages as well. All 76 sectors in the simulator would therefore take about
+half an hour on three processes on a quiet machine, and took about a minute
+per sector and process on the loaded machine of these runs. A replay passes
+when every message matches the model.
+
+A sector that aborts or fails sync in a model is counted as lost and left out
+of that model's BER. A point counts toward the gap only if each model
+delivered at least two million bits there, and the gap is interpolated on
+log10 BER between the two points around 1e-3.
+
+The first run was made on the revision before the delayed-decision slicer of
+timing recovery. The models took 20 minutes on three processes. The RTL
+matched the model on all 19 sectors at 23 dB and on the first sector at 24,
+25 and 26 dB.
+
+=======  ================================  ================================
+SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
+=======  ================================  ================================
+23.0     4.98e-01 (16)                     4.97e-01 (16)
+24.0     3.73e-01 (15)                     3.31e-01 (16)
+25.0     1.66e-01 (10)                     1.65e-01 (13)
+26.0     1.66e-01 (16)                     1.24e-01 (15)
+=======  ================================  ================================
+
+The second run was made on the current revision at two points. The models
+took 9 minutes on three processes. Of the first four sectors at each point
+in the simulator, the four that abort in the model also abort in the RTL and
+match. The other four differ from the model: two that the model aborts are
+delivered by the RTL, and the LLRs of the two that both deliver differ. This
+is the same difference in the sample path that makes ``make test-long`` fail
+at this revision.
+
+=======  ================================  ================================
+SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
+=======  ================================  ================================
+24.0     3.53e-04 (16)                     0 (16)
+26.0     9.95e-05 (14)                     0 (12)
+=======  ================================  ================================
+
+The target is not met, because the gap cannot be measured. In both runs most
+sectors abort in both models from 26 dB down, because a reader's timing loop
+loses lock and runs ahead of or behind the others until its deskew ring
+overflows or the gate falls first. No point therefore has two million
+delivered bits in either model. In the first run the delivered sectors also
+lost lock part of the way through, which the second run no longer shows. The
+detector makes few errors at the SNRs where the loops still hold a sector, so
+BER 1e-3 lies below them. The run has to be repeated once timing recovery
+holds lock there.
