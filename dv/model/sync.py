@@ -10,6 +10,7 @@ RESOLVE_DELAY = 2
 FIRST_POP_DELAY = 4
 FOUND_WORD = 4
 LANES = 4
+PHASE_BITS = 8
 
 
 def sat_int(value, width):
@@ -20,6 +21,16 @@ def sat_int(value, width):
 
 def clamp(value, low, high):
     return low if value < low else high if value > high else value
+
+
+def preamble_phase(decisions):
+    """Phase P in 0..3 of a 2T pattern, where decision q is 1 exactly when (q + P) mod 4 < 2, or None."""
+    if len(decisions) < PHASE_BITS:
+        return None
+    for phase in range(4):
+        if all(bit == ((q + phase) % 4 < 2) for q, bit in enumerate(decisions)):
+            return phase
+    return None
 
 
 class Sector:
@@ -36,6 +47,7 @@ class Sector:
         self.written = [0] * readers
         self.shift = [0] * readers
         self.mark = [None] * readers
+        self.early = [[] for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
         self.start = None
@@ -140,10 +152,22 @@ class Sync:
                     start.append(m)
                     missing.append(False)
                 else:
-                    offset = clamp(self.stored[r] - self.stored[e], -SKEW_LIMIT, SKEW_LIMIT)
-                    start.append(clamp(m_min + offset, LEAD, limit))
+                    predicted = m_min + clamp(self.stored[r] - self.stored[e], -SKEW_LIMIT, SKEW_LIMIT)
+                    start.append(clamp(predicted + self._phase_correction(sector, r, e, predicted, m_min),
+                                       LEAD, limit))
                     missing.append(True)
             sector.pending = (start, missing)
+
+    def _phase_correction(self, sector, r, e, predicted, m_min):
+        """Move a predicted start by at most one bit onto the preamble phase of the reference reader."""
+        phase_r = preamble_phase(sector.early[r])
+        phase_e = preamble_phase(sector.early[e])
+        if phase_r is None or phase_e is None:
+            return 0
+        for step in (-1, 0, 1):
+            if (predicted + step + phase_r - m_min - phase_e) % 4 == 0:
+                return step
+        return 0
 
     def _settle(self, sector, t):
         if sector.pending is None:
@@ -259,6 +283,8 @@ class Sync:
                 self._abort(sector, t)
                 return
         sector.bits[r][position] = (bit["y"], bit["erase"])
+        if position < PHASE_BITS:
+            sector.early[r].append(bit["dec"])
         sector.written[r] = position + 1
         self._check_wait(sector, t)
 

@@ -13,7 +13,7 @@ from model import chan, float_path, sample_path, selftest  # noqa: E402
 from model.eq2d import Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
-from model.sync import Sync  # noqa: E402
+from model.sync import Sync, preamble_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
@@ -368,6 +368,24 @@ def test_sync_missing_reader_uses_stored_skew():
     assert sector.start == [36, 48]
     assert sector.skew == [0, 12]
     assert sync.stored == [0, 12]
+
+
+def test_sync_preamble_phase():
+    assert preamble_phase([1, 1, 0, 0, 1, 1, 0, 0]) == 0
+    assert preamble_phase([1, 0, 0, 1, 1, 0, 0, 1]) == 1
+    assert preamble_phase([0, 1, 1, 0, 0, 1, 1, 0]) == 3
+    assert preamble_phase([1, 1, 0, 0, 1, 0, 0, 0]) is None
+
+
+def test_sync_missing_reader_corrected_to_preamble_phase():
+    # A stored skew one bit off is pulled back onto the preamble phase of the reference reader
+    a = sync_stream(200, 40)
+    lost = sync_stream(200, 60, errors=(0, 1, 2, 5))
+    sector = run_sync([a, lost], stored=[0, 19]).history[0]
+    assert sector.missing == [False, True]
+    assert sector.start == [36, 56]
+    sector = run_sync([a, lost], stored=[0, 21]).history[0]
+    assert sector.start == [36, 56]
 
 
 def test_sync_late_mark_is_missing():
