@@ -103,41 +103,45 @@ of that model's BER. A point counts toward the gap only if each model
 delivered at least two million bits there, and the gap is interpolated on
 log10 BER between the two points around 1e-3.
 
-The first run was made on the revision before the delayed-decision slicer of
-timing recovery. The models took 20 minutes on three processes. The RTL
-matched the model on all 19 sectors at 23 dB and on the first sector at 24,
-25 and 26 dB.
+The run below was made on the current revision, with the two-sample slicer
+of timing recovery, in 17 minutes on three processes for the models.
 
 =======  ================================  ================================
 SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
 =======  ================================  ================================
-23.0     4.98e-01 (16)                     4.97e-01 (16)
-24.0     3.73e-01 (15)                     3.31e-01 (16)
-25.0     1.66e-01 (10)                     1.65e-01 (13)
-26.0     1.66e-01 (16)                     1.24e-01 (15)
+19.0     8.69e-02 (5)                      8.97e-02 (6)
+20.5     5.31e-02 (3)                      6.19e-02 (3)
+22.0     4.41e-02 (0)                      3.49e-02 (0)
 =======  ================================  ================================
 
-The second run was made on the current revision at two points. The models
-took 9 minutes on three processes. Of the first four sectors at each point
-in the simulator, the four that abort in the model also abort in the RTL and
-match. The other four differ from the model: two that the model aborts are
-delivered by the RTL, and the LLRs of the two that both deliver differ. This
-is the same difference in the sample path that makes ``make test-long`` fail
-at this revision.
+The target is not met, and the gap cannot be measured as the target defines
+it. At every point some sectors abort, and in others a track loses timing
+lock part of the way through and about half of its later decisions are wrong.
+These tracks set the BER in both models, so neither curve reaches 1e-3 and
+no point below 22 dB has two million delivered bits.
+
+Leaving out every track with more than 10% of its bits wrong, which is not
+the target's measure, gives the following BER. The fixed-point curve reaches
+1e-3 at 21.1 dB, and the double-precision curve is already below it at 19 dB,
+so the gap there is more than 2 dB.
 
 =======  ================================  ================================
-SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
+SNR dB   Fixed-point BER (bits)            Double-precision BER (bits)
 =======  ================================  ================================
-24.0     3.53e-04 (16)                     0 (16)
-26.0     9.95e-05 (14)                     0 (12)
+19.0     5.64e-03 (1,290,240)              6.58e-04 (1,179,648)
+20.5     1.46e-03 (1,585,152)              5.75e-05 (1,548,288)
+22.0     5.53e-04 (1,916,928)              1.43e-05 (1,953,792)
 =======  ================================  ================================
 
-The target is not met, because the gap cannot be measured. In both runs most
-sectors abort in both models from 26 dB down, because a reader's timing loop
-loses lock and runs ahead of or behind the others until its deskew ring
-overflows or the gate falls first. No point therefore has two million
-delivered bits in either model. In the first run the delivered sectors also
-lost lock part of the way through, which the second run no longer shows. The
-detector makes few errors at the SNRs where the loops still hold a sector, so
-BER 1e-3 lies below them. The run has to be repeated once timing recovery
-holds lock there.
+The loss lies in the sample path, not in detection. On one sector at 20.5 dB
+the fixed-point chain made 155 errors, the double-precision detector on the
+fixed-point equalized samples 153, and the double-precision chain 18.
+
+On earlier revisions of timing recovery the loops lost lock at every point
+from 26 dB down, and the gap could not be measured at all (``make accuracy``
+at 23 to 26 dB with 19 sectors each). On the revision before the
+delayed-decision slicer the RTL matched the model on all 19 sectors at 23 dB
+and on the first sector at 24, 25 and 26 dB. On the current revision the RTL
+matched the model on the first sector at 19, 20.5 and 22 dB, including each
+track's bit errors (for example 185, 91 and 189 at 19 dB). The other sectors
+were not replayed.

@@ -193,8 +193,8 @@ that remain are these:
   NCO step and nominal target or the asymmetry correction.
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
   described with their results in ``doc/performance.rst``. The accuracy run
-  (COVER_BER) cannot measure the gap yet, because the timing loops lose lock
-  at the SNRs where the BER reaches 1e-3.
+  (COVER_BER) misses its target, and the loss of timing lock at the SNRs where
+  the BER reaches 1e-3 keeps it from measuring the gap as defined.
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
