@@ -93,9 +93,10 @@ The fixed-point side is the bit-exact model, and the RTL is matched to it in
 the simulator on a subset of the sectors. One full sector took 8.6 s in the
 bit-exact model and about 15 s in the simulator on a lightly loaded machine
 (``make test-long``), and a replay in the simulator needs the model's
-messages as well. All 76 sectors in the simulator would therefore take about
-half an hour on three processes on a quiet machine, and took about a minute
-per sector and process on the loaded machine of these runs. A replay passes
+messages as well. Every sector of a three-point run in the simulator would
+therefore take about 20 minutes on three processes on a quiet machine. On the
+loaded machine of these runs a replay took about a minute and a half per
+process. A replay passes
 when every message matches the model.
 
 A sector that aborts or fails sync in a model is counted as lost and left out
@@ -103,8 +104,9 @@ of that model's BER. A point counts toward the gap only if each model
 delivered at least two million bits there, and the gap is interpolated on
 log10 BER between the two points around 1e-3.
 
-The run below was made on the current revision, with the two-sample slicer
-of timing recovery, in 17 minutes on three processes for the models.
+The run below (``make accuracy`` at 19, 20.5 and 22 dB) was made on the
+current revision, with the two-sample slicer of timing recovery. The models
+took 17 minutes on three processes.
 
 =======  ================================  ================================
 SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
@@ -133,8 +135,9 @@ SNR dB   Fixed-point BER (bits)            Double-precision BER (bits)
 22.0     5.53e-04 (1,916,928)              1.43e-05 (1,953,792)
 =======  ================================  ================================
 
-The loss lies in the sample path, not in detection. On one sector at 20.5 dB
-the fixed-point chain made 155 errors, the double-precision detector on the
+The loss appears to lie in the sample path rather than in detection. In a
+separate trial of one sector at 20.5 dB, outside ``make accuracy``, the
+fixed-point chain made 155 errors, the double-precision detector on the
 fixed-point equalized samples 153, and the double-precision chain 18.
 
 On earlier revisions of timing recovery the loops lost lock at every point
