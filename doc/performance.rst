@@ -93,8 +93,9 @@ The fixed-point side is the bit-exact model, and the RTL is matched to it in
 the simulator on a subset of the sectors. One full sector took 8.6 s in the
 bit-exact model and about 15 s in the simulator on a lightly loaded machine
 (``make test-long``), and a replay in the simulator needs the model's
-messages as well. Every sector of a three-point run in the simulator would
-therefore take about 20 minutes on three processes on a quiet machine. On the
+messages as well. A replay therefore takes about 25 s per sector on a quiet
+machine, or about 8 minutes on three processes for the 57 sectors of a
+three-point run. On the
 loaded machine of these runs a replay took about a minute and a half per
 process. A replay passes
 when every message matches the model.
