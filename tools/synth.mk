@@ -41,6 +41,7 @@ EQ_BUDGET_S ?= 900
 EQ_DIR = $(abspath $(SYN_DIR)/equiv-$(or $(EQ_UNIT),pnr))
 EQ_TOP = $(if $(EQ_UNIT),sol_$(EQ_UNIT),sol_top)
 EQ_DEFINES = $(if $(EQ_UNIT),$(SYN_CFG_DEFINES),$(addprefix SOL_,$(PNR_BUILD)))
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
 # Build of syn/config.mk, as KEY=VALUE words
 PNR_BUILD = $(patsubst SOL_%,%,$(filter SOL_%,$(shell sed -n 's/^export VERILOG_DEFINES *= *//p' syn/config.mk)))
@@ -117,10 +118,10 @@ equiv: SYN_STAGES = $(EQ_DIR)/in/stages
 equiv:
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/in
 ifeq ($(EQ_UNIT),)
-	@test -f $(PNR_RESULTS)/6_final.v -a -d $(PNR_DIR)/stages \
-	  || { echo "equiv: no routed netlist or stages, run make pnr"; exit 1; }
-	@echo "equiv: routed netlist of the reduced build ($(PNR_BUILD))"
-	@mkdir -p $(EQ_DIR)/in/syn && cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/syn/sol_top.v
+	@test -f $(EQ_NETLIST) -a -d $(PNR_DIR)/stages \
+	  || { echo "equiv: no netlist $(EQ_NETLIST) or no stages, run make pnr"; exit 1; }
+	@echo "equiv: $(EQ_NETLIST) of the reduced build ($(PNR_BUILD))"
+	@mkdir -p $(EQ_DIR)/in/syn && cp $(EQ_NETLIST) $(EQ_DIR)/in/syn/sol_top.v
 	@cp -r $(PNR_DIR)/stages $(EQ_DIR)/in/stages
 else
 	$(call syn_run,sol_$(EQ_UNIT),$(EQ_DIR)/in/syn,$(SYN_CFG_DEFINES))
@@ -135,7 +136,7 @@ endif
 	  "  - ['in/syn/$(EQ_TOP).v', 'in/ref.v.boxes']" \
 	  "verilog_design1_top: '$(EQ_TOP)'" \
 	  "verilog_design2_top: '$(EQ_TOP)'" \
-	  "liberty_files: [$(call syn_yaml_list,$(SYN_LIBS))]" \
+	  "liberty_files: [$(call syn_yaml_list,$(SYN_LIBS) $(SYN_MACRO_LIBS))]" \
 	  "mode: replace" \
 	  "golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/ref.findings && echo dont_care || echo free)" \
 	  "coarse_cells: true" \
