@@ -36,6 +36,10 @@ export MACRO_PLACE_HALO = 2 2
 # The row lane state-metric banks are flop arrays of up to 13,312 bits
 export SYNTH_MEMORY_MAX_BITS = 16384
 
+# Repair hold with 40 ps to spare. The repair at the clock tree closes hold to
+# zero on estimated wires, and a routed layout lost 35 ps of it afterwards.
+export HOLD_SLACK_MARGIN = 40
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
