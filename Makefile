@@ -14,14 +14,14 @@ BUILDS := default READERS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
   WINDOWS=2 WINDOWS=3 WINDOWS=4 WINDOWS=5 WINDOWS=6 WINDOWS=7 LLR_W=5 LLR_W=7
 
 # Unit testbenches run by make test
-UNITS ?= sync row itc col regs itr fe
+UNITS ?= sync row itc col regs itr fe eq2d
 
 vdefs = $(if $(filter default,$(1)),,+define+SOL_$(1))
 sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-model test-top vtest-top test-long unit-% vunit-% mutants formal coverage clean
+.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy clean
 
 all: lint elab test
 
@@ -45,7 +45,7 @@ elab-%:
 	@$(ELAB_CMD) $(call sdefs,$*) > $(BUILD)/elab-$*.log 2>&1 \
 	  || { cat $(BUILD)/elab-$*.log; exit 1; }
 
-test: test-units test-model test-top
+test: test-units test-model test-top test-throughput
 
 test-units:
 	$(PYTHON) dv/run_units.py --jobs $(JOBS) --build $(BUILD)/units $(UNITS)
@@ -59,12 +59,21 @@ test-top:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_tests.py --suite default --build-dir $(BUILD)/top $(TOP_ARGS)
 
+test-throughput:
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
+	  $(PYTHON) dv/run_tests.py --suite throughput --build-dir $(BUILD)/throughput $(TOP_ARGS)
+
 vtest-top:
 	VERILATOR=verilator $(PYTHON) dv/run_tests.py --verilator --suite default --build-dir $(BUILD)/vtop $(TOP_ARGS)
 
 test-long:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_tests.py --suite long --build-dir $(BUILD)/long $(TOP_ARGS)
+
+# Compare the fixed-point BER with the double-precision model's, outside CI
+accuracy:
+	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
+	  $(PYTHON) dv/run_accuracy.py --jobs 3 --build $(BUILD)/accuracy $(ACCURACY_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:

@@ -35,11 +35,18 @@ DEFAULT_SUITE = [
     test("rate_094", "rate_094.yaml", seed=4),
     test("skew_limit", "skew_limit.yaml", seed=5),
     test("asperity", "asperity.yaml", seed=6),
+    test("asperity_hangover", "asperity_hangover.yaml", seed=6),
     test("gate_after_last", "gate_after_last.yaml", seed=7),
     test("gate_mid", "gate_mid.yaml", seed=8),
     test("sync_fail", "sync_fail.yaml", seed=9),
     test("merge_stall", "merge_stall.yaml", seed=10),
     test("reset_mid", "reset_mid.yaml", seed=11),
+    test("reset_fill", "reset_fill.yaml", seed=23),
+    test("reset_pass", "reset_pass.yaml", seed=25),
+    test("reset_send", "reset_send.yaml", seed=17),
+    test("reset_apb", "reset_apb.yaml", seed=26),
+    test("reset_pulse", "reset_pulse.yaml", seed=19),
+    test("reset_short", "reset_short.yaml", seed=27),
     test("readers_2", "single.yaml", build=dict(READERS=2)),
     test("readers_4", "single.yaml", build=dict(READERS=4)),
     test("tracks_1", "single.yaml", build=dict(TRACKS=1)),
@@ -61,10 +68,29 @@ DEFAULT_SUITE = [
     test("fe_loops", "fe_loops.yaml", seed=30),
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
+    test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
     test("acq_050_minus", "acq_050_minus.yaml", seed=33),
     test("acq_050_plus", "acq_050_plus.yaml", seed=34),
     test("acq_094_minus", "acq_094_minus.yaml", seed=35),
     test("acq_094_plus", "acq_094_plus.yaml", seed=36),
+    test("retry_verdicts", "retry_verdicts.yaml", seed=30, plusargs="+ready_pct=70"),
+    test("gate_retry", "gate_retry.yaml", seed=31),
+    test("wait_release", "wait_release.yaml", seed=32),
+    test("wait_pressure", "wait_pressure.yaml", seed=38),
+    test("pressure_cut", "pressure_cut.yaml", seed=50),
+    test("overrun_recover", "overrun_recover.yaml", seed=34),
+    test("settings_retry", "settings_retry.yaml", seed=35),
+    test("freeze_periodic", "freeze_periodic.yaml", seed=36),
+    test("abort_after_three", "abort_after_three.yaml", seed=37),
+    test("stat_missing", "stat_missing.yaml", seed=39),
+]
+
+# Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
+THROUGHPUT_SUITE = [
+    test("throughput", "throughput.yaml", seed=30),
+    test("throughput_ready", "throughput_ready.yaml", seed=30),
+    test("throughput_stall", "throughput_stall.yaml", seed=30),
+    test("throughput_snr28", "throughput_snr28.yaml", seed=30),
 ]
 
 LONG_SUITE = [
@@ -183,7 +209,7 @@ def run_one(entry, build_root, use_verilator):
 
 def main():
     parser = argparse.ArgumentParser(description="Run the top-level tests")
-    parser.add_argument("--suite", choices=("default", "long", "all"), default="default")
+    parser.add_argument("--suite", choices=("default", "throughput", "long", "all"), default="default")
     parser.add_argument("--verilator", action="store_true", help="run under Verilator instead of the simulator")
     parser.add_argument("--only", action="append", default=[], help="run only the named tests")
     parser.add_argument("--boundary", action="store_true",
@@ -200,7 +226,8 @@ def main():
         TB_LIST[0] = args.tb_list
     if args.boundary:
         BOUNDARY.append("+define+SOL_TB_BOUNDARY")
-    suite = {"default": DEFAULT_SUITE, "long": LONG_SUITE, "all": DEFAULT_SUITE + LONG_SUITE}[args.suite]
+    suite = {"default": DEFAULT_SUITE, "throughput": THROUGHPUT_SUITE, "long": LONG_SUITE,
+             "all": DEFAULT_SUITE + THROUGHPUT_SUITE + LONG_SUITE}[args.suite]
     BUILD_JOBS[0] = args.jobs
     unknown = sorted(set(args.only) - {entry["name"] for entry in suite})
     if unknown:

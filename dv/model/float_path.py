@@ -214,7 +214,7 @@ class FloatTimingRecovery:
                 self.s2 = preamble_symbol(number - 3 + self.offset)
                 a = preamble_symbol(number - 1 + self.offset)
             else:
-                a = 1 if y - h2 * self.s1 >= 0 else -1
+                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
             level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
             err = self.pending_y - level
             usable = tracked and not self.pending_erase
@@ -373,6 +373,9 @@ class FloatEqualizer:
             if low < high:
                 z_out[:, low:high] = z_word[:, low - first:high - first]
 
+            word = decisions[:, 4 * v:4 * v + 4]
+            before = decisions[:, 4 * v - 4:4 * v] if v else np.zeros_like(word)
+            errors = errors * (word != before).any(axis=1)[:, None]
             grad_taps = np.einsum("tl,lrk->trk", errors, signs[lanes])
             grad_target = np.einsum("tl,tli->ti", errors, past)
             new_taps = np.clip(self.taps - grad_taps * tap_step, -TAP_LIMIT, TAP_LIMIT)
