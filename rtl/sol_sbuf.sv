@@ -132,7 +132,6 @@ module sol_sbuf
   logic [SLOT_W-1:0] pass_slot;
   logic pass_first;
   logic [SEG_W-1:0] pass_seg;
-  logic [AW-1:0] head_base;
   logic [POS_W-1:0] last_len;
   logic pass_dec;
   logic [PHASE_W-1:0] phase;
@@ -156,7 +155,6 @@ module sol_sbuf
       pass_slot <= '0;
       pass_first <= 1'b0;
       pass_seg <= '0;
-      head_base <= '0;
       last_len <= '0;
       pass_dec <= 1'b0;
       phase <= '0;
@@ -178,7 +176,6 @@ module sol_sbuf
         pass_slot <= pass_cmd.slot;
         pass_first <= pass_cmd.first_pass;
         pass_seg <= pass_cmd.seg;
-        head_base <= AW'(2 * 32'(pass_cmd.seg) - 2);
         last_len <= pass_cmd.bits - POS_W'(SUB_BLOCK * (NWIN - 1) * pass_cmd.seg);
         pass_dec <= dec_valid[pass_cmd.slot] && !pass_cmd.first_pass;
         phase <= PHASE_W'(EARLY_PHASE);
@@ -226,11 +223,7 @@ module sol_sbuf
     pass_rd = seq_rd[EARLY] || seq_rd[LATE];
     pass_rd_part = seq_rd[EARLY] ? seq_rd_part[EARLY] : seq_rd_part[LATE];
     pass_rd_word = seq_rd[EARLY] ? seq_rd_word[EARLY] : seq_rd_word[LATE];
-    // Start head reads from a registered base, which keeps an adder off the path to the macros
     pass_rd_addr = AW'(pass_rd_word);
-    if (pass_rd_part == PART_HEAD) begin
-      pass_rd_addr = AW'(32'(head_base) + 32'(pass_rd_word));
-    end
     for (int b = 0; b < NWIN; b++) begin
       unique case (pass_rd_part)
         PART_HEAD: pass_rd_bank[b] = (b < NWIN - 1);
@@ -527,6 +520,10 @@ module sol_sbuf
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Assertions
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_rd |-> 32'(pass_rd_word) < DEPTH)
+  else $error("sol_sbuf: pass read past the bank");
 
   logic [SLOTS-1:0][NWIN-1:0] wrk_out_en;
   logic [SLOTS-1:0][NWIN-1:0] wrk_pass_en;
