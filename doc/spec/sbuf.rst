@@ -52,8 +52,11 @@ decoder    96      2 ``fakeram_256x128``        3 ``fakeram7_2048x39``
 Read data appears one clock after the read. The macro enables, address and
 write data go to the macro pins without a register, because a register there
 would add a clock of read latency. Your address logic therefore shares its
-clock with the row decode of the wrapper, which is one or two gates. A word
-is never read and written in the same clock, and contents are undefined until
+clock with the row decode of the wrapper, which is one or two gates. The
+pass reads are decided a clock ahead and registered in the stream sequencer,
+with the word within its bank, so that only the choice of port stands between
+those registers and the macros. A word is never read and written in the same
+clock, and contents are undefined until
 written.
 
 Ports
