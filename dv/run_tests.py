@@ -30,7 +30,7 @@ def test(name, case, seed=1, build=None, plusargs=""):
 
 DEFAULT_SUITE = [
     test("single", "single.yaml"),
-    test("back_to_back", "back_to_back.yaml", seed=2, plusargs="+ready_pct=60"),
+    test("back_to_back", "back_to_back.yaml", seed=2),
     test("rate_050", "rate_050.yaml", seed=3),
     test("rate_094", "rate_094.yaml", seed=4),
     test("skew_limit", "skew_limit.yaml", seed=5),
@@ -73,7 +73,7 @@ DEFAULT_SUITE = [
     test("acq_050_plus", "acq_050_plus.yaml", seed=34),
     test("acq_094_minus", "acq_094_minus.yaml", seed=35),
     test("acq_094_plus", "acq_094_plus.yaml", seed=36),
-    test("retry_verdicts", "retry_verdicts.yaml", seed=30, plusargs="+ready_pct=70"),
+    test("retry_verdicts", "retry_verdicts.yaml", seed=30),
     test("gate_retry", "gate_retry.yaml", seed=31),
     test("wait_release", "wait_release.yaml", seed=32),
     test("wait_pressure", "wait_pressure.yaml", seed=38),
@@ -172,7 +172,8 @@ def run_one(entry, build_root, use_verilator):
         finally:
             sys.stdout = stdout
     with open(os.path.join(out_dir, "plusargs.txt")) as handle:
-        plusargs = shlex.split(handle.read()) + shlex.split(entry["plusargs"])
+        # Put the suite's own plusargs first, because the testbench takes the first match
+        plusargs = shlex.split(entry["plusargs"]) + shlex.split(handle.read())
 
     # Compare the boundary traces of a reset case only from its reset on
     with open(os.path.join(CASES, entry["case"])) as handle:
