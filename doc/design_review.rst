@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 who worked concrete cases through it. A second review of the plan added five
-cases. Each row gives the failing case, its severity, the fix now in the
+cases, and a third review of the changes to the timing recovery, front end,
+scheduler, sync and reset rules added eight. Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Where the covering test does
 not exist yet, the row says so.
 
@@ -28,7 +29,7 @@ First review
        double-banked and each stage switches as the start marker passes. A fall
        aborts only if it reaches the sync unit before every reader has
        delivered the sector's bits.
-     - ``gate_after_last`` (completes) and ``gate_mid`` (aborts). A test that changes every per-sector setting between back-to-back sectors is not written yet.
+     - ``gate_after_last`` (completes), ``gate_mid`` (aborts) and ``settings_retry`` (detection and canceller settings change while an older sector runs retry rounds). No test yet changes the front-end, timing, sync and equalizer settings between back-to-back sectors.
    * - 2
      - A thermal asperity over one reader's sync mark leaves that reader with
        no start position, so the deskew rings overflow.
@@ -36,27 +37,27 @@ First review
      - Rings are written from the opening of the search. A reader without a
        mark 64 bits after the earliest is read from the earliest mark plus its
        last skew. Stored skews reset to zero.
-     - ``unit-sync`` (missing reader after reset and after a measured sector). No top-level test erases a mark yet.
+     - ``unit-sync``, and at the top level ``ta_sync_reset`` (after reset), ``ta_sync_skew`` (after a measured sector) and ``ta_sync_lead``.
    * - 3
      - Sending strictly in tag order deadlocks with retry rounds, and verdicts
        carried no round.
      - high
      - One send queue in completion order. TUSER carries the round on both
        streams.
-     - ``unit-itc`` (older sector fails, younger passes) and the ``sched_order`` proof. No top-level retry test yet.
+     - ``unit-itc`` (older sector fails, younger passes), the ``sched_order`` proof and ``retry_verdicts``.
    * - 4
      - A retry round reads a decoder plane that holds a previous sector's or
        never-written values for a track whose verdict was a one-beat pass.
      - high
      - A decoder-plane valid bit per slot and track. Le_dec reads zero while it
        is clear.
-     - ``unit-itc`` (track 0 fails in full, the others pass in one beat). Not yet run from random RAM contents at the top level.
+     - ``unit-itc`` (track 0 fails in full, the others pass in one beat) and ``retry_verdicts``, which starts from a random state.
    * - 5
      - Retry rounds of R passes overrun the budget (2 + 4 + 4 > 8).
      - medium
      - A round runs min(R, B_retry - passes used) passes, and an assertion
        checks the count at every pass start.
-     - ``unit-itc`` (every verdict fails, R does not divide the budget), the scheduler's budget assertion and the ``sched_budget`` proof.
+     - ``unit-itc`` (every verdict fails, R does not divide the budget), the scheduler's budget assertion, the ``sched_budget`` proof and ``retry_verdicts``.
    * - 6
      - A lane needs this pass's values outside its segment that do not exist
        yet or were already overwritten.
@@ -69,18 +70,18 @@ First review
      - medium
      - Running taps per track, written back at each pass boundary. The slot
        descriptor keeps each sector's own taps for retry rounds.
-     - ``unit-col`` (taps converge from zero over eight passes). No top-level convergence test yet.
+     - ``unit-col`` (taps converge from zero over eight passes), and the throughput tests, which start the canceller from zero taps and match the model over six sectors.
    * - 8
      - The timing loop's latency keeps it from acquiring within 100 bits.
      - high
      - Feed-forward acquisition from two DFT phase estimates on the preamble.
-     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases. The 100-bit target is missed in 22 of 64 runs (known issue).
+     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases, and the four ``acq_*`` top-level tests. The 100-bit target is missed in 11 of 64 unit runs (known issue).
    * - 9
      - The row lane's state-metric store and input line need more ports than
        one-port macros give.
      - high
      - Two ping-pong state-metric banks and an input line in flops.
-     - Not covered. No throughput test and no synthesis of the default build after the row rework.
+     - ``make test-throughput`` (two passes on six back-to-back full sectors at 1.5 Gb/s) and ``make synth`` of the default build.
    * - 10
      - The LLR combine's spread exceeds the modulo range of the path metrics.
      - medium
@@ -121,14 +122,14 @@ Second review
      - high
      - Under pressure the oldest slot in WAIT is released at once, and no new
        retry round starts until a slot is free.
-     - Not covered. The rule is built in the scheduler, but no test drives it.
+     - ``unit-itc``, ``wait_release`` and ``wait_pressure``.
    * - S3
      - One unmatched entry at the head of a verdict FIFO blocks every later
        verdict.
      - high
      - Verdicts are matched by tag and round against the slot descriptors. A
        verdict that matches none is consumed and counted.
-     - ``unit-itc`` (a verdict that matches no slot).
+     - ``unit-itc`` and ``retry_verdicts`` (a verdict that matches no slot).
    * - S4
      - Acquisition presets the frequency but leaves up to 0.45 bit of phase
        error until the slow loop removes it.
@@ -143,3 +144,86 @@ Second review
      - Each deskew ring holds 128 bit times plus slack, and the skew limit
        stays at 64 bits.
      - ``unit-sync`` (a leading reader that misses its mark).
+
+Third review
+------------
+
+The third review read the requirements and the specification after the
+timing recovery moved to delayed two-sample decisions with preamble-aided
+tracking, the front end gained a preamble estimate of gain and baseline, the
+slot descriptor took every setting of its sector, and the ADC input register
+was cleared in reset. Only F7 is fixed. The others stand as open faults and
+are listed with the known issues in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Target (16, 32, 16) on 110-periodic data. One wrong second history
+       symbol moves the slicer's sum by ``2*h2``, which equals its margin
+       ``h1``, so the decisions follow the data one bit late for as long as
+       the pattern lasts.
+     - medium
+     - Open. Weighting the next sample twice removes the held state for this
+       target, but in a trial it made every reader of the -3 dB sector of
+       ``fe_loops`` lose lock, so it was not adopted. A limit of
+       ``h1 > 2*|h2|`` on the nominal target is the other choice.
+     - Not covered. ``freeze_periodic`` shows many errors on 111000 data, but
+       its cause is not isolated.
+   * - F2
+     - An asperity over preamble window 2 gives a constant window, so the
+       phase estimate is arbitrary. The kick is half a bit, the frequency
+       preset is 0.92% on a channel with no offset, and the aided symbols use
+       a wrong preamble offset.
+     - medium
+     - Open. Skip the kick, the preset and the aiding when a window holds an
+       erased bit, and flag the sector.
+     - Not covered.
+   * - F3
+     - A start marker in block J of an acquisition, a start marker with
+       acquisition disabled during one, and the frequency preset meeting the
+       first loop update at the same edge each have two readings.
+     - medium
+     - Open. The specification must state which rule wins in each case.
+     - Not covered.
+   * - F4
+     - A stored skew can be two bits off when the two sectors acquire on
+       opposite sides of a bit, and the missing-reader correction of at most
+       one bit moves it to the wrong side.
+     - medium
+     - Open. Carry the acquisition's bit offset with the bits and store skews
+       net of it.
+     - Not covered.
+   * - F5
+     - With the gain frozen and the baseline free, the preamble estimate
+       computes the baseline at the estimated gain but applies it at the
+       frozen gain.
+     - medium
+     - Open. Compute the baseline with the gain in use.
+     - Not covered.
+   * - F6
+     - The absorbed-stall rules omit the pass deadline (every slot in SEND
+       within 2T of its FILL start). With three passes a round, both stated
+       rules hold and two sectors are cut.
+     - medium
+     - Open. Add the third rule. At the default of two passes it holds with
+       about 313 clocks of margin.
+     - ``throughput_stall`` at two passes.
+   * - F7
+     - The specification claimed that bit 128 lies 16 bits before the earliest
+       sync mark. The bound is 14 bits, and nothing breaks.
+     - low
+     - The text now says 14 bits.
+     - Reasoning only.
+   * - F8
+     - The value returned by an APB read whose setup is before reset and
+       whose access phase ends after it is not stated.
+     - low
+     - Open.
+     - Not covered.

@@ -245,7 +245,7 @@ A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
 same acquisition and ``n < 128``. The slicer then takes the preamble symbols
 instead of its own decisions (see Slicer and loop error), so the loop tracks
 with an exact reference while the samples are still preamble. Bit 128 lies at
-least 16 bits before the earliest reader's sync mark under the formatter
+least 14 bits before the earliest reader's sync mark under the formatter
 timing rules, even when the acquisition kick has moved the instants by a bit.
 After reset, and in the blocks of an acquisition before ``J``, no bit is
 aided.
