@@ -71,6 +71,36 @@ Test                    Where                           What it drives
 ``abort_after_three``   top                             gate falls in the fourth of five sectors
 ``stat_missing``        top                             asperity over one reader's mark, so the
                                                         record shows a missing reader and erasures
+``reset_fill``          top                             reset while a sector fills, the next pulse
+                                                        in reset
+``reset_pass``          top                             reset during a pass between two fills
+``reset_send``          top                             reset while a partly sent message waits on
+                                                        a stalled sink
+``reset_apb``           top                             reset in the access phase of a register write
+``reset_pulse``         top                             sector pulse sampled in the last clock of
+                                                        reset
+``reset_short``         top                             reset that spans one clock edge
+``eq_fast``             top                             fast equalizer and target adaptation at rate
+                                                        0.5
+``fe_loops``            top                             +3 and -3 dB gain error, baseline offset with
+                                                        wander, 12% asymmetry, preamble estimate
+``ta_sync_reset``       top                             asperity over one reader's mark after reset
+``ta_sync_skew``        top                             asperity over one reader's mark after a
+                                                        sector that measured the skew
+``ta_sync_lead``        top                             the leading reader misses its mark at the
+                                                        64-bit skew limit
+``asperity_hangover``   top                             200-bit asperity with a hangover that covers
+                                                        its tail
+``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
+                                                        +-0.5%, four write phases each
+``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
+                                                        erasure flags
+``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
+                                                        gaps in the input stream
+``make test-model``     ``dv/model``                    self-tests of the bit-exact and
+                                                        double-precision models
+``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
+                                                        90%, always, or stalled, latency per sector
 ``full_sector``         top, long suite                 one 36,864-bit sector, two passes
 ======================  ==============================  =============================================
 
@@ -86,6 +116,11 @@ ports fails the test when its scenario is not reached: a waiting slot released
 for a new sector or by pressure, a gate fall or a sector pulse during a retry
 round, or a cut.
 
+Every top-level test also compares the hard decisions of each track's data
+messages with the written bits. It fails when a track's count exceeds the
+case's ``bit_errors`` limit (0 when the case gives none), and when a sector
+that the case means to deliver delivers no decisions.
+
 Features
 --------
 
@@ -93,13 +128,13 @@ Features
 Feature                                  Test                                Cover point       Status
 =======================================  ==================================  ================  ===============
 ADC input, four samples per reader       every top-level test                COVER_ADC         covered
-Asymmetry, gain and baseline loops       ``unit itr``, top-level tests       COVER_FE          covered
+Asymmetry, gain and baseline loops       ``unit fe``, ``fe_loops``           COVER_FE          covered
 Thermal asperity erasure                 ``asperity``                        COVER_TA          covered
 Farrow interpolation, loop, pull-in      ``unit itr``                        COVER_8           covered
 Sync mark with up to two bit errors      ``unit sync``                       COVER_SYNC        covered
 Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
 Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
-Two-dimensional equalizer and LMS        top-level tests                     COVER_EQ          partly
+Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          partly
 GPR target adaptation                    top-level tests                     COVER_GPR         partly
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
@@ -130,22 +165,22 @@ run at the top level.
 Corner cases and targets
 ------------------------
 
-============================================  =============================  ==============  ===============
-Case                                          Test                           Cover             point     Status
-============================================  =============================  ==============  ===============
-Skew at the deskew limit                      ``skew_limit``, ``unit sync``  COVER_S5          covered
-Thermal asperity of 200 bits in mid-sector    ``asperity``                   COVER_TA        covered
-Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``     COVER_RATE        covered
-Periodic or all-ones data, LMS frozen         ``freeze_periodic``            COVER_FREEZE      covered
-Gate dropped mid-iteration, next sector in    ``gate_retry``, ``gate_mid``   COVER_1         covered
-Path-metric spread in the modulo range        row assertions, ``unit row``   COVER_10          covered
-Every sector leaves once, in order            top scoreboard, ``unit itc``   COVER_ORDER       covered
-Passes never exceed the budget                itc assertion, ``unit itc``    COVER_5           covered
-Throughput, three tracks at 1.5 Gb/s          ``throughput*``                COVER_9           covered
-Accuracy within 0.3 dB of the float model     ``make accuracy``              COVER_BER       not met
-Acquisition within 100 bits, RMS phase error  ``unit itr``                   COVER_8         covered
-Latency under two sector times                ``throughput*``                COVER_LAT         covered
-============================================  =============================  ==============  ===============
+============================================  =====================================  ============  ==========
+Case                                          Test                                   Cover point   Status
+============================================  =====================================  ============  ==========
+Skew at the deskew limit                      ``skew_limit``, ``ta_sync_lead``       COVER_S5      covered
+Thermal asperity of 200 bits in mid-sector    ``asperity``, ``asperity_hangover``    COVER_TA      covered
+Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``, ``acq_*``  COVER_RATE    covered
+Periodic or all-ones data, LMS frozen         ``freeze_periodic``                    COVER_FREEZE  covered
+Gate dropped mid-iteration, next sector in    ``gate_retry``, ``gate_mid``           COVER_1       covered
+Path-metric spread in the modulo range        row assertions, ``unit row``           COVER_10      covered
+Every sector leaves once, in order            top scoreboard, ``unit itc``           COVER_ORDER   covered
+Passes never exceed the budget                itc assertion, ``unit itc``            COVER_5       covered
+Throughput, three tracks at 1.5 Gb/s          ``throughput*``                        COVER_9       covered
+Accuracy within 0.3 dB of the float model     ``make accuracy``                      COVER_BER     not met
+Acquisition within 100 bits, RMS phase error  ``unit itr``, ``acq_*``                COVER_8       partly met
+Latency under two sector times                ``throughput*``                        COVER_LAT     covered
+============================================  =====================================  ============  ==========
 
 The gate test drops the gate while the sector is still in FILL and the previous
 sector is in its passes. A fall while the aborted sector itself iterates
@@ -154,39 +189,38 @@ cannot happen, because a fall only aborts a sector that has not finished FILL.
 Design review findings
 ----------------------
 
-===========  ====================================================  =====================================  ===============
-Cover point  Scenario                                              Test                        Status
-===========  ====================================================  =====================================  ===============
-COVER_1      gate fall right after the last bit completes the      ``gate_after_last``, ``gate_mid``,     partly
+===========  ====================================================  ===================================  =======
+Cover point  Scenario                                              Test                                 Status
+===========  ====================================================  ===================================  =======
+COVER_1      gate fall right after the last bit completes the      ``gate_after_last``, ``gate_mid``,   partly
              sector, a fall in mid-sector aborts it, and back-to-  ``gate_retry``, ``settings_retry``
              back sectors change every per-sector setting
-COVER_2      one reader's mark erased, after reset and after a     ``unit sync``                          unit only
-             sector that measured the skew
-COVER_3      retry on, back-to-back, older sector fails and        ``unit itc``, ``retry_verdicts``       covered
+COVER_2      one reader's mark erased, after reset and after a     ``unit sync``, ``ta_sync_reset``,    covered
+             sector that measured the skew                         ``ta_sync_skew``
+COVER_3      retry on, back-to-back, older sector fails and        ``unit itc``, ``retry_verdicts``     covered
              younger passes, order and verdict matching checked
-COVER_4      track 0 fails in full, the others pass in one beat,   ``unit itc``, ``retry_verdicts``       covered
+COVER_4      track 0 fails in full, the others pass in one beat,   ``unit itc``, ``retry_verdicts``     covered
              matched bit-exactly from random RAM contents
-COVER_5      every verdict fails, R does not divide the budget     ``unit itc``, ``retry_verdicts``       covered
-COVER_6      bit-exact LLRs at WINDOWS 2, 7 and 8, two passes      ``two_pass_w2``, ``two_pass_w7``,      covered
+COVER_5      every verdict fails, R does not divide the budget     ``unit itc``, ``retry_verdicts``     covered
+COVER_6      bit-exact LLRs at WINDOWS 2, 7 and 8, two passes      ``two_pass_w2``, ``two_pass_w7``,    covered
                                                                    ``two_pass_w8``
-COVER_7      ITI taps start at zero and converge over sectors      ``unit col``                           unit only
-COVER_8      acquisition at rate 0.5 and 0.94, offsets of ±0.5%,   ``unit itr``                           covered
+COVER_7      ITI taps start at zero and converge over sectors      ``unit col``, ``throughput*``        covered
+COVER_8      acquisition at rate 0.5 and 0.94, offsets of ±0.5%,   ``unit itr``, ``acq_*``              covered
              16 start phases
-COVER_9      throughput on back-to-back sectors, sink ready 90%    ``throughput``                         covered
-COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)              covered
-COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``          covered
-COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``    partly
-COVER_S2     retry on, slot in WAIT released when a sector would   ``wait_release``, ``wait_pressure``    covered
+COVER_9      throughput on back-to-back sectors, sink ready 90%    ``throughput``                       covered
+COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)            covered
+COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``        covered
+COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``  partly
+COVER_S2     retry on, slot in WAIT released when a sector would   ``wait_release``, ``wait_pressure``  covered
              overrun
-COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``, ``retry_verdicts``,      covered
+COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``, ``retry_verdicts``,    covered
                                                                    ``wait_release``
-COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                           covered
-COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``                          unit only
-===========  ====================================================  =====================================  ===============
+COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                         covered
+COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
+===========  ====================================================  ===================================  =======
 
-"Unit only" means the scenario runs in a unit testbench but in no top-level
-test, so the message stream is not matched against the model for it. The gaps
-that remain are these:
+Every scenario now runs in at least one top-level test. The gaps that remain
+are these:
 
 * COVER_1 changes every setting group between sectors in ``settings_retry``,
   but not the values of the equalizer taps and target, the sync pattern, the
@@ -199,6 +233,8 @@ that remain are these:
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
   not tie the cut flag of a message to that of its statistics record.
+* The reset tests run in the default build only, with one reset per test, and
+  none resets during a verdict message or a retry round.
 * ``freeze_periodic`` checks frozen adaptation through the LLRs and
   statistics, which match a model whose target and canceller taps do not move.
   The equalizer taps and front-end loop values are not visible at the ports,
