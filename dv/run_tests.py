@@ -15,9 +15,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, ROOT)
 
 from dv.model import run_case  # noqa: E402
+from dv.model.known import known_issues  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
-KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 TB_LIST = [os.path.join("dv", "tb", "tb.f")]
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 BIT_ERRORS = re.compile(r"^bit errors of track (\d+): (\d+) in (\d+) bits over (\d+) data messages, "
@@ -100,18 +100,6 @@ LONG_SUITE = [
 
 def log(message):
     print(f"run_tests: {message}", flush=True)
-
-
-def known_issues():
-    issues = {}
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(":")
-                    issues[name.strip()] = reason.strip()
-    return issues
 
 
 BOUNDARY = []

@@ -9,24 +9,15 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
+sys.path.insert(0, ROOT)
+
+from dv.model.known import known_issues  # noqa: E402
+
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
 
 
 def log(message):
     print(f"run_units: {message}", flush=True)
-
-
-def known_issues():
-    issues = {}
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(":")
-                    issues[name.strip()] = reason.strip()
-    return issues
 
 
 def run(target, build):

@@ -16,10 +16,11 @@ from collections import defaultdict
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, ROOT)
 
+from dv.model.known import known_issues  # noqa: E402
+
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions.txt")
 COVER_BIND = os.path.join("dv", "coverage", "sol_cover_top.sv")
 FATAL_HOOK = os.path.join("dv", "coverage", "sol_cover_fatal.cpp")
-KNOWN_ISSUES = os.path.join(ROOT, "dv", "known_issues.txt")
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 TARGET = 90.0
 UNITS = ["sync", "row", "itc", "col", "itr", "regs"]
@@ -34,18 +35,6 @@ ERROR_LIMIT = "+verilator+error+limit+100000"
 
 def log(message):
     print(f"coverage: {message}", flush=True)
-
-
-def known_issues():
-    issues = {}
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(":")
-                    issues[name.strip()] = reason.strip()
-    return issues
 
 
 def verilator():

@@ -1,22 +1,9 @@
 """Self-test runner of the models"""
 
-import os
 import time
 import traceback
 
-KNOWN_ISSUES = os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "known_issues.txt")
-
-
-def known_issues():
-    issues = {}
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(":")
-                    issues[name.strip()] = reason.strip()
-    return issues
+from .known import known_issues
 
 
 def run_all(namespace, title):

@@ -14,8 +14,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
-KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
+sys.path.insert(0, str(ROOT))
+
+from dv.model.known import known_issues  # noqa: E402
+
 # Top-level tests that the mutants of units without a testbench of their own run against
 TOP_TESTS = ("single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "tracks_1", "two_pass_w8")
 RESULT = re.compile(r"^\d+ passed, \d+ failed", re.MULTILINE)
@@ -31,13 +34,6 @@ def listed(path):
     if not path.exists():
         return set()
     return {l.split()[0] for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")}
-
-
-def known_issues():
-    if not KNOWN_ISSUES.exists():
-        return set()
-    lines = KNOWN_ISSUES.read_text().splitlines()
-    return {l.split(":")[0].strip() for l in lines if l.strip() and not l.startswith("#")}
 
 
 def apply(row, copy):
