@@ -391,8 +391,6 @@ module sol_col_lane #(
   end
 
 `ifndef SYNTHESIS
-  // Only the assertions sample rst_n synchronously, through disable iff
-  // verilator lint_off SYNCASYNCNET
   for (genvar t = 0; t < TRACKS; t++) begin : g_check
     a_row_output_present :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -404,7 +402,6 @@ module sol_col_lane #(
     assert property (@(posedge clk) disable iff (!rst_n) write_q[t] == write_q[0])
     else $error("sol_col: track %0d out of lockstep", t);
   end
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -6,10 +6,7 @@ module sol_row #(
     parameter type out_t = sol_pkg::sol_row_out_t
 ) (
     input  logic                                            clk,
-    // The assertions sample rst_n through disable iff, which lint takes for a synchronous use.
-    // verilator lint_off SYNCASYNCNET
     input  logic                                            rst_n,
-    // verilator lint_on SYNCASYNCNET
     input  in_t                                             in        [CFG.WINDOWS],
     input  logic [CFG.ISI_MEM-1:0][sol_pkg::GPR_COEF_W-1:0] target,
     input  logic [            7:0]                          llr_scale,
