@@ -111,6 +111,11 @@ accumulators are updated, unless the freeze bit of the current bank is set::
    B[i]    = sat(B[i]    + (G[i]    >> target_shift), 18)
 
 The taps in use are ``c[r][k] = A[r][k] >> 10`` and ``g_i = B[i] >> 10``.
+Freeze the target on periodic data. In the top-level test ``freeze_periodic``
+(``make test-top``), 2,048 bits of ``111000``-periodic data moved a target of
+(48, 24, 0, 0) by one LSB on every coefficient, and all-ones data did not move
+it further. The FIR taps are not visible at the ports, so their drift was not
+measured.
 Because the updates are pipelined, word ``v`` is equalized with the FIR taps
 after the updates of words up to ``v - 8`` and sliced with the target after
 the updates of words up to ``v - 6``. These delays count words of the
