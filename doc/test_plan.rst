@@ -66,6 +66,12 @@ Test                    Where                           What it drives
                                                         a sector and a sync failure follow
 ``settings_retry``      top                             every setting group changes between sectors,
                                                         two sectors armed during a retry round
+``settings_values``     top                             new values of the front-end, sync pattern and
+                                                        detector settings in back-to-back sectors
+``settings_nominal``    top                             the timing recovery's nominal target changes
+                                                        between sectors
+``settings_eq``         top                             new equalizer taps and target values loaded
+                                                        for a sector
 ``freeze_periodic``     top                             periodic and all-ones data, adaptation
                                                         frozen and then on
 ``abort_after_three``   top                             gate falls in the fourth of five sectors
@@ -223,8 +229,11 @@ Every scenario now runs in at least one top-level test. The gaps that remain
 are these:
 
 * COVER_1 changes every setting group between sectors in ``settings_retry``,
-  but not the values of the equalizer taps and target, the sync pattern, the
-  NCO step and nominal target or the asymmetry correction.
+  and the values of the front-end, sync-pattern and detector settings in
+  ``settings_values``. ``settings_nominal`` and ``settings_eq`` change the
+  nominal target and the equalizer's taps and target and fail (known issues).
+  No test changes the NCO step between sectors, because the channel generator
+  keeps one rate for a whole case.
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
   described with their results in ``doc/performance.rst``. The accuracy run
   (COVER_BER) misses its target, and the loss of timing lock at the SNRs where
