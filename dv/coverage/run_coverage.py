@@ -156,7 +156,7 @@ def top_runs(args, build):
                 finally:
                     sys.stdout = stdout
             with open(os.path.join(out_dir, "plusargs.txt")) as handle:
-                plusargs = shlex.split(handle.read()) + shlex.split(entry["plusargs"])
+                plusargs = shlex.split(entry["plusargs"]) + shlex.split(handle.read())
         except Exception as error:  # a test that cannot run fails
             yield name, None, None, f"could not run: {error}"
             continue
