@@ -18,17 +18,22 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
 
 ## Features
 
-- Per reader: quadratic MR-asymmetry correction, gain and baseline loops, and a
-  thermal-asperity detector whose erasure flags travel with the samples.
+- Per reader: quadratic MR-asymmetry correction, gain and baseline loops with
+  a preamble estimate of gain and baseline, and a thermal-asperity detector
+  whose erasure flags travel with the samples.
 - Per reader: interpolated timing recovery with a cubic Farrow interpolator,
-  a Mueller-Muller detector, a second-order loop and feed-forward acquisition
-  on the preamble.
+  tentative decisions taken one bit late from two samples, preamble-aided
+  tracking until the sync search opens, a Mueller-Muller detector, a
+  second-order loop and feed-forward acquisition on the preamble.
 - Sync-mark search that tolerates up to two bit errors, per-reader skew
   measurement and deskew rings of 160 bits, with a missing reader realigned
-  from its last skew.
+  from its last skew and corrected to its preamble phase.
 - Per track: a READERS-input 10-tap FIR adapted by sign-data LMS toward a
-  monic GPR target that adapts too.
-- A triple-buffered sector store per track on ASAP7 fakeram macros.
+  monic GPR target that adapts too, with updates held on words that repeat
+  the previous word's decisions.
+- A triple-buffered sector store per track on ASAP7 fakeram macros. Every
+  setting a sector uses after its last bit (detector, canceller, target) is
+  held in its slot, so retry rounds use the sector's own settings.
 - Per track: WINDOWS max-log-MAP lanes over 2^ISI_MEM states with warm-up
   recursions, modulo path metrics and a relative-to-state-0 combine.
 - An ITI canceller with five adaptive taps per neighbour and a column trellis
@@ -52,6 +57,7 @@ The build parameters are fields of one struct, `sol_cfg_t` in
 | `doc/interface.rst` | ports, stream formats, message order, registers and reset |
 | `doc/design_review.rst` | the review findings, their fixes and the tests that cover them |
 | `doc/test_plan.rst` | features and corner cases against tests and cover points |
+| `doc/performance.rst` | throughput, latency and accuracy measurements |
 | `syn/README.rst` | synthesis and layout, with measured results |
 | `tools/README.rst` | which tool runs each step, and their versions |
 
@@ -64,74 +70,83 @@ run one at a time.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build of the parameter ranges |
 | `make elab` | synthesis elaboration of every build, refusing latches, loops and bad drivers |
-| `make test` | unit testbenches in the simulator and Verilator, then the top-level suite |
+| `make test` | unit testbenches in the simulator and Verilator, the model self-tests, the top-level suite and the throughput group |
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
 | `make formal` | bounded proofs of the scheduler and sector-buffer handoff |
 | `make coverage` | line and branch coverage under Verilator |
 
-`make test-long` runs a full 36,864-bit sector. `make synth`, `make pnr` and
-`make equiv` run synthesis, layout and equivalence (see `syn/README.rst`).
-The tool bindings are in `tools/`.
+Every top-level test matches each message bit-exactly with the model and also
+counts each track's wrong hard decisions against the written bits, within a
+limit that its case file states (zero unless given). `make test-long` runs a
+full 36,864-bit sector, and `make accuracy` compares the bit error rate with
+the double-precision model, both outside CI. `make synth`, `make pnr`,
+`make equiv` and `make gate-sim` run synthesis, layout, equivalence and the
+gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 ## Measured results
 
-Each figure names the target that measured it. The synthesis figures were
-measured on the revision before the last change to the timing recovery, which
-gates the NCO in the first clock after reset.
+Each figure names the target that measured it. The targets are the
+requirements' figures. Synthesis and layout figures are for earlier revisions,
+named in `syn/README.rst`.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 14,183 checks, row 2,092, itc 616, col 189,063, regs 754, all passing in the simulator and Verilator; itr 429 passed and 22 failed on the acquisition target (known issue) |
-| `make test-top` | 27 of 28 top-level tests match the bit-exact model, from a random start state; `reset_mid` fails as a known issue |
-| `make vtest-top` | the 12 default-build tests under Verilator: 10 pass, 2 fail as the same known issues |
-| `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model (6 bit errors in 110,592) |
-| `make mutants` | 19 of 30 drawn mutants run: 16 killed, 2 proved equivalent, 1 waived |
+| `make test-units` | sync 17,653 checks, row 2,092, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
+| `make test-model` | 13 detection and 53 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-top` | 46 of 57 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 11 fail as listed known issues, one of them (`settings_nominal`) on the model match and the others on the bit-error or delivery check |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,827 clocks (1.51 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
+| `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
+| `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
+| `make mutants` | 24 of the 30 drawn mutants run: 19 killed, 4 proved equivalent, 1 waived; the 6 of sol_itr wait for its unit test to pass |
 | `make formal` | 6 bounded proofs pass at depths 16 to 39 (see `dv/formal/README.rst`), and the harness passes in both simulators |
-| `make coverage` | 99.0% of RTL lines and 97.2% of branches, measured on an earlier revision without the single-track build (see `dv/coverage/README.rst`) |
-| `make synth` | default build: 1,733,293 cells and 480 macros, 1.32 mm2, 24 ps of setup slack at 2.5 ns at the slow corner after the repair estimate |
-| `make synth-units` | every unit meets 2.5 ns alone except sol_itc, which misses by 14 ps on an input-port path (see `syn/README.rst`) |
-| `unit-itr` (the acquisition target) | 42 of 64 runs acquire within 100 bit times; every run stays under 2% RMS phase error |
+| `make coverage` | not measured to the end on this revision, because its run was still compiling the single-track model when these results were written; the last complete figure, 99.0% of lines and 97.2% of branches, is from an earlier revision without the single-track build (see `dv/coverage/README.rst`) |
+| `make synth` | default build: 1,746,688 cells and 1,920 macros, 0.92 mm2, 23 ps of setup slack at 2.5 ns at the slow corner after the repair estimate, with the smallest-area macro mapping |
+| `make pnr` | not routed on the current revision; after detailed placement the reduced build failed setup by 1,032 ps on the sector buffer's paths into the macro enables, before the pass reads were registered |
+| `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
 
 ## Known issues
 
 The failing tests stay in the suites and are listed, with their reasons, in
-`dv/known_issues.txt`, which the runners read.
+`dv/known_issues.txt`, which the runners read. The block is not ready for
+release.
 
-- The tentative-decision slicer of the timing recovery is not stable on the 2T
-  preamble with the nominal target (16, 32, 16). In about a third of the test
-  sectors one reader's slicer falls into a state one bit off, the
-  Mueller-Muller error changes sign and the loop runs away, so that reader's
-  track comes out with about half its bits wrong. Design and model agree bit for
-  bit. Feeding the known preamble symbols to the slicer until the sync mark is
-  the likely fix and is not built. The accuracy target is therefore not met.
-- Acquisition within 100 bit times is missed in 22 of 64 unit runs, worst 695
-  bits (rate 0.94, offset -0.5%).
-- `reset_mid` fails: after a reset in mid-traffic the next two messages of every
-  track differ from the model, from state that the model does not yet carry
-  across the reset.
-- Two self-tests of the sample-path model fail (the timing target, and a
-  missing reader realigned one bit off after a change of start phase), and the
-  model self-tests do not run in CI.
-- The throughput, latency and accuracy targets are not measured by any test,
-  and no top-level test checks a bit-error limit, only the match with the model.
-- Retry rounds, verdict matching and pressure cuts are tested in the scheduler
-  testbench and the proofs, but not at the top level. The release of a waiting
-  slot under pressure is built and has no test yet.
-- Of the 30 drawn mutants, the 6 of sol_fe and sol_itr wait for their unit test
-  to pass, and the 5 of sol_eq2d and sol_pass1d stay out of CI because three of
-  them (m04, m15, m08) survive the top-level tests they run against. Those
-  need new tests or proofs.
+- Timing recovery. Acquisition within 100 bit times is missed in 11 of 64 unit
+  runs. A reader whose signal carries two tracks loses timing lock in data
+  (`readers_4`, `tracks_2`), and with two readers over tracks 0 and 2 no
+  reader reads track 1 (`readers_2`). Data of period six (111000) decodes with
+  a quarter of its bits wrong, because the tentative decisions already miss the
+  pattern (`freeze_periodic`). For the target (16, 32, 16) the slicer can hold
+  a state one bit off on 110-periodic data (third review, F1).
+- The accuracy target is missed by more than 2 dB, and at the SNRs where the
+  bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
+  both models, so the gap cannot be measured as the target defines it.
+  `throughput_snr28` has 11 bit errors on one track against a limit of 10.
+- A change of the timing recovery's nominal target between sectors makes
+  the design differ from the model, with 996 wrong bits on one track
+  (`settings_nominal`). Loading new equalizer taps and target values for a
+  sector gives 137 to 295 wrong bits per track in design and model alike
+  (`settings_eq`). Neither cause is located.
+- LLRs at the first position of a segment are weaker than elsewhere, which
+  gives single wrong decisions in `back_to_back`, `wait_release`,
+  `abort_after_three` and `stat_missing`. Design and model agree.
+- With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
+  slowly leaves 21 wrong decisions outside the erased span (`asperity`).
+- The third review of the latest plan changes found seven open faults
+  (`doc/design_review.rst`): the slicer state above, an asperity over a
+  preamble window, undefined collisions at the end of acquisition, a stored
+  skew two bits off, the baseline estimate with the gain frozen, a missing rule
+  in the absorbed-stall figure and the value of an APB read across reset.
+- The mutants of sol_itr wait for its unit test to pass. m26 is equivalent by
+  reasoning but not proved.
 - The proofs are bounded. No unbounded proof of order, ownership or budget has
   converged.
-- The sector buffer maps each bank to the fewest macros, which costs 63% more
-  macro area than the smallest-area mapping. Its address path to the macro
-  enables is the tightest path after placement.
-- `make pnr` was last run on an earlier revision. It routed with no DRC
-  violation but failed setup by 312 ps on the APB read path, since fixed in the
-  RTL, and hold by 35 ps between the row detector and the column stage.
-- The top-level tests run under Verilator only through `make vtest-top`, not in
-  CI, because each build takes about seven minutes.
-- The slot descriptor does not capture the canceller settings, so a sector that
-  is still iterating reads them from the bank it was filled from.
+- `make pnr` has not reached a routed layout on the current revision, and the
+  proof of the synthesized reduced build ran out of time without an answer.
+  The smallest-area macro mapping makes the sector buffer's paths into the
+  macro enables the worst in placement. The pass reads are now registered one
+  clock early, which has not been timed.
+- The reset tests run in the default build only, one reset per test. The
+  top-level tests run under Verilator only through `make vtest-top`, not in CI,
+  because each build takes several minutes.
