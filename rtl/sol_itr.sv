@@ -88,8 +88,12 @@ module sol_itr #(
   function automatic logic phase_wrapped(logic signed [TH_W-1:0] window_theta,
                                          logic signed [PHASE_W-1:0] target_theta);
     logic signed [PHASE_W+2:0] unwrapped;
-    unwrapped = (PHASE_W + 3)'(window_theta) - (PHASE_W + 3)'(target_theta) + (PHASE_W + 3)'(HALF_BIT);
-    return unwrapped >= (PHASE_W + 3)'(HALF_BIT);
+    logic signed [PHASE_W+2:0] half;
+    // Keep the half bit signed, because an unsigned operand turns the compare unsigned and a
+    // window angle just below the target's, less half a bit, would then count as wrapped.
+    half = (PHASE_W + 3)'(signed'(HALF_BIT));
+    unwrapped = (PHASE_W + 3)'(window_theta) - (PHASE_W + 3)'(target_theta) + half;
+    return unwrapped >= half;
   endfunction
 
   // Preamble symbol at a quarter position
