@@ -29,7 +29,7 @@ First review
        double-banked and each stage switches as the start marker passes. A fall
        aborts only if it reaches the sync unit before every reader has
        delivered the sector's bits.
-     - ``gate_after_last`` (completes), ``gate_mid`` (aborts) and ``settings_retry`` (detection and canceller settings change while an older sector runs retry rounds). No test yet changes the front-end, timing, sync and equalizer settings between back-to-back sectors.
+     - ``gate_after_last`` (completes), ``gate_mid`` (aborts) and ``settings_retry`` (detection and canceller settings change while an older sector runs retry rounds). ``settings_values``, ``settings_nominal`` and ``settings_eq`` change the values of the front-end, sync, nominal target and equalizer settings between back-to-back sectors. No test changes the NCO step between sectors.
    * - 2
      - A thermal asperity over one reader's sync mark leaves that reader with
        no start position, so the deskew rings overflow.

@@ -199,8 +199,10 @@ Design review findings
 Cover point  Scenario                                              Test                                 Status
 ===========  ====================================================  ===================================  =======
 COVER_1      gate fall right after the last bit completes the      ``gate_after_last``, ``gate_mid``,   partly
-             sector, a fall in mid-sector aborts it, and back-to-  ``gate_retry``, ``settings_retry``
-             back sectors change every per-sector setting
+             sector, a fall in mid-sector aborts it, and back-to-  ``gate_retry``, ``settings_retry``,
+             back sectors change every per-sector setting          ``settings_values``,
+                                                                   ``settings_nominal``,
+                                                                   ``settings_eq``
 COVER_2      one reader's mark erased, after reset and after a     ``unit sync``, ``ta_sync_reset``,    covered
              sector that measured the skew                         ``ta_sync_skew``
 COVER_3      retry on, back-to-back, older sector fails and        ``unit itc``, ``retry_verdicts``     covered
@@ -230,8 +232,10 @@ are these:
 
 * COVER_1 changes every setting group between sectors in ``settings_retry``,
   and the values of the front-end, sync-pattern and detector settings in
-  ``settings_values``. ``settings_nominal`` and ``settings_eq`` change the
-  nominal target and the equalizer's taps and target and fail (known issues).
+  ``settings_values``. ``settings_nominal`` changes the nominal target, with a
+  window-2 angle more than half a bit below the new target's angle on one
+  reader, and ``settings_eq`` loads new equalizer taps and targets solved for
+  the channel.
   No test changes the NCO step between sectors, because the channel generator
   keeps one rate for a whole case.
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are

@@ -132,6 +132,12 @@ Otherwise they continue from the previous sector, including every update of
 that sector, even if it was aborted. ``tap_shift``, ``target_shift`` and the
 freeze bits are always read from the current bank.
 
+The loaded values are where the adaptation starts, so you should load taps
+solved for the channel toward the loaded target, as the top-level tests do
+with a least-squares fit. A lone centre tap, like the reset value, can leave
+the leading target coefficient far from what the channel gives, and the sector
+then decodes with many wrong bits while the taps adapt.
+
 Output and sector results
 -------------------------
 

@@ -123,11 +123,6 @@ release.
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
   `throughput_snr28` has 11 bit errors on one track against a limit of 10.
-- A change of the timing recovery's nominal target between sectors makes
-  the design differ from the model, with 996 wrong bits on one track
-  (`settings_nominal`). Loading new equalizer taps and target values for a
-  sector gives 137 to 295 wrong bits per track in design and model alike
-  (`settings_eq`). Neither cause is located.
 - LLRs at the first position of a segment are weaker than elsewhere, which
   gives single wrong decisions in `back_to_back`, `wait_release`,
   `abort_after_three` and `stat_missing`. Design and model agree.
