@@ -95,7 +95,7 @@ named in `syn/README.rst`.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 17,653 checks, row 2,092, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 53 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 46 of 57 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 11 fail as listed known issues, one of them (`settings_nominal`) on the model match and the others on the bit-error or delivery check |
+| `make test-top` | 48 of 57 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 9 fail as listed known issues, on the bit-error or delivery check |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,827 clocks (1.51 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
