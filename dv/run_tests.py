@@ -204,6 +204,8 @@ def main():
     parser.add_argument("--suite", choices=("default", "throughput", "long", "all"), default="default")
     parser.add_argument("--verilator", action="store_true", help="run under Verilator instead of the simulator")
     parser.add_argument("--only", action="append", default=[], help="run only the named tests")
+    parser.add_argument("--case", action="append", default=[], metavar="FILE",
+                        help="run a case file outside the suites, on the seed that it gives")
     parser.add_argument("--boundary", action="store_true",
                         help="also compare the row and column outputs inside the design with the model")
     parser.add_argument("--tb-list", help="file list of the testbench and design, relative to the top")
@@ -228,6 +230,14 @@ def main():
         return 1
     if args.only:
         suite = [entry for entry in suite if entry["name"] in args.only]
+    if args.case:
+        # Run drawn cases on their own, for example those of dv/tests/make_random.py
+        suite = []
+        for path in args.case:
+            with open(path) as handle:
+                seed = int((yaml.safe_load(handle) or {}).get("seed", 1))
+            name = os.path.splitext(os.path.basename(path))[0]
+            suite.append(test(name, os.path.abspath(path), seed=seed))
     if args.build:
         overrides = {key: int(value) for key, _, value in (item.partition("=") for item in args.build)}
         suite = [dict(entry, build=dict(entry["build"], **overrides)) for entry in suite]
