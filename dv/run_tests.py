@@ -86,6 +86,12 @@ DEFAULT_SUITE = [
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
     test("abort_after_three", "abort_after_three.yaml", seed=37),
     test("stat_missing", "stat_missing.yaml", seed=39),
+    test("random_01", "random_01.yaml", seed=101),
+    test("random_02", "random_02.yaml", seed=102),
+    test("random_03", "random_03.yaml", seed=103),
+    test("random_04", "random_04.yaml", seed=104),
+    test("random_05", "random_05.yaml", seed=105),
+    test("random_06", "random_06.yaml", seed=106),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
