@@ -92,6 +92,10 @@ DEFAULT_SUITE = [
     test("random_04", "random_04.yaml", seed=104),
     test("random_05", "random_05.yaml", seed=105),
     test("random_06", "random_06.yaml", seed=106),
+    test("random_07", "random_07.yaml", seed=107),
+    test("random_08", "random_08.yaml", seed=108),
+    test("random_09", "random_09.yaml", seed=109),
+    test("random_10", "random_10.yaml", seed=110),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
