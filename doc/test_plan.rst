@@ -108,6 +108,8 @@ Test                    Where                           What it drives
 ``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
                                                         90%, always, or stalled, latency per sector
 ``full_sector``         top, long suite                 one 36,864-bit sector, two passes
+``random_*``            top                             cases drawn from a seed by
+                                                        ``dv/tests/make_random.py`` (see below)
 ======================  ==============================  =============================================
 
 The lifecycle tests, from ``retry_verdicts`` on, script the decoder model's
@@ -126,6 +128,78 @@ Every top-level test also compares the hard decisions of each track's data
 messages with the written bits. It fails when a track's count exceeds the
 case's ``bit_errors`` limit (0 when the case gives none), and when a sector
 that the case means to deliver delivers no decisions.
+
+Random cases
+------------
+
+``dv/tests/make_random.py`` draws top-level cases from a seed and writes them
+as ``random_NN.yaml``, with seed ``100 + NN`` for case ``NN``. The ten cases
+``random_01`` to ``random_10`` are in the default suite. You draw further
+cases into a folder of your own and run them with the ``--case`` option of
+the runner, which takes the seed from the case file::
+
+   python3 dv/tests/make_random.py --first 11 --count 10 --out build/random
+   make test-top TOP_ARGS="--case build/random/random_11.yaml"
+
+Every draw stays inside the rules of the specification and the register map.
+
+==================  ==============================================================
+Item                Drawn values
+==================  ==============================================================
+Sectors             3 to 5, of 1,600 to 4,096 bits in steps of 32 (6,144 to
+                    12,288 under pressure), with a new length only where the
+                    sector is armed
+Arming              the first sector always, each later one with probability 0.6,
+                    otherwise the sector runs from the bank in force
+Detection           LLR scale 6 to 20, on-the-fly budget 0 to 4 or 9, retry on
+                    in three sectors of five, retry budget 0 to 11, round size
+                    0 to 4
+Canceller           taps loaded in every armed sector (centre 6 to 16, sides 0
+                    to 4), shift 6 to 10, frozen in a quarter of the tracks
+Equalizer           tap and target shifts of 7 to 9 in three armed sectors of ten
+Sync mark           one of 0x069D, 0x0B3D and 0x1E2D, and at 30 dB and above at
+                    most one sector with an unmatched mark (threshold 0)
+Channel             SNR 26 to 32 dB, rate 0.5 to 0.94 with an offset within
+                    0.25%, any write phase, reader skews spread over 0 to 64 bits
+Formatter           preamble 208 to 320 bits, postamble 80 to 128 bits, gate
+                    lead 0 to 48 clocks
+Gate                after every sector but the last the gate stays high, falls
+                    between sectors, falls 16 to 64 bits after the last data bit,
+                    or aborts the sector in mid-data or before its mark
+Sink                ready 40% to 100%, and in half of the relaxed cases a stall
+                    of 50 to 1,200 clocks that repeats every 850 to 5,200 clocks
+Decoder             gaps in 0% to 40% of the verdict beats, and in a retry
+                    sector failing rounds among 0 to 2 on some or all tracks at
+                    confidence 6 to 31, with every 7th, 9th or 13th value wrong
+                    in one sector of five
+==================  ==============================================================
+
+A case follows one of two profiles. A relaxed case stretches the gap before a
+sector until the sector two places earlier has left its slot, retry rounds
+included, estimated from the pass length, the sink's ready rate and stalls and
+the verdict length with a margin of 30%. No slot is then cut, released from
+``WAIT`` or overrun, and the interrupts are raised and cleared as in the
+lifecycle tests. A pressure case has retry off, on-the-fly budgets of 3 to 12,
+a rate of 0.88 to 0.94, the sink ready 95% or more and one sector length for
+all of its sectors. Its sectors are spaced so that a sector period covers one
+pass and one message plus 80 clocks, so that a slot that is cut is free again
+before the sector after next fills. The generator draws the length from 6,144
+to 12,288 bits until a round of two passes outlasts the time from its sector's
+last bit to the fill two sectors later. At other lengths a cut needs a round
+of three or more passes, because the pass engine keeps up with the sectors at
+two. The messages of a pressure case may carry any cut, as in
+``pressure_cut``, and its interrupts are not checked.
+
+Each case has the ``lifecycle`` key, so every message, statistics record and
+counter is matched with the model. The bit-error limit follows from the SNR. It
+is 0 at 30 dB and above. Below 30 dB it is one error per 4,096 decided bits of
+a track, counting each sector's round 0 and every retry round that its
+verdicts can cause, and at least 2. Every sector that is neither aborted nor
+given an unmatched mark must deliver decisions.
+
+The random cases run in the default build only. They draw no reset, overrun,
+asperity, rate change between sectors or new front-end, timing or equalizer
+tap values.
 
 Features
 --------
