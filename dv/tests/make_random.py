@@ -23,6 +23,8 @@ GATE_TAIL = 16
 PATTERNS = (0x069D, 0x0B3D, 0x1E2D)
 FAIL_PATTERN = 0xF962
 CONFIDENCE_MAX = 31
+WRONG_CONFIDENCE_MAX = 6
+WRONG_SCALE_MIN = 8
 
 # Margins of the slot schedule, in clocks
 PASS_EXTRA = 200
@@ -243,9 +245,14 @@ def draw_case(seed):
                 verdict = dict(fail=fail)
                 if tracks != [0, 1, 2]:
                     verdict["tracks"] = tracks
-                verdict["confidence"] = confidence
                 if draw.chance(0.2):
-                    verdict["wrong_every"] = draw.pick([7, 9, 13])
+                    wrong_every = draw.pick([7, 9, 13])
+
+                    # Keep wrong decoder values weaker than the channel, which they outvote otherwise
+                    if entry["det"]["llr_scale"] >= WRONG_SCALE_MIN:
+                        confidence = min(confidence, WRONG_CONFIDENCE_MAX)
+                        verdict["wrong_every"] = wrong_every
+                verdict["confidence"] = confidence
                 entry["verdict"] = verdict
         entries.append(entry)
     if has_sync_fail:
