@@ -170,8 +170,9 @@ Sink                ready 40% to 100%, and in half of the relaxed cases a stall
                     of 50 to 1,200 clocks that repeats every 850 to 5,200 clocks
 Decoder             gaps in 0% to 40% of the verdict beats, and in a retry
                     sector failing rounds among 0 to 2 on some or all tracks at
-                    confidence 6 to 31, with every 7th, 9th or 13th value wrong
-                    in one sector of five
+                    confidence 6 to 31, or in one sector of five at confidence
+                    6 with every 7th, 9th or 13th value wrong where the LLR
+                    scale is 8 or more
 ==================  ==============================================================
 
 A case follows one of two profiles. A relaxed case stretches the gap before a
@@ -194,7 +195,10 @@ Each case has the ``lifecycle`` key, so every message, statistics record and
 counter is matched with the model. The bit-error limit follows from the SNR. It
 is 0 at 30 dB and above. Below 30 dB it is one error per 4,096 decided bits of
 a track, counting each sector's round 0 and every retry round that its
-verdicts can cause, and at least 2. Every sector that is neither aborted nor
+verdicts can cause, and at least 2. Wrong decoder values are kept at a low
+confidence, because a retry round of one pass follows strong wrong values
+against a weak channel, and the decisions they turn would count against a
+limit meant for the channel. Every sector that is neither aborted nor
 given an unmatched mark must deliver decisions.
 
 The random cases run in the default build only. They draw no reset, overrun,
