@@ -96,6 +96,7 @@ DEFAULT_SUITE = [
     test("random_08", "random_08.yaml", seed=108),
     test("random_09", "random_09.yaml", seed=109),
     test("random_10", "random_10.yaml", seed=110),
+    test("random_41", "random_41.yaml", seed=141),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
