@@ -133,8 +133,8 @@ Random cases
 ------------
 
 ``dv/tests/make_random.py`` draws top-level cases from a seed and writes them
-as ``random_NN.yaml``, with seed ``100 + NN`` for case ``NN``. The ten cases
-``random_01`` to ``random_10`` are in the default suite. You draw further
+as ``random_NN.yaml``, with seed ``100 + NN`` for case ``NN``. The cases
+``random_01`` to ``random_10`` and ``random_41`` are in the default suite. You draw further
 cases into a folder of your own and run them with the ``--case`` option of
 the runner, which takes the seed from the case file::
 
