@@ -134,9 +134,9 @@ Random cases
 
 ``dv/tests/make_random.py`` draws top-level cases from a seed and writes them
 as ``random_NN.yaml``, with seed ``100 + NN`` for case ``NN``. The cases
-``random_01`` to ``random_10`` and ``random_41`` are in the default suite. You draw further
-cases into a folder of your own and run them with the ``--case`` option of
-the runner, which takes the seed from the case file::
+``random_01`` to ``random_10`` and ``random_41`` are in the default suite. You
+draw further cases into a folder of your own and run them with the ``--case``
+option of the runner, which takes the seed from the case file::
 
    python3 dv/tests/make_random.py --first 11 --count 10 --out build/random
    make test-top TOP_ARGS="--case build/random/random_11.yaml"
@@ -178,14 +178,14 @@ Decoder             gaps in 0% to 40% of the verdict beats, and in a retry
 A case follows one of two profiles. A relaxed case stretches the gap before a
 sector until the sector two places earlier has left its slot, retry rounds
 included, estimated from the pass length, the sink's ready rate and stalls and
-the verdict length with a margin of 30%. No slot is then cut, released from
-``WAIT`` or overrun, and the interrupts are raised and cleared as in the
+the verdict length with a margin of 30%, so that no slot is cut, released from
+``WAIT`` or overrun. Its interrupts are raised and cleared as in the
 lifecycle tests. A pressure case has retry off, on-the-fly budgets of 3 to 12,
 a rate of 0.88 to 0.94, the sink ready 95% or more and one sector length for
 all of its sectors. Its sectors are spaced so that a sector period covers one
 pass and one message plus 80 clocks, so that a slot that is cut is free again
 before the sector after next fills. The generator draws the length from 6,144
-to 12,288 bits until a round of two passes outlasts the time from its sector's
+to 12,288 bits, up to 40 times, until a round of two passes outlasts the time from its sector's
 last bit to the fill two sectors later. At other lengths a cut needs a round
 of three or more passes, because the pass engine keeps up with the sectors at
 two. The messages of a pressure case may carry any cut, as in
