@@ -95,7 +95,7 @@ named in `syn/README.rst`.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 17,653 checks, row 2,092, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 53 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 46 of 57 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 11 fail as listed known issues, one of them (`settings_nominal`) on the model match and the others on the bit-error or delivery check |
+| `make test-top` | 55 of 68 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 13 fail as listed known issues, one of them (`settings_nominal`) on the model match and the others on the bit-error or delivery check; the 68 include eleven drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,827 clocks (1.51 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
@@ -112,6 +112,12 @@ The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
 release.
 
+- Sync and deskew. A reader that trails the earliest one by exactly 64 bits,
+  which the formatter rules allow, can find no mark within the 64-position
+  limit, because a mark position can come out one bit off. It is then declared
+  missing and placed one bit early from its stored skew, or 64 bits off in the
+  first sector after reset, and its track decodes as noise (`random_09`,
+  `random_41`).
 - Timing recovery. Acquisition within 100 bit times is missed in 11 of 64 unit
   runs. A reader whose signal carries two tracks loses timing lock in data
   (`readers_4`, `tracks_2`), and with two readers over tracks 0 and 2 no
