@@ -86,6 +86,17 @@ DEFAULT_SUITE = [
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
     test("abort_after_three", "abort_after_three.yaml", seed=37),
     test("stat_missing", "stat_missing.yaml", seed=39),
+    test("random_01", "random_01.yaml", seed=101),
+    test("random_02", "random_02.yaml", seed=102),
+    test("random_03", "random_03.yaml", seed=103),
+    test("random_04", "random_04.yaml", seed=104),
+    test("random_05", "random_05.yaml", seed=105),
+    test("random_06", "random_06.yaml", seed=106),
+    test("random_07", "random_07.yaml", seed=107),
+    test("random_08", "random_08.yaml", seed=108),
+    test("random_09", "random_09.yaml", seed=109),
+    test("random_10", "random_10.yaml", seed=110),
+    test("random_41", "random_41.yaml", seed=141),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
@@ -204,6 +215,8 @@ def main():
     parser.add_argument("--suite", choices=("default", "throughput", "long", "all"), default="default")
     parser.add_argument("--verilator", action="store_true", help="run under Verilator instead of the simulator")
     parser.add_argument("--only", action="append", default=[], help="run only the named tests")
+    parser.add_argument("--case", action="append", default=[], metavar="FILE",
+                        help="run a case file outside the suites, on the seed that it gives")
     parser.add_argument("--boundary", action="store_true",
                         help="also compare the row and column outputs inside the design with the model")
     parser.add_argument("--tb-list", help="file list of the testbench and design, relative to the top")
@@ -228,6 +241,14 @@ def main():
         return 1
     if args.only:
         suite = [entry for entry in suite if entry["name"] in args.only]
+    if args.case:
+        # Run drawn cases on their own, for example those of dv/tests/make_random.py
+        suite = []
+        for path in args.case:
+            with open(path) as handle:
+                seed = int((yaml.safe_load(handle) or {}).get("seed", 1))
+            name = os.path.splitext(os.path.basename(path))[0]
+            suite.append(test(name, os.path.abspath(path), seed=seed))
     if args.build:
         overrides = {key: int(value) for key, _, value in (item.partition("=") for item in args.build)}
         suite = [dict(entry, build=dict(entry["build"], **overrides)) for entry in suite]
