@@ -66,8 +66,13 @@ Resolution
 
 Let ``m_min`` be the smallest mark position among the readers that have a mark,
 and ``e`` the lowest-numbered reader with that position. The limit is
-``L = min(window, m_min + 64)``, or ``L = window`` while no reader has a mark.
+``L = min(window, m_min + 65)``, or ``L = window`` while no reader has a mark.
 Reader ``r`` is found when its mark satisfies ``m_r <= L``.
+
+The readers lie at most 64 bits apart, but a measured mark position can be one
+bit off (see the preamble phase below). The limit and the clamp of a predicted
+start therefore allow 65 bits, so that a reader 64 bits behind the earliest is
+still found.
 
 The resolution condition holds once every reader has seen the start marker and
 either has a mark or has written ``L`` or more bits. The sector is then
@@ -76,7 +81,7 @@ resolved as follows.
 * If no reader has a mark, the sector fails sync.
 * Otherwise each found reader starts at ``m_r``. A reader that is not found is
   missing. Its start is first predicted as
-  ``p_r = m_min + clamp(S_r - S_e, -64, 64)``, where ``S`` are the stored
+  ``p_r = m_min + clamp(S_r - S_e, -65, 65)``, where ``S`` are the stored
   skews, then corrected to the preamble phase as described below, and finally
   clamped to ``m_r = clamp(p_r + d_r, 8, L)``.
 
@@ -99,7 +104,7 @@ derived start for missing readers. At resolution the stored skew ``S_r`` of
 every found reader is set to ``skew_r``. Stored skews of missing readers keep
 their value. Reset sets every stored skew to zero.
 
-Note that a reader whose mark lies more than 64 bits after ``m_min`` is
+Note that a reader whose mark lies more than 65 bits after ``m_min`` is
 missing even though it found a mark, and that its stored skew then keeps its
 old value.
 
@@ -137,9 +142,14 @@ quiet gap of at least 16 clocks between sectors.
 Ring
 ----
 
-Each reader's ring holds 160 bit times (``RING_BITS``). This covers the case
-where a missing reader leads the earliest mark by 64 bits and the search runs
-64 bits past that mark. A reader's bit is written into the ring when its
+Each reader's ring holds 160 bit times (``RING_BITS``). The worst case is a
+missing reader placed 66 bits before ``m_min`` (the clamp plus one bit of
+phase correction) while the search runs 65 bits past ``m_min``. That reader's
+ring then holds the 8 bits before its start, the 131 bits up to ``L`` and up
+to 19 bits written from the clock before the resolution condition holds to the
+first pop, 158 bits in all at four bits per clock. The remaining 2 bits cover
+the difference in bit count between readers, which is at most one bit at equal
+bit rates. A reader's bit is written into the ring when its
 current sector is past the open region and still needs the bit (position below
 ``m_r + N + 8``, or any position before resolution). Other bits are dropped.
 
