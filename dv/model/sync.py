@@ -2,7 +2,8 @@
 
 SYNC_W = 16
 SKEW_W = 8
-SKEW_LIMIT = 64
+# Readers lie up to 64 bits apart, and a measured mark can be one bit off
+SKEW_LIMIT = 64 + 1
 RING_BITS = 160
 LEAD = 8
 QUIET = 18
