@@ -31,7 +31,9 @@ module sol_sync #(
   localparam int unsigned APOS_W = 12;
   localparam int unsigned OWED_W = POS_W + 1;
   localparam int unsigned CALC_W = OWED_W + 1;
-  localparam int unsigned SKEW_LIMIT = 64;
+  // Allow one bit beyond the 64-bit reader spread, because a measured mark can be one bit off
+  // with the sampling phase before timing is acquired.
+  localparam int unsigned SKEW_LIMIT = 65;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
   localparam int unsigned PHASE_BITS = 8;

@@ -10,7 +10,8 @@ module sol_sync_tb;
   localparam int LEAD_IN = 300;
   localparam int PRE_BITS = 8;
   localparam int POST_BITS = 8;
-  localparam int SKEW_LIMIT = 64;
+  localparam int SKEW_SPREAD = 64;
+  localparam int SKEW_LIMIT = SKEW_SPREAD + 1;
   localparam int ERASED = 420;
   localparam int DRIFT = 6;
   localparam int CLOCK_LIMIT = 400000;
@@ -569,13 +570,23 @@ module sol_sync_tb;
     spec = plain(0);
     specs.push_back(spec);  // no skew
     spec = plain(0);
-    spec.skew[1] = SKEW_LIMIT;
+    spec.skew[1] = SKEW_SPREAD;
     if (READERS > 2) spec.skew[2] = 32;
     specs.push_back(spec);  // +64
     spec = plain(1);
-    spec.skew[0] = SKEW_LIMIT;
+    spec.skew[0] = SKEW_SPREAD;
     if (READERS > 2) spec.skew[2] = 20;
     specs.push_back(spec);  // -64
+    spec = plain(0);
+    spec.skew[1] = SKEW_LIMIT;
+    specs.push_back(spec);  // +65, a 64-bit spread measured one bit long
+    spec = plain(1);
+    spec.skew[0] = SKEW_LIMIT;
+    if (READERS > 2) spec.skew[2] = 1;
+    specs.push_back(spec);  // -65
+    spec = plain(0);
+    spec.skew[1] = SKEW_LIMIT + 1;
+    specs.push_back(spec);  // +66, past the limit
     spec = plain(0);
     for (int r = 0; r < READERS; r++) spec.skew[r] = (r == 0) ? 0 : 40 - 20 * (r % 2);
     specs.push_back(spec);  // measure skews
@@ -585,7 +596,7 @@ module sol_sync_tb;
     for (int r = 1; r < READERS; r++) spec.skew[r] = SKEW_LIMIT;
     specs.push_back(spec);  // measure the leading reader
     spec.errors[0] = 16;
-    specs.push_back(spec);  // leading reader misses its mark
+    specs.push_back(spec);  // leading reader misses its mark at the limit
     spec = plain(1);
     for (int r = 0; r < READERS; r++) spec.errors[r] = 16;
     specs.push_back(spec);  // no mark anywhere
