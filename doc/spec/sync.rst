@@ -142,22 +142,24 @@ quiet gap of at least 16 clocks between sectors.
 Ring
 ----
 
-Each reader's ring holds 160 bit times (``RING_BITS``). The worst case is a
-missing reader placed 66 bits before ``m_min`` (the clamp plus one bit of
-phase correction) while the search runs 65 bits past ``m_min``. That reader's
-ring then holds the 8 bits before its start, the 131 bits up to ``L`` and up
-to 19 bits written from the clock before the resolution condition holds to the
-first pop, 158 bits in all at four bits per clock. The remaining 2 bits cover
-the difference in bit count between readers, which is at most one bit at equal
-bit rates. A reader's bit is written into the ring when its
-current sector is past the open region and still needs the bit (position below
-``m_r + N + 8``, or any position before resolution). Other bits are dropped.
+Each reader's ring holds 160 bit times (``RING_BITS``). A reader's bit is
+written into the ring when its current sector is past the open region and
+still needs the bit (position below ``m_r + N + 8``, or any position before
+resolution). Other bits are dropped.
 
 Before resolution a ring keeps the most recent 160 bits. After resolution,
 while the sector waits for delivery, a start position that falls more than 160
 bits behind a reader's write position aborts the sector. During delivery, a
 bit that would overwrite a bit that has not been popped aborts the sector.
 Neither case happens when the skews stay within 64 bits.
+
+The worst case is a missing reader placed 66 bits before ``m_min`` (the clamp
+plus one bit of phase correction) while the search runs 65 bits past
+``m_min``. That reader's ring then holds the 8 bits before its start, the 131
+bits from its start up to ``L`` and up to 19 bits past ``L`` that arrive before
+the first pop, 158 bits in all at four bits per clock. The remaining 2 bits
+cover the difference in bit count between readers, which is at most one bit
+when they run at the same bit rate.
 
 Gate fall and new start markers
 -------------------------------
