@@ -86,6 +86,7 @@ DEFAULT_SUITE = [
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
     test("abort_after_three", "abort_after_three.yaml", seed=37),
     test("stat_missing", "stat_missing.yaml", seed=39),
+    test("skew_limit_slack", "skew_limit_slack.yaml", seed=109),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
