@@ -35,8 +35,9 @@ First review
        no start position, so the deskew rings overflow.
      - high
      - Rings are written from the opening of the search. A reader without a
-       mark 64 bits after the earliest is read from the earliest mark plus its
-       last skew. Stored skews reset to zero.
+       mark 65 bits after the earliest (the 64-bit spread plus one bit of
+       measurement error) is read from the earliest mark plus its last skew.
+       Stored skews reset to zero.
      - ``unit-sync``, and at the top level ``ta_sync_reset`` (after reset), ``ta_sync_skew`` (after a measured sector) and ``ta_sync_lead``.
    * - 3
      - Sending strictly in tag order deadlocks with retry rounds, and verdicts
@@ -141,8 +142,9 @@ Second review
      - A leading reader that misses its mark is read from a ring position that
        was already overwritten.
      - medium
-     - Each deskew ring holds 128 bit times plus slack, and the skew limit
-       stays at 64 bits.
+     - Each deskew ring holds 160 bit times. That covers a missing reader
+       placed 66 bits before the earliest mark while the search runs 65 bits
+       past it.
      - ``unit-sync`` (a leading reader that misses its mark).
 
 Third review

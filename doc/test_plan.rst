@@ -25,8 +25,9 @@ You run the unit testbenches with ``make test-units`` (or ``make unit-NAME`` and
 ======================  ==============================  =============================================
 Test                    Where                           What it drives
 ======================  ==============================  =============================================
-``unit sync``           ``dv/unit/sync``                mark errors at every lane offset, skews,
-                                                        missing readers, sync failures, resets
+``unit sync``           ``dv/unit/sync``                mark errors at every lane offset, skews up
+                                                        to 66 bits, missing readers, sync
+                                                        failures, resets
 ``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
                                                         at both rate ends, offsets and 16 phases
 ``unit row``            ``dv/unit/row``                 row lanes against the model's vectors, six
@@ -95,6 +96,8 @@ Test                    Where                           What it drives
                                                         sector that measured the skew
 ``ta_sync_lead``        top                             the leading reader misses its mark at the
                                                         64-bit skew limit
+``skew_limit_slack``    top                             reader 0 trails by 64 bits at rate 0.83,
+                                                        and the first sector measures 65
 ``asperity_hangover``   top                             200-bit asperity with a hangover that covers
                                                         its tail
 ``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
@@ -174,7 +177,8 @@ Corner cases and targets
 ============================================  =====================================  ============  ==========
 Case                                          Test                                   Cover point   Status
 ============================================  =====================================  ============  ==========
-Skew at the deskew limit                      ``skew_limit``, ``ta_sync_lead``       COVER_S5      covered
+Skew at the deskew limit                      ``skew_limit``, ``ta_sync_lead``,      COVER_S5      covered
+                                              ``skew_limit_slack``
 Thermal asperity of 200 bits in mid-sector    ``asperity``, ``asperity_hangover``    COVER_TA      covered
 Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``, ``acq_*``  COVER_RATE    covered
 Periodic or all-ones data, LMS frozen         ``freeze_periodic``                    COVER_FREEZE  covered
