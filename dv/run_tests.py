@@ -86,6 +86,7 @@ DEFAULT_SUITE = [
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
     test("abort_after_three", "abort_after_three.yaml", seed=37),
     test("stat_missing", "stat_missing.yaml", seed=39),
+    test("skew_limit_slack", "skew_limit_slack.yaml", seed=109),
     test("random_01", "random_01.yaml", seed=101),
     test("random_02", "random_02.yaml", seed=102),
     test("random_03", "random_03.yaml", seed=103),
