@@ -185,6 +185,12 @@ sector buffer supplies values that the neighbour lanes have not yet replaced
 (the head) or that it fetched at pass start (the tail). The decoder plane reads
 as zero while its valid bit is clear.
 
+The column stage needs the decisions before each segment position to remove
+the downtrack ISI, and in a first pass the head's previous-pass values are
+zero. The row lanes therefore also return ``Le_row`` for the head, and the
+column stage takes the head's LLRs from this pass's row output, as it does for
+the segment. Only the tail is taken from the previous pass.
+
 The lane pipeline has fixed delays, given in ``rtl/sol_pkg.sv``.
 
 ==============  =======  ======================================================

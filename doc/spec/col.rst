@@ -43,8 +43,8 @@ Alignment
 The row output of a lane entry arrives ``ITI_LAT + ROW_LAT`` (136) clocks after
 the entry was on the row port, and the late copy arrives after ``LATE_DELAY``
 (138) clocks. The unit therefore takes ``Le_row`` of an entry from ``row_out``
-two clocks before the entry's ``rd_late``. It reads ``row_out`` only for
-segment entries, and ``row_out.valid`` must be set for every segment entry that
+two clocks before the entry's ``rd_late``. It reads ``row_out`` only for head
+and segment entries, and ``row_out.valid`` must be set for every such entry that
 is not void.
 
 The stage works on segment entries that are not void. The write-back of such an
@@ -64,15 +64,16 @@ stream position ``q`` of a lane of track ``t`` depends on the entry.
 Entry at ``q``                                     ``lam``
 =================================================  =============================================
 ``valid`` clear, or ``void_pos`` set               soft symbol 0
-head or tail entry                                 ``sat(l_out + le_dec, APRI_W)``
-segment entry                                      ``sat(le_row + le_col + le_dec, APRI_W)``
+head or segment entry                              ``sat(le_row + le_col + le_dec, APRI_W)``
+tail entry                                         ``sat(l_out + le_dec, APRI_W)``
 =================================================  =============================================
 
 ``l_out``, ``le_col`` and ``le_dec`` are the entry's ``rd_late`` fields, which
 hold the previous pass's values, and ``le_row`` is the current pass's row
-output for ``q``. Inside the segment the stage therefore uses the row
-detector's a-posteriori LLR of this pass, and outside it the previous pass's
-output. In a sector's first pass the values outside the segment are zero.
+output for ``q``. Up to the end of the segment the stage therefore uses the row
+detector's a-posteriori LLR of this pass, and in the tail the previous pass's
+output, which is zero in a sector's first pass. The tail enters only through
+the neighbours' taps ``k`` = 3 and 4 at the last two segment positions.
 
 Observation
 -----------

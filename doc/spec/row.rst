@@ -8,7 +8,7 @@ Its forward recursion runs across the whole segment, and its backward
 recursion runs per 32-entry sub-block, started by a separate 32-entry warm-up
 recursion over the following sub-block. The lane takes the canceller's sample
 and the a-priori LLR of each position and returns the extrinsic LLR
-``Le_row`` of every position of its segment at a fixed latency.
+``Le_row`` of every position of its head and segment at a fixed latency.
 
 Ports
 -----
@@ -30,9 +30,9 @@ The module takes ``parameter sol_pkg::sol_cfg_t CFG`` and the type parameters
 The fields of ``in`` are used as follows: ``valid``, ``head``, ``tail``,
 ``void_pos``, ``z`` (signed, ``EQ_W`` bits), ``erase`` and ``apriori``
 (signed, ``APRI_W`` bits, ``Le_col + Le_dec`` already saturated). On ``out``,
-``valid`` is set for every segment entry that is not void, and ``le_row`` is
-then a signed ``LLR_W``-bit value. For every other entry ``valid`` and
-``le_row`` are 0.
+``valid`` is set for every head or segment entry that is not void, and
+``le_row`` is then a signed ``LLR_W``-bit value. For every other entry
+``valid`` and ``le_row`` are 0.
 
 Timing
 ------
@@ -58,7 +58,7 @@ change them for the next pass as soon as its first head entry has been taken.
 
 If entry ``j`` of a lane is on ``in`` in clock ``c``, its output is on ``out``
 in clock ``c + ROW_LAT`` (132). Outputs therefore leave in stream order, and
-the entries that are not in the segment leave as clocks with ``valid`` low.
+the tail entries leave as clocks with ``valid`` low.
 While ``rst_n`` is low, ``out`` is 0. The entries of a pass that is in flight
 when the reset is asserted are lost, and their outputs never appear.
 
@@ -136,7 +136,7 @@ bits ``ISI_MEM-1:0`` of the sync pattern.
 Backward recursion
 ------------------
 
-The backward metrics of segment sub-block ``k`` (``k = 1 .. S``) start from a
+The backward metrics of sub-block ``k`` (``k = 0 .. S``) start from a
 warm-up over sub-block ``k + 1``:
 
 * ``W_{32k+63}(s) = 0`` for every state,
@@ -153,7 +153,7 @@ because void entries add nothing.
 Output
 ------
 
-For every segment entry ``j`` that is not void,
+For every head or segment entry ``j`` that is not void,
 
 ``L_app = min over b = 0 branches - min over b = 1 branches``
 
@@ -241,9 +241,9 @@ combine    ``c0 + 98`` to ``c0 + 129``  three stages to ``out``
 
 The warm-up over sub-block ``k`` serves the backward recursion of sub-block
 ``k - 1``. The recursions run over every sub-block of a pass, and only the
-outputs of segment entries are kept. Control state (phase counters, window
-counters, the setup counter, settings bank selection, the flags of every line
-entry and the valid pipeline) is reset. The samples in the line, the settings
+outputs of head and segment entries are kept. Control state (phase counters,
+window counters, the setup counter, settings bank selection, the flags of every
+line entry and the valid pipeline) is reset. The samples in the line, the settings
 banks, the metrics and the RAM contents are not, and none of them is used
 before a pass has written it.
 
