@@ -190,7 +190,7 @@ def branch_metrics(cfg, z, erase, apriori, void, target, llr_scale):
 
 
 def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
-    """Max-log-MAP over every lane stream, returns Le_row [TRACKS][WINDOWS][E] (zero outside segments)."""
+    """Max-log-MAP over every lane stream, returns Le_row [TRACKS][WINDOWS][E] (zero in the tails)."""
     mem = cfg["ISI_MEM"]
     llr_w = cfg["LLR_W"]
     states = 1 << mem
@@ -220,10 +220,10 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
             a_prev[:, 0] = start
         fwd[:, :, j] = a_prev
 
-    # Warm-up and backward recursions for every segment sub-block at once
+    # Warm-up and backward recursions for the head and every segment sub-block at once
     bwd = np.zeros((tracks, windows, entries, states), dtype=np.int64)
-    blocks = np.arange(1, seg + 1)
-    w_metric = np.zeros((tracks, windows, seg, states), dtype=np.int64)
+    blocks = np.arange(0, seg + 1)
+    w_metric = np.zeros((tracks, windows, seg + 1, states), dtype=np.int64)
     for i in range(2 * SUB_BLOCK):
         j = SUB_BLOCK * blocks + 2 * SUB_BLOCK - 1 - i
         if i >= SUB_BLOCK:
@@ -238,9 +238,9 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
     zero_min = total[..., bit == 0].min(axis=-1)
     one_min = total[..., bit == 1].min(axis=-1)
     le_row = satl(zero_min - one_min - apriori, llr_w)
-    in_segment = np.zeros(entries, dtype=bool)
-    in_segment[HEAD:HEAD + SUB_BLOCK * seg] = True
-    keep = in_segment[None, None, :] & ~void[None]
+    given = np.zeros(entries, dtype=bool)
+    given[:HEAD + SUB_BLOCK * seg] = True
+    keep = given[None, None, :] & ~void[None]
     return np.where(keep, le_row, 0), fwd, bwd
 
 
@@ -261,10 +261,12 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
         changed = work & ((l_out > 0) != (l_out_prev > 0))
         return le_col, l_out, changed
 
-    # Soft symbols of the current pass inside the segment and the previous pass outside it
+    # Soft symbols of the current pass up to the segment end and of the previous pass in the tail
+    current = np.zeros(entries, dtype=bool)
+    current[:HEAD + SUB_BLOCK * seg] = True
     lam_in = sat(le_row + le_col_prev + le_dec, aw)
     lam_out = sat(l_out_prev + le_dec, aw)
-    lam = np.where(in_segment[None, None, :], lam_in, lam_out)
+    lam = np.where(current[None, None, :], lam_in, lam_out)
     soft = np.where(void[None], 0, soft_symbol(lam, llr_w))
 
     # Observation per track
@@ -349,6 +351,8 @@ def run_pass(cfg, sector, prev, first_pass, taps):
         plane = np.zeros((cfg["TRACKS"], n), dtype=np.int64)
         plane[:, pos[seg_mask]] = lanes[:, seg_mask]
         result[name] = plane
+    result["le_row_lanes"] = np.where((part < 2) & ~void, le_row, 0)
+    result["row_given"] = (part < 2) & ~void
     result["le_dec"] = prev["le_dec"] if prev is not None else np.zeros((cfg["TRACKS"], n), dtype=np.int64)
     result["changed"] = bool(changed.any())
     result["changed_count"] = int(changed.sum())

@@ -126,10 +126,10 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
         a_prev -= a_prev.min(axis=-1, keepdims=True)
         fwd[:, :, j] = a_prev
 
-    # Run the warm-up and backward recursions of every sub-block
+    # Run the warm-up and backward recursions of the head and every segment sub-block
     bwd = np.zeros((tracks, windows, entries, states))
-    blocks = np.arange(1, seg + 1)
-    w_metric = np.zeros((tracks, windows, seg, states))
+    blocks = np.arange(0, seg + 1)
+    w_metric = np.zeros((tracks, windows, seg + 1, states))
     for i in range(2 * SUB_BLOCK):
         j = SUB_BLOCK * blocks + 2 * SUB_BLOCK - 1 - i
         if i >= SUB_BLOCK:
@@ -140,9 +140,9 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
 
     total = fwd + bwd
     le_row = total[..., bit == 0].min(axis=-1) - total[..., bit == 1].min(axis=-1) - apriori
-    in_segment = np.zeros(entries, dtype=bool)
-    in_segment[HEAD:HEAD + SUB_BLOCK * seg] = True
-    keep = in_segment[None, None, :] & ~void[None]
+    given = np.zeros(entries, dtype=bool)
+    given[:HEAD + SUB_BLOCK * seg] = True
+    keep = given[None, None, :] & ~void[None]
     return np.where(keep, le_row, 0.0)
 
 
@@ -159,8 +159,10 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
         l_out = np.where(work, le_row, 0.0)
         return np.zeros_like(le_row), l_out, work & ((l_out > 0) != (l_out_prev > 0))
 
-    # Take soft symbols of the current pass inside the segment and the previous pass outside it
-    lam = np.where(in_segment[None, None, :], le_row + le_col_prev + le_dec, l_out_prev + le_dec)
+    # Take soft symbols of the current pass up to the segment end and of the previous pass in the tail
+    current = np.zeros(entries, dtype=bool)
+    current[:HEAD + SUB_BLOCK * seg] = True
+    lam = np.where(current[None, None, :], le_row + le_col_prev + le_dec, l_out_prev + le_dec)
     soft = np.where(void[None], 0.0, soft_symbol(lam, llr_w))
 
     # Form the observation of each track

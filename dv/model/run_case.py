@@ -268,8 +268,9 @@ def write_traces(cfg, outcomes, out_dir):
                                     | (int(row_in["apriori"][t, w, e]) & apri_mask))
                             in_file.write(f"{w} {word:x}\n")
                     for w in range(cfg["WINDOWS"]):
+                        for e in np.flatnonzero(result["row_given"][w]):
+                            row_file.write(f"{w} {int(result['le_row_lanes'][t, w, e]) & mask:x}\n")
                         for p in range(seg * w, min(seg * (w + 1), n)):
-                            row_file.write(f"{w} {int(result['le_row'][t, p]) & mask:x}\n")
                             wb = (int(result["le_col"][t, p]) & mask) << cfg["LLR_W"] | (int(result["l_out"][t, p]) & mask)
                             wb_file.write(f"{w} {wb:x}\n")
 

@@ -98,7 +98,7 @@ def plain_row(cfg, z, erase, apriori, void, target, scale, init_state):
             row = [0 if s == init_state else mem * bm_max for s in range(states)]
         fwd.append(row)
     out = [0] * entries
-    for k in range(1, seg + 1):
+    for k in range(0, seg + 1):
         w = [0] * states
         for j in range(32 * k + 63, 32 * k + 31, -1):
             w = [min(lam(j, p, b) + w[((p << 1) | b) % states] for b in (0, 1)) for p in range(states)]
@@ -178,7 +178,7 @@ def check_path_metric_spread(mem, llr_w):
     spread_fwd = (fwd - fwd[..., :1]).__abs__().max()
     assert spread_fwd <= (2 * mem - 1) * bm_max
     seg = detect.segment_size(cfg, n)
-    backward = bwd[:, :, 32:32 * (seg + 1)]
+    backward = bwd[:, :, :32 * (seg + 1)]
     assert (backward - backward[..., :1]).__abs__().max() <= mem * bm_max
 
 
@@ -191,7 +191,7 @@ def test_column_matches_plain_evaluation():
     shape = (3,) + pos.shape
     z = np.where(void, 0, rng.integers(-120, 120, size=shape))
     erase = (rng.random(shape) < 0.1) & ~void
-    le_row = np.where((part == 1) & ~void, rng.integers(-31, 32, size=shape), 0)
+    le_row = np.where((part < 2) & ~void, rng.integers(-31, 32, size=shape), 0)
     l_out_prev = np.where(void, 0, rng.integers(-31, 32, size=shape))
     le_col_prev = np.where(void, 0, rng.integers(-31, 32, size=shape))
     le_dec = np.where(void, 0, rng.integers(-31, 32, size=shape))
@@ -207,7 +207,7 @@ def test_column_matches_plain_evaluation():
     def soft(t, w, q):
         if void[w, q]:
             return 0
-        if part[w, q] == 1:
+        if part[w, q] < 2:
             lam = le_row[t, w, q] + le_col_prev[t, w, q] + le_dec[t, w, q]
         else:
             lam = l_out_prev[t, w, q] + le_dec[t, w, q]
