@@ -139,9 +139,9 @@ module sol_col_lane #(
     assign in_segment = rd_late[t].valid && !rd_late[t].head && !rd_late[t].tail;
     assign use_symbol = rd_late[t].valid && !rd_late[t].void_pos;
 
-    // Pick this pass's a-posteriori LLR inside the segment, the previous pass's outside
+    // Pick this pass's a-posteriori LLR up to the segment end, the previous pass's in the tail
     always_comb begin
-      if (in_segment) begin
+      if (!rd_late[t].tail) begin
         llr_wide = (APRI_W + 2)'(le_row_now) + (APRI_W + 2)'($signed(rd_late[t].le_col)) +
             (APRI_W + 2)'($signed(rd_late[t].le_dec));
       end else begin
@@ -394,9 +394,9 @@ module sol_col_lane #(
   for (genvar t = 0; t < TRACKS; t++) begin : g_check
     a_row_output_present :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rd_late[t].valid && !rd_late[t].head && !rd_late[t].tail && !rd_late[t].void_pos
+      rd_late[t].valid && !rd_late[t].tail && !rd_late[t].void_pos
       |-> row_valid_q[t][ROW_DELAY-1])
-    else $error("sol_col: track %0d has no row output for a segment entry", t);
+    else $error("sol_col: track %0d has no row output for a head or segment entry", t);
 
     a_tracks_lockstep :
     assert property (@(posedge clk) disable iff (!rst_n) write_q[t] == write_q[0])

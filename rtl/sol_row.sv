@@ -189,7 +189,7 @@ module sol_row #(
         .rst_n     (rst_n),
         .first_lane(w == 0),
         .valid     (in[0].valid),
-        .seg       (seg),
+        .keep      (in[0].valid && !in[0].tail),
         .pass_first(pass_start),
         .seg_first (seg_first),
         .par       (par_q),

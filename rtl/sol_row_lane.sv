@@ -25,7 +25,7 @@ module sol_row_lane #(
     input  logic                                                  rst_n,
     input  logic                                                  first_lane,
     input  logic                                                  valid,
-    input  logic                                                  seg,
+    input  logic                                                  keep,
     input  logic                                                  pass_first,
     input  logic                                                  seg_first,
     input  logic                                                  par,
@@ -66,7 +66,7 @@ module sol_row_lane #(
 
   typedef struct packed {
     logic               valid;
-    logic               seg;
+    logic               keep;
     logic               void_pos;
     logic               pass_first;
     logic               seg_first;
@@ -97,7 +97,7 @@ module sol_row_lane #(
 
   assign tag_in = '{
           valid: valid,
-          seg: seg,
+          keep: keep,
           void_pos: void_pos,
           pass_first: pass_first,
           seg_first: seg_first,
@@ -415,7 +415,7 @@ module sol_row_lane #(
 
   assign combine_backward = (fwd_tag_q[FORWARD_STAGES].phase == '0) ? back_q
       : bank_rdata[fwd_tag_q[FORWARD_STAGES].par];
-  assign combine_keep = fwd_tag_q[FORWARD_STAGES].valid && fwd_tag_q[FORWARD_STAGES].seg
+  assign combine_keep = fwd_tag_q[FORWARD_STAGES].valid && fwd_tag_q[FORWARD_STAGES].keep
       && !fwd_tag_q[FORWARD_STAGES].void_pos;
 
   sol_row_combine #(
