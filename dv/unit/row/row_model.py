@@ -83,9 +83,9 @@ def lane_llrs(entries, target, scale, init_state, isi_mem, llr_w, first_lane):
     def backward_step(beta, j):
         return [min(lam[j][p, b] + beta[nxt(p, b)] for b in range(2)) for p in range(states)]
 
-    # Backward per segment sub-block
+    # Backward per head and segment sub-block
     backward = {}
-    for k in range(1, segment_blocks + 1):
+    for k in range(0, segment_blocks + 1):
         beta = [0] * states
         for j in range(SUB_BLOCK * k + 2 * SUB_BLOCK - 1, SUB_BLOCK * k + SUB_BLOCK - 1, -1):
             beta = backward_step(beta, j)
@@ -94,9 +94,9 @@ def lane_llrs(entries, target, scale, init_state, isi_mem, llr_w, first_lane):
             beta = backward_step(beta, j)
             backward[j - 1] = list(beta)
 
-    # Branch-form LLR per segment entry
+    # Branch-form LLR per head and segment entry
     out = [None] * count
-    for j in range(SUB_BLOCK, SUB_BLOCK * (segment_blocks + 1)):
+    for j in range(SUB_BLOCK * (segment_blocks + 1)):
         if entries[j]["void"]:
             continue
         best = [None, None]
