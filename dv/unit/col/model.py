@@ -140,7 +140,7 @@ def col_symbol(dump, clock, track, lane):
     entry = dump.entry(clock, track, lane)
     if entry is None or entry["void"]:
         return 0
-    if entry["head"] or entry["tail"]:
+    if entry["tail"]:
         llr = entry["l_out"] + entry["le_dec"]
     else:
         llr = entry["le_row"] + entry["le_col"] + entry["le_dec"]

@@ -173,6 +173,10 @@ module sol_col_tb;
     return entry.valid && !entry.head && !entry.tail;
   endfunction
 
+  function automatic bit has_row_output(sol_lane_rd_t entry);
+    return entry.valid && !entry.tail && !entry.void_pos;
+  endfunction
+
   // Neighbour symbol seen by the canceller, zero outside the stream
   function automatic int iti_symbol(int clock, int first, int track, int lane);
     sol_lane_rd_t entry;
@@ -188,7 +192,7 @@ module sol_col_tb;
     sol_lane_rd_t entry = stim[clock][track][lane];
     longint llr;
     if (!entry.valid || entry.void_pos) return 0;
-    if (entry.head || entry.tail) llr = sx(entry.l_out, LLRW) + sx(entry.le_dec, LLRW);
+    if (entry.tail) llr = sx(entry.l_out, LLRW) + sx(entry.le_dec, LLRW);
     else
       llr = longint'(le_row_plane[clock][track][lane]) + sx(
           entry.le_col, LLRW
@@ -317,7 +321,7 @@ module sol_col_tb;
               entry.l_out  = random_llr();
               entry.le_dec = random_llr();
             end
-            if (!entry.head && !entry.tail) begin
+            if (!entry.tail) begin
               le_row_plane[first+j][t][w] = random_llr();
             end
           end
@@ -424,7 +428,7 @@ module sol_col_tb;
             entry.z = EQ_W'(bits[t][SECTOR_BITS+position]);
             if (!first_pass)
               entry.l_out = (bits[t][position] > 0) ? LLRW'(LLR_MAX) : LLRW'(-LLR_MAX);
-            if (!entry.head && !entry.tail) le_row_plane[first+j][t][w] = random_llr();
+            if (!entry.tail) le_row_plane[first+j][t][w] = random_llr();
           end
           stim[first+j][t][w] = entry;
         end
@@ -712,7 +716,7 @@ module sol_col_tb;
         row_out[t][w] = '0;
         if (cycle >= ROW_DELAY && cycle - ROW_DELAY < CLOCKS) begin
           entry = stim[cycle-ROW_DELAY][t][w];
-          if (is_segment(entry) && !entry.void_pos) begin
+          if (has_row_output(entry)) begin
             row_out[t][w].valid  = 1'b1;
             row_out[t][w].le_row = le_row_plane[cycle-ROW_DELAY][t][w];
           end
