@@ -93,7 +93,7 @@ named in `syn/README.rst`.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 17,653 checks, row 2,092, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
+| `make test-units` | sync 17,653 checks, row 3,212 (revision 991379a), itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 53 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
 | `make test-top` | 55 of 68 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 13 fail as listed known issues, one of them (`settings_nominal`) on the model match and the others on the bit-error or delivery check; the 68 include eleven drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,827 clocks (1.51 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
@@ -129,9 +129,10 @@ release.
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
   `throughput_snr28` has 11 bit errors on one track against a limit of 10.
-- LLRs at the first position of a segment are weaker than elsewhere, which
-  gives single wrong decisions in `back_to_back`, `wait_release`,
-  `abort_after_three` and `stat_missing`. Design and model agree.
+- In the sector whose reader 2 misses its sync mark, the asperity that wipes
+  the mark decays past the first data bits, and the reset hangover of 16
+  samples leaves that tail unflagged, which gives one wrong decision at the
+  sector's first bit (`stat_missing`). Design and model agree.
 - With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
   slowly leaves 21 wrong decisions outside the erased span (`asperity`).
 - The third review of the latest plan changes found seven open faults
