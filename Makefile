@@ -9,6 +9,9 @@ PYTHON ?= python3
 CFG ?=
 CFG_DEFINES = $(foreach kv,$(CFG),+define+SOL_$(kv))
 
+# Plusargs for one unit testbench run, for example UNIT_ARGS=+acq_limit=200
+UNIT_ARGS ?=
+
 # Builds that lint and elaborate: the default and every parameter value one at a time
 BUILDS := default READERS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
   WINDOWS=2 WINDOWS=3 WINDOWS=4 WINDOWS=5 WINDOWS=6 WINDOWS=7 LLR_W=5 LLR_W=7
@@ -79,7 +82,7 @@ accuracy:
 unit-%:
 	@mkdir -p $(BUILD)/unit-$*
 	@echo "unit $*: simulator"
-	$(SIM) $(SIM_FLAGS) $(CFG_DEFINES) -f dv/unit/$*/tb.f --top sol_$*_tb --seed $(SEED)
+	$(SIM) $(SIM_FLAGS) $(CFG_DEFINES) -f dv/unit/$*/tb.f --top sol_$*_tb --seed $(SEED) $(UNIT_ARGS)
 
 # Run one unit testbench under Verilator
 vunit-%:
@@ -87,7 +90,7 @@ vunit-%:
 	@echo "unit $*: Verilator"
 	verilator --binary -j 0 --timing --assert -Wno-fatal -Wno-lint -Wno-style $(CFG_DEFINES) \
 	  -f dv/unit/$*/tb.f --top-module sol_$*_tb -Mdir $(BUILD)/vunit-$* -o sim >/dev/null
-	$(BUILD)/vunit-$*/sim +verilator+seed+$(SEED)
+	$(BUILD)/vunit-$*/sim +verilator+seed+$(SEED) $(UNIT_ARGS)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants

@@ -51,6 +51,7 @@ module sol_itr_tb;
 
   int                                   passed;
   int                                   failed;
+  int unsigned                          acq_limit;
   int                                   cycle;
   bit                                   zero_input;
 
@@ -438,6 +439,10 @@ module sol_itr_tb;
 
     passed = 0;
     failed = 0;
+
+    // Take a looser acquisition bound where the mutant runs ask for one
+    if (!$value$plusargs("acq_limit=%d", acq_limit)) acq_limit = ACQ_LIMIT;
+    if (acq_limit != ACQ_LIMIT) $display("acquisition bound %0d bits", acq_limit);
     worst_acquired = 0;
     acquired_runs = 0;
     worst_rms = 0.0;
@@ -460,9 +465,9 @@ module sol_itr_tb;
           $display(
               "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions",
               ratios[r], offsets[o], p, acquired, rms, wrong);
-          check(acquired <= ACQ_LIMIT, $sformatf("acquisition took %0d bits", acquired));
+          check(acquired <= acq_limit, $sformatf("acquisition took %0d bits", acquired));
           check(rms < RMS_LIMIT, $sformatf("steady-state rms %0.4f bit", rms));
-          if (acquired <= ACQ_LIMIT) acquired_runs++;
+          if (acquired <= acq_limit) acquired_runs++;
           if (acquired > worst_acquired) worst_acquired = acquired;
           if (rms > worst_rms) worst_rms = rms;
         end
@@ -470,7 +475,7 @@ module sol_itr_tb;
     end
     $display(
         "%0d of 64 runs acquired within %0d bits, worst acquisition %0d bits, worst rms %0.4f bit",
-        acquired_runs, ACQ_LIMIT, worst_acquired, worst_rms);
+        acquired_runs, acq_limit, worst_acquired, worst_rms);
 
     // Restart acquisition in the clock in which window 1 of the first one completes
     // The NCO runs open loop until block J, so the same run meets window 1 at the same clock again.
