@@ -15,6 +15,7 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.txt"
 ENABLED = ROOT / "dv" / "mutants" / "enabled_units.txt"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
+PROOFS = (".eqy", ".sby")
 sys.path.insert(0, str(ROOT))
 
 from dv.model.known import known_issues  # noqa: E402
@@ -22,6 +23,8 @@ from dv.model.known import known_issues  # noqa: E402
 # Top-level tests that the mutants of units without a testbench of their own run against
 TOP_TESTS = ("single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "tracks_1", "two_pass_w8")
 RESULT = re.compile(r"^\d+ passed, \d+ failed", re.MULTILINE)
+REACH = 200
+TIMEOUT = 1800
 
 
 def read_rows():
@@ -36,33 +39,54 @@ def listed(path):
     return {l.split()[0] for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")}
 
 
-def apply(row, copy):
-    target = copy / row["file"]
-    text = target.read_text().splitlines(keepends=True)
+def pattern(old):
+    # Let whitespace vary between any two characters, so that a reformatted line still matches
+    return re.compile(r"\s*".join(re.escape(c) for c in old if not c.isspace()))
+
+
+def locate(row, text):
+    """Index of the line that holds the row's old text, or a reason why there is none."""
     index = int(row["line"]) - 1
     if index < len(text) and row["old"] in text[index]:
+        return index, None
+
+    # Take the nearest line within reach that holds the old text, since edits above it move it
+    found = pattern(row["old"])
+    places = [i for i, line in enumerate(text) if abs(i - index) <= REACH and found.search(line)]
+    if not places:
+        return None, f"old text not found within {REACH} lines of line {row['line']}"
+    places.sort(key=lambda i: abs(i - index))
+    if len(places) > 1 and abs(places[0] - index) == abs(places[1] - index):
+        return None, f"old text found at lines {places[0] + 1} and {places[1] + 1}, equally far from line {row['line']}"
+    return places[0], None
+
+
+def apply(row, copy):
+    """Apply the row to its file in the copy and return None, or a reason why it could not be applied."""
+    target = copy / row["file"]
+    if not target.exists():
+        return f"{row['file']} does not exist"
+    text = target.read_text().splitlines(keepends=True)
+    index, reason = locate(row, text)
+    if index is None:
+        return reason
+    if row["old"] in text[index]:
         text[index] = text[index].replace(row["old"], row["new"], 1)
-        target.write_text("".join(text))
-        return True
-
-    # Follow a line that edits above it have moved or the formatter has realigned, as long as it is unique
-    def squeeze(line):
-        return " ".join(line.split("//")[0].split())
-
-    places = [i for i, line in enumerate(text) if squeeze(line) == squeeze(row["old"])]
-    if len(places) != 1:
-        return False
-    index = places[0]
-    indent = text[index][:len(text[index]) - len(text[index].lstrip())]
-    text[index] = indent + row["new"] + "\n"
+    else:
+        text[index] = pattern(row["old"]).sub(lambda match: row["new"], text[index], count=1)
     target.write_text("".join(text))
-    return True
+    if index != int(row["line"]) - 1:
+        print(f"mutant {row['id']}: old text found at line {index + 1} of {row['file']}, "
+              f"the table gives {row['line']}", flush=True)
+    return None
 
 
-def run_test(row, copy, build):
-    test = row["test"]
+def run_test(test, copy, build):
+    """Run a row's test in a copy of the tree and return its exit code and log, or None on a time-out."""
     if test.startswith("unit-"):
-        command = ["make", "--no-print-directory", test, f"BUILD={build}"]
+        # Words after the target are plusargs of the unit testbench
+        target, *plusargs = test.split()
+        command = ["make", "--no-print-directory", target, f"BUILD={build}", "UNIT_ARGS=" + " ".join(plusargs)]
     else:
         # A row that names its own top-level tests runs those instead of the common set. Tests that
         # fail without the mutant are left out, because their failure would count as a kill.
@@ -72,25 +96,47 @@ def run_test(row, copy, build):
             return 1, "every top-level test of the row is a known issue, so none ran"
         command = ["make", "--no-print-directory", "test-top", f"BUILD={build}",
                    "TOP_ARGS=" + " ".join(f"--only {name}" for name in names)]
-    result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=1800)
+    try:
+        result = subprocess.run(command, cwd=copy, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        return None, (output.decode() if isinstance(output, bytes) else output) + f"\ntimed out after {TIMEOUT} s\n"
     return result.returncode, result.stdout + result.stderr
 
 
-def judge(row, build, waived):
-    copy = build / row["id"]
+def fresh_copy(name, build):
+    copy = build / name
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-    if not apply(row, copy):
-        return "gone", "its line no longer holds the old text (the row leaves the table)"
-    code, log = run_test(row, copy, copy / "build")
+    return copy
+
+
+def baseline(test, name, build):
+    """Whether the test passes on the product, which it must for a failure under a mutant to count."""
+    copy = fresh_copy(name, build)
+    code, log = run_test(test, copy, copy / "build")
+    (build / f"{name}.log").write_text(log)
+    shutil.rmtree(copy, ignore_errors=True)
+    return code == 0 and bool(RESULT.search(log))
+
+
+def judge(row, build, waived):
+    copy = fresh_copy(row["id"], build)
+    reason = apply(row, copy)
+    if reason:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "gone", f"not applied, {reason} (redraw the row)"
+    code, log = run_test(row["test"], copy, copy / "build")
     (build / f"{row['id']}.log").write_text(log)
     shutil.rmtree(copy, ignore_errors=True)
+    if code is None:
+        return "unbuilt", f"no verdict, the test timed out after {TIMEOUT} s"
     ran = RESULT.search(log) or re.search(r"watchdog|assert", log, re.IGNORECASE)
     if not ran:
-        return "unbuilt", "no verdict, the mutant did not build or run (the row leaves the table)"
+        return "unbuilt", "no verdict, the mutant did not build or run"
     if code != 0:
         return "killed", "killed"
-    if any((EQUIV / f"{row['id']}{suffix}").exists() for suffix in (".eqy", ".sby")):
+    if any((EQUIV / f"{row['id']}{suffix}").exists() for suffix in PROOFS):
         proof = subprocess.run([sys.executable, str(EQUIV / "run_equiv.py"), "--build",
                                 str(build / "equiv" / row["id"]), row["id"]],
                                cwd=ROOT, capture_output=True, text=True)
@@ -120,17 +166,26 @@ def main():
             active.append(row)
         else:
             print(f"mutant {row['id']} ({row['unit']}): not enabled, see dv/mutants/enabled_units.txt", flush=True)
-    print(f"mutants: running {len(active)} of {len(rows)} with {args.jobs} jobs", flush=True)
+    tests = sorted({row["test"] for row in active})
+    print(f"mutants: running {len(active)} of {len(rows)} and {len(tests)} product baselines "
+          f"with {args.jobs} jobs", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Start the baselines first, because every verdict waits for its own
+        bases = {test: pool.submit(baseline, test, f"baseline{n}", build) for n, test in enumerate(tests)}
         futures = {pool.submit(judge, row, build, waived): row for row in active}
+        for test, future in bases.items():
+            passed = future.result()
+            print(f"baseline {test}: {'passes' if passed else 'FAILS'} on the product", flush=True)
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, text = future.result()
+            if status in ("killed", "proved", "waived", "survived") and not bases[row["test"]].result():
+                status, text = "unbuilt", "no verdict, its test fails on the product"
             counts[status] += 1
             print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {text}", flush=True)
     print("mutants: {killed} killed, {proved} proved equivalent, {survived} survived, {waived} waived, "
           "{unbuilt} without a verdict, "
-          "{gone} with their line gone".format(**counts) + f", {len(rows) - len(active)} not enabled")
+          "{gone} not applied".format(**counts) + f", {len(rows) - len(active)} not enabled")
     failed = counts["survived"] + counts["unbuilt"] + counts["gone"]
     print(f"{counts['killed'] + counts['proved'] + counts['waived']} passed, {failed} failed")
     sys.exit(1 if failed else 0)

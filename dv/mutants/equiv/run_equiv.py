@@ -16,7 +16,7 @@ import run_mutants  # noqa: E402
 
 
 def script_of(name):
-    for suffix in (".eqy", ".sby"):
+    for suffix in run_mutants.PROOFS:
         if (HERE / f"{name}{suffix}").exists():
             return HERE / f"{name}{suffix}"
     return None
@@ -30,8 +30,9 @@ def prove(row, script, build, jobs):
     # Copy the RTL twice and apply the mutant to the gate copy only
     for side in ("gold", "gate"):
         shutil.copytree(ROOT / "rtl", work / side / "rtl")
-    if not run_mutants.apply(row, work / "gate"):
-        print(f"equiv {row['id']}: its line no longer holds the old text", flush=True)
+    reason = run_mutants.apply(row, work / "gate")
+    if reason:
+        print(f"equiv {row['id']}: mutant not applied, {reason}", flush=True)
         return False
 
     # Run from the copy, because the scripts name the sources by relative path
@@ -60,7 +61,7 @@ def main():
     build = (ROOT / args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     rows = {r["id"]: r for r in run_mutants.read_rows()}
-    ids = args.ids or sorted({p.stem for p in HERE.glob("m*.[es][qb]y")})
+    ids = args.ids or sorted({p.stem for suffix in run_mutants.PROOFS for p in HERE.glob(f"m*{suffix}")})
     passed = failed = 0
     for name in ids:
         script = script_of(name)
