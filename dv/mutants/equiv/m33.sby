@@ -8,8 +8,8 @@
 # checker bound into sol_itr, that the kick written by every tracking update
 # equals the mutant's clamp of kick_next. The checker forms kick_next and the
 # clamp from the mutant's own lines. The loop filter sum z_sum is cut to a free
-# value, which only widens the set of traces checked, and the whole equivalent
-# range of z_sum and kp_shift is covered.
+# value, which only widens the set of traces checked, and kp_shift comes from
+# the free setting banks, so every value of both is covered.
 
 [options]
 mode prove
