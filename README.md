@@ -95,7 +95,7 @@ named in `syn/README.rst`.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 17,653 checks, row 2,092, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 53 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 48 of 57 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 9 fail as listed known issues, on the bit-error or delivery check |
+| `make test-top` | 49 of 58 top-level tests pass at revision 78790c5, from a random start state, with every message matching the model and every track within its bit-error limit; 9 fail as listed known issues, on the bit-error or delivery check |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,827 clocks (1.51 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
@@ -124,10 +124,12 @@ release.
   both models, so the gap cannot be measured as the target defines it.
   `throughput_snr28` has 11 bit errors on one track against a limit of 10.
 - LLRs at the first position of a segment are weaker than elsewhere, which
-  gives single wrong decisions in `back_to_back`, `wait_release`,
-  `abort_after_three` and `stat_missing`. Design and model agree.
+  gives single wrong decisions in `back_to_back`, `wait_release` and
+  `abort_after_three`. Design and model agree.
 - With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
-  slowly leaves 21 wrong decisions outside the erased span (`asperity`).
+  slowly leaves 21 wrong decisions outside the erased span (`asperity`). In
+  `stat_missing` the asperity over reader 2's mark reaches 10 bits into the
+  data unflagged and gives one wrong decision.
 - The third review of the latest plan changes found seven open faults
   (`doc/design_review.rst`): the slicer state above, an asperity over a
   preamble window, undefined collisions at the end of acquisition, a stored
