@@ -129,12 +129,10 @@ release.
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
   `throughput_snr28` has 11 bit errors on one track against a limit of 10.
-- In the sector whose reader 2 misses its sync mark, the asperity that wipes
-  the mark decays past the first data bits, and the reset hangover of 16
-  samples leaves that tail unflagged, which gives one wrong decision at the
-  sector's first bit (`stat_missing`). Design and model agree.
 - With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
-  slowly leaves 21 wrong decisions outside the erased span (`asperity`).
+  slowly leaves 21 wrong decisions outside the erased span (`asperity`). In
+  `stat_missing` the asperity over reader 2's mark reaches 10 bits into the
+  data unflagged and gives one wrong decision.
 - The third review of the latest plan changes found seven open faults
   (`doc/design_review.rst`): the slicer state above, an asperity over a
   preamble window, undefined collisions at the end of acquisition, a stored
