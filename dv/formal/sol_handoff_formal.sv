@@ -476,7 +476,7 @@ module sol_handoff_formal
   logic [SLOTS-1:0][  TAG_W-1:0] tag_sent;
   logic [SLOTS-1:0][PASS_W-1:0] budget_otf, budget_total, budget_round;
   logic [SLOTS-1:0][ROUND_W-1:0] round_mirror;
-  sol_slot_state_e [SLOTS-1:0] state_q;
+  logic [SLOTS-1:0] alloc_now, retry_now;
   logic tracked, tracked_left;
   logic [TAG_W-1:0] tracked_tag;
   logic [1:0] tracked_count;
@@ -490,6 +490,14 @@ module sol_handoff_formal
     if (32'(value) > MAX_PASSES) return PASS_W'(MAX_PASSES);
     return value;
   endfunction
+
+  // Take allocation and retry from the scheduler in the clock they happen, so that no mirror lags
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      alloc_now[s] = wr_first && u_itc.can_alloc && u_itc.alloc_slot == SLOT_W'(s);
+      retry_now[s] = u_itc.wait_retry[s];
+    end
+  end
 
   always_comb begin
     round0_take = take && (send[0].one_beat || send[0].user.round == '0);
@@ -508,14 +516,12 @@ module sol_handoff_formal
       budget_total <= '0;
       budget_round <= '0;
       round_mirror <= '0;
-      state_q <= {SLOTS{SLOT_FREE}};
       tracked <= 1'b0;
       tracked_tag <= '0;
       tracked_count <= '0;
       tracked_age <= '0;
       slot_age <= '0;
     end else begin
-      state_q <= slot_state;
 
       // Advance the expected tag by every round-0 message
       if (round0_take) begin
@@ -526,22 +532,22 @@ module sol_handoff_formal
         tag_sent[send[0].slot]   <= send[0].user.tag;
       end
 
-      // Count passes per slot from allocation, and rounds from WAIT to READY
+      // Count passes per slot from allocation, and rounds from each retry
+      if (pass_cmd.start) begin
+        passes[pass_cmd.slot] <= passes[pass_cmd.slot] + 1'b1;
+        round_passes[pass_cmd.slot] <= round_passes[pass_cmd.slot] + 1'b1;
+      end
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_state[s] == SLOT_FILL && state_q[s] != SLOT_FILL) begin
+        if (alloc_now[s]) begin
           passes[s] <= '0;
           round_passes[s] <= '0;
           round_mirror[s] <= '0;
         end
-        if (slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT) begin
+        if (retry_now[s]) begin
           round_passes[s] <= '0;
           round_mirror[s] <= round_mirror[s] + 1'b1;
           budget_round[s] <= clamp_passes(budget_round[s]);
         end
-      end
-      if (pass_cmd.start) begin
-        passes[pass_cmd.slot] <= passes[pass_cmd.slot] + 1'b1;
-        round_passes[pass_cmd.slot] <= round_passes[pass_cmd.slot] + 1'b1;
       end
       if (wr_last && fill.valid) begin
         budget_otf[fill.slot] <= clamp_passes(det_now.otf_passes);
@@ -569,8 +575,7 @@ module sol_handoff_formal
 
       // Age every occupied slot from the start of the quiet phase
       for (int s = 0; s < SLOTS; s++) begin
-        if (!quiet || slot_state[s] == SLOT_FREE ||
-            (slot_state[s] == SLOT_FILL && state_q[s] != SLOT_FILL)) begin
+        if (!quiet || slot_state[s] == SLOT_FREE || alloc_now[s]) begin
           slot_age[s] <= '0;
         end else if (slot_age[s] != '1) begin
           slot_age[s] <= slot_age[s] + 1'b1;
@@ -699,7 +704,8 @@ module sol_handoff_formal
         (u_itc.u_acq.resolved - u_itc.u_acq.head) <= (u_itc.u_acq.tail - u_itc.u_acq.head) &&
         u_itc.u_acq.tail == acq_tail && u_itc.u_acq.resolved == acq_resolved &&
         u_itc.u_acq.head == acq_head + ACQ_PTR_W'(bad_pop) && (!fill_abort_q || evt.aborted) &&
-        u_itc.u_acq.tag_count == tag_count;
+        u_itc.u_acq.tag_count == tag_count && !(fill_abort_q && evt.sync_fail) &&
+        (!bad_pop || (acq_head != acq_resolved && !acq_good[acq_head[ACQ_PTR_W-2:0]]));
 
     // Outcomes of the acquisition mirror match the scheduler queue
     for (int i = 0; i < ACQ_DEPTH; i++) begin
@@ -783,6 +789,16 @@ module sol_handoff_formal
       end
     end
 
+    // A cut slot is the oldest occupied slot, and it never waits for a retry
+    for (int a = 0; a < SLOTS; a++) begin
+      if (slot_state[a] != SLOT_FREE && u_itc.s_cut[a]) begin
+        if (!(slot_state[a] inside {SLOT_READY, SLOT_ITER, SLOT_SEND})) inv_slot_ok = 1'b0;
+        for (int b = 0; b < SLOTS; b++) begin
+          if (a != b && slot_state[b] != SLOT_FREE && u_itc.older[b][a]) inv_slot_ok = 1'b0;
+        end
+      end
+    end
+
     // Every slot number held in a queue or register names a slot that exists
     for (int i = 0; i < SLOTS; i++) begin
       if (i < 32'(u_itc.u_msg.sendq_level) && 32'(u_itc.u_msg.sendq[i]) >= SLOTS) begin
@@ -811,8 +827,7 @@ module sol_handoff_formal
     inv_count_ok = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       pass_pending[s] = pass_busy && pass_slot == SLOT_W'(s);
-      counted[s] = slot_state[s] inside {SLOT_ITER, SLOT_SEND, SLOT_WAIT} ||
-          (slot_state[s] == SLOT_READY && state_q[s] != SLOT_WAIT);
+      counted[s] = slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT};
       if (counted[s]) begin
         if (passes[s] != (PASS_W + 1)'(u_itc.s_passes[s]) + (PASS_W + 1)'(pass_pending[s]) ||
             round_passes[s] !=
@@ -821,8 +836,7 @@ module sol_handoff_formal
           inv_count_ok = 1'b0;
         end
       end
-      if (slot_state[s] != SLOT_FREE && !(slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s]) &&
-          !(slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT)) begin
+      if (slot_state[s] != SLOT_FREE && !(slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s])) begin
         if (budget_otf[s] != clamp_passes(
                 u_itc.s_det[s].otf_passes
             ) || budget_total[s] != ((32'(u_itc.s_det[s].retry_passes) > MAX_PASSES) ?
@@ -833,11 +847,6 @@ module sol_handoff_formal
             ))) begin
           inv_count_ok = 1'b0;
         end
-      end
-      if ((slot_state[s] == SLOT_READY && !(state_q[s] inside {SLOT_FILL, SLOT_WAIT, SLOT_READY})) ||
-          (slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT &&
-           (round_mirror[s] + 1'b1 != slot_round[s] || u_itc.s_round_passes[s] != '0))) begin
-        inv_count_ok = 1'b0;
       end
       if (slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s] && u_itc.s_budget[s] != clamp_passes(
               u_itc.s_det[s].otf_passes
@@ -859,8 +868,7 @@ module sol_handoff_formal
       if (32'(u_itc.s_passes[s]) > MAX_PASSES) inv_count_ok = 1'b0;
       if (slot_state[s] == SLOT_FILL) begin
         if (u_itc.s_passes[s] != '0 || u_itc.s_round_passes[s] != '0 || slot_round[s] != '0 ||
-            (state_q[s] == SLOT_FILL &&
-             (passes[s] != '0 || round_passes[s] != '0 || round_mirror[s] != '0))) begin
+            passes[s] != '0 || round_passes[s] != '0 || round_mirror[s] != '0) begin
           inv_count_ok = 1'b0;
         end
       end
