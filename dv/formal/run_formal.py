@@ -14,7 +14,6 @@ import time
 # Proof file, task, and the depth that a bounded pass must exceed to count
 PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "owner", 0),
-    ("dv/formal/sol_handoff_sched.sby", "budget", 0),
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
     ("dv/formal/sol_handoff_sched.sby", "reach", 0),
     ("dv/formal/sol_handoff_sched.sby", "progress", 38),

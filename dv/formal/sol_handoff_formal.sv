@@ -592,7 +592,7 @@ module sol_handoff_formal
   logic order_ok, count_ok, pushed_ok, round_ok, tracked_once_ok;
   logic fill_owner_ok, pass_owner_ok, send_owner_ok, taken_owner_ok, owners_apart_ok;
   logic budget_ok, one_queue_ok, slot_progress_ok, tag_progress_ok;
-  logic buffer_ok;
+  logic buffer_ok, write_read_ok, inv_buffer_ok;
   logic [SLOTS-1:0] taken_data_slots;
   logic [PASS_W:0] start_passes, start_round_passes;
   logic [PASS_W-1:0] start_round_limit;
@@ -732,6 +732,7 @@ module sol_handoff_formal
       end
     end
     inv_slot_ok = 32'(gap_count) <= WRITER_GAP && !(wr_busy && desc_wait) &&
+        (!wr_busy || 32'(gap_count) == WRITER_GAP) &&
         ((u_itc.in_fill & (u_itc.in_fill - 1'b1)) == '0) && (u_itc.writer_busy == wr_busy) &&
         (!u_itc.fill_slot_mode || u_itc.writer_busy);
     for (int s = 0; s < SLOTS; s++) begin
@@ -743,6 +744,9 @@ module sol_handoff_formal
       if (slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s] &&
           (wr_busy || desc_wait == u_itc.s_desc_seen[s][0] || 32'(u_itc.s_drain[s]) > DRAIN_CLOCKS ||
            (u_itc.s_drain[s] != '0 && 32'(gap_count) + 32'(u_itc.s_drain[s]) > DRAIN_CLOCKS))) begin
+        inv_slot_ok = 1'b0;
+      end
+      if (u_itc.s_drain[s] != '0 && !(slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s])) begin
         inv_slot_ok = 1'b0;
       end
       if (slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s] && u_itc.s_desc_seen[s] != '0) begin
@@ -826,7 +830,7 @@ module sol_handoff_formal
     // Pass counts of the harness run one pass ahead of the scheduler while a pass runs
     inv_count_ok = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
-      pass_pending[s] = pass_busy && pass_slot == SLOT_W'(s);
+      pass_pending[s] = u_itc.eng_busy && !pass_cmd.start && u_itc.eng_slot == SLOT_W'(s);
       counted[s] = slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT};
       if (counted[s]) begin
         if (passes[s] != (PASS_W + 1)'(u_itc.s_passes[s]) + (PASS_W + 1)'(pass_pending[s]) ||
@@ -889,7 +893,8 @@ module sol_handoff_formal
   end
 
   if (BUFFER) begin : g_buffer_check
-    logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use;
+    logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use, pass_on, read_on, back_use;
+    logic [SLOTS-1:0] ring_read;
 
     // Every request of a buffer port goes to a slot in its own state, and one stage uses a slot
     always_comb begin
@@ -910,8 +915,63 @@ module sol_handoff_formal
       end
       if (g_buffer.u_sbuf.pass_cmd.start && g_buffer.u_sbuf.pass_busy) buffer_ok = 1'b0;
     end
+
+    // The buffer's writer, pass and output port follow the scheduler
+    always_comb begin
+      inv_buffer_ok = (u_itc.eng_busy == (g_buffer.u_sbuf.pass_busy || pass_cmd.start ||
+                                          g_buffer.buffer_rsp.done)) &&
+          !(g_buffer.u_sbuf.pass_busy && (pass_cmd.start || g_buffer.buffer_rsp.done)) &&
+          !(pass_cmd.start && g_buffer.buffer_rsp.done) &&
+          (!g_buffer.u_sbuf.pass_busy || g_buffer.u_sbuf.pass_slot == u_itc.eng_slot) &&
+          (!pass_cmd.start || pass_cmd.slot == u_itc.eng_slot);
+
+      // Writer slot, while the sector streams and in the clock of its delayed last bit
+      if (g_buffer.u_sbuf.u_writer.active && !g_buffer.u_sbuf.u_writer.wr_q.aborted) begin
+        if (g_buffer.u_sbuf.u_writer.wr_q.valid && g_buffer.u_sbuf.u_writer.wr_q.last) begin
+          if (slot_state[g_buffer.u_sbuf.u_writer.slot_q] != SLOT_FILL ||
+              !u_itc.s_last_seen[g_buffer.u_sbuf.u_writer.slot_q] ||
+              32'(u_itc.s_drain[g_buffer.u_sbuf.u_writer.slot_q]) != DRAIN_CLOCKS ||
+              wr_busy || gap_count != '0 || u_itc.fill_slot_mode) begin
+            inv_buffer_ok = 1'b0;
+          end
+        end else if (!wr_busy || !u_itc.fill_slot_mode ||
+                     g_buffer.u_sbuf.u_writer.slot_q != u_itc.fill_slot) begin
+          inv_buffer_ok = 1'b0;
+        end
+      end
+
+      // The output port reads only a slot whose message the stream took and has not retired
+      for (int s = 0; s < SLOTS; s++) begin
+        ring_read[s] = 1'b0;
+        for (int i = 0; i < RING_DEPTH; i++) begin
+          if (RING_PTR_W'(i) < ring_taken &&
+              !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+              u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
+              SLOT_W'(s)) begin
+            ring_read[s] = 1'b1;
+          end
+        end
+      end
+      if (g_buffer.u_sbuf.out1_valid && !ring_read[g_buffer.u_sbuf.out1_slot]) inv_buffer_ok = 1'b0;
+    end
+
+    // No slot is written while another stage reads it
+    always_comb begin
+      write_read_ok = 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        pass_on[s] = g_buffer.u_sbuf.pass_busy && g_buffer.u_sbuf.pass_slot == SLOT_W'(s);
+        read_on[s] = out_use[s] || taken_data_slots[s];
+        back_use[s] = pass_on[s] && (g_buffer.u_sbuf.pend_valid != '0) &&
+            !g_buffer.u_sbuf.write_block;
+        if (writer_use[s] && (pass_on[s] || read_on[s])) write_read_ok = 1'b0;
+        if (verdict_use[s] && pass_on[s]) write_read_ok = 1'b0;
+        if (back_use[s] && read_on[s]) write_read_ok = 1'b0;
+      end
+    end
   end else begin : g_no_buffer_check
     assign buffer_ok = 1'b1;
+    assign write_read_ok = 1'b1;
+    assign inv_buffer_ok = 1'b1;
   end
 
 `ifdef FORMAL
@@ -934,6 +994,7 @@ module sol_handoff_formal
 `endif
 `ifdef CHECK_BUFFER
       assert (buffer_ok);
+      assert (write_read_ok);
 `endif
 `ifdef CHECK_BUDGET
       assert (budget_ok);
@@ -945,6 +1006,7 @@ module sol_handoff_formal
       assert (inv_slot_ok);
       assert (inv_engine_ok);
       assert (inv_count_ok);
+      assert (inv_buffer_ok);
 `endif
 `ifdef COVER_DATA
       cover (round0_take && !send[0].one_beat);
@@ -973,10 +1035,13 @@ module sol_handoff_formal
   else $error("handoff: slot owned outside its state");
   assert property (@(posedge clk) disable iff (!rst_n) buffer_ok)
   else $error("handoff: buffer port used outside its slot state");
+  assert property (@(posedge clk) disable iff (!rst_n) write_read_ok)
+  else $error("handoff: slot written while another stage reads it");
   assert property (@(posedge clk) disable iff (!rst_n) budget_ok)
   else $error("handoff: pass past its budget");
   assert property (@(posedge clk) disable iff (!rst_n)
-      inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok && inv_engine_ok && inv_count_ok)
+      inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok && inv_engine_ok && inv_count_ok &&
+      inv_buffer_ok)
   else $error("handoff: induction invariant broken");
   assert property (@(posedge clk) disable iff (!rst_n) slot_progress_ok && tag_progress_ok)
   else $error("handoff: no progress within the bound");

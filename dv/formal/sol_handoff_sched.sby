@@ -1,15 +1,12 @@
 [tasks]
 owner
-budget
 order
 reach
 progress
 
 [options]
-owner: mode bmc
-owner: depth 18
-budget: mode bmc
-budget: depth 18
+owner: mode prove
+owner: depth 2
 order: mode bmc
 order: depth 16
 reach: mode cover
@@ -18,15 +15,13 @@ progress: mode bmc
 progress: depth 39
 
 [engines]
-owner: smtbmc yices
-budget: smtbmc yices
+owner: smtbmc bitwuzla
 order: smtbmc yices
 reach: smtbmc yices
 progress: abc bmc3
 
 [script]
-owner: read_slang -D FORMAL -D CHECK_OWNER -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
-budget: read_slang -D FORMAL -D CHECK_BUDGET -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2
+owner: read_slang -D FORMAL -D CHECK_OWNER -D CHECK_BUDGET -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2
 order: read_slang -D FORMAL -D CHECK_ORDER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
 reach: read_slang -D FORMAL -D COVER_DATA -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
 progress: read_slang -D FORMAL -D CHECK_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=6 -G SLOT_BOUND=32 -G TAG_BOUND=32
