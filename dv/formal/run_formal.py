@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -19,6 +20,9 @@ PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "progress", 38),
     ("dv/formal/sol_handoff_sbuf.sby", "owner", 0),
 ]
+
+# A proof that runs longer than this counts as failed
+PROOF_TIMEOUT = 900
 
 BUILD_DEFINES = ["SOL_TRACKS=1", "SOL_WINDOWS=2", "SOL_MAX_SECTOR_BITS=256"]
 SIM_SEEDS = [1, 2, 3]
@@ -41,14 +45,23 @@ def run_proof(build, sby_file, task, bound):
     name = f"{pathlib.Path(sby_file).stem}_{task}"
     workdir = pathlib.Path(build) / name
     start = time.time()
-    result = subprocess.run(["sby", "-f", "-d", str(workdir), sby_file, task],
-                            capture_output=True, text=True)
+    # Run sby in its own process group, so that a time-out also stops its solvers
+    process = subprocess.Popen(["sby", "-f", "-d", str(workdir), sby_file, task],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=PROOF_TIMEOUT)
+        status = "ERROR"
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        output, _ = process.communicate()
+        output += f"\nstopped after {PROOF_TIMEOUT} s\n"
+        status = "TIMEOUT"
     seconds = time.time() - start
-    (pathlib.Path(build) / f"{name}.log").write_text(result.stdout + result.stderr)
-    status = "ERROR"
-    for line in result.stdout.splitlines():
+    (pathlib.Path(build) / f"{name}.log").write_text(output)
+    for line in output.splitlines():
         match = re.search(r"DONE \((\w+)", line)
-        if match:
+        if match and status != "TIMEOUT":
             status = match.group(1)
     mode, depth = options_of(sby_file, task)
     if status == "PASS" and mode == "bmc" and depth <= bound:

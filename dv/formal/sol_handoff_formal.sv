@@ -157,18 +157,24 @@ module sol_handoff_formal
 
   logic [ACQ_PTR_W-1:0] acq_head, acq_resolved, acq_tail;
   logic [ACQ_DEPTH-1:0] acq_good;
-  logic acq_push, acq_room, acq_head_good, acq_resolve, bad_pop, fill_abort_q;
-  logic [TAG_W-1:0] tag_count;
+  // Distance between two tags, in tag width so that it wraps
+  function automatic logic [TAG_W-1:0] tag_gap(logic [TAG_W-1:0] later, logic [TAG_W-1:0] earlier);
+    return later - earlier;
+  endfunction
+
+  logic acq_push, acq_room, tag_room, acq_head_good, acq_resolve, bad_pop, fill_abort_q;
+  logic [TAG_W-1:0] tag_count, next_tag;
 
   // A failed sector leaves the scheduler queue one clock before its event pulse, so the mirror lags
   assign bad_pop = evt.sync_fail || (evt.aborted && !fill_abort_q);
   assign acq_room = (acq_tail - acq_head) < ACQ_PTR_W'(ACQ_DEPTH);
+  assign tag_room = 32'(tag_gap(tag_count, next_tag)) < TAG_HALF - 1;
   assign acq_head_good = (acq_head != acq_resolved) && acq_good[acq_head[ACQ_PTR_W-2:0]];
   assign acq_resolve = (acq_resolved != acq_tail) && (sync_pick || quiet);
 
   always_comb begin
     read_gate = gate_pick;
-    sector_pulse = pulse_pick && (!gate_pick || (acq_room && !quiet));
+    sector_pulse = pulse_pick && (!gate_pick || (acq_room && tag_room && !quiet));
     acq_push = sector_pulse && read_gate;
     sync_evt = '0;
     sync_evt.valid = acq_resolve;
@@ -470,7 +476,6 @@ module sol_handoff_formal
   // ---------------------------------------------------------------------------
   // Reference counts
 
-  logic [TAG_W-1:0] next_tag;
   logic [SLOTS-1:0][PASS_W:0] passes, round_passes;
   logic [SLOTS-1:0][ROUND_W-1:0] round_sent;
   logic [SLOTS-1:0][  TAG_W-1:0] tag_sent;
@@ -892,6 +897,174 @@ module sol_handoff_formal
     end
   end
 
+  // Tags of the issued ring entries that the stream has not taken run on from the expected tag
+  localparam int unsigned ONE_SLOTS = 7;
+  localparam int unsigned ONE_FULL = 4;
+
+  logic inv_tag_ok;
+  logic [RING_PTR_W-1:0] ring_waiting;
+  logic [RING_DEPTH-1:0] ring_counted;
+  logic [RING_DEPTH-1:0][TAG_W-1:0] ring_step, ring_tag_at;
+  logic [RING_DEPTH-1:0][TAG_W+1:0] ring_offset;
+  logic [TAG_W+1:0] ring_offset_end;
+  logic [ONE_SLOTS-1:0][TAG_W-1:0] one_entry_tag;
+  logic [ONE_SLOTS-1:0][COUNT_W-1:0] one_entry_count;
+  int unsigned one_entry_end[ONE_SLOTS];
+  logic [ACQ_PTR_W-1:0] acq_used;
+  logic [TAG_W-1:0] young_tag;
+  logic [SLOTS-1:0] round_taken, slot_waiting;
+  logic [SLOTS-1:0][TAG_W-1:0] slot_offset;
+  int unsigned one_held[ONE_SLOTS];
+  int unsigned one_total, waiting_total;
+
+  always_comb begin
+    ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
+    inv_tag_ok =
+        32'(u_itc.u_msg.one_level) <= ONE_SLOTS && 32'(u_itc.u_msg.one_head) < ONE_SLOTS &&
+        32'(u_itc.u_msg.one_tail) == (32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level)) %
+        ONE_SLOTS;
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      ring_counted[i] = RING_PTR_W'(i) < ring_waiting &&
+          (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ||
+           u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.round == '0);
+      ring_step[i] = '0;
+      if (ring_counted[i]) begin
+        ring_step[i] =
+            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ?
+            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.count :
+            TAG_W'(1);
+      end
+    end
+    // Sum the steps one by one and wider than a tag, so that no sum wraps
+    ring_offset[0] = '0;
+    ring_offset[1] = ring_offset[0] + (TAG_W + 2)'(ring_step[0]);
+    ring_offset[2] = ring_offset[1] + (TAG_W + 2)'(ring_step[1]);
+    ring_offset[3] = ring_offset[2] + (TAG_W + 2)'(ring_step[2]);
+    ring_offset_end = ring_offset[3] + (TAG_W + 2)'(ring_step[3]);
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      ring_tag_at[i] = next_tag + TAG_W'(ring_offset[i]);
+    end
+    if (ring_offset_end != (TAG_W + 2)'(tag_gap(u_itc.u_msg.next_tag, next_tag))) inv_tag_ok = 1'b0;
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      if (ring_counted[i] &&
+          (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag !=
+           ring_tag_at[i] ||
+           (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.count ==
+            '0))) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+
+    // Issued tags were pushed, and the tracked sector lies ahead of the expected tag until it leaves
+    if ((u_itc.u_msg.next_tag - next_tag) > (tag_count - next_tag) || tracked_count > 2'd1 ||
+        (!tracked && tracked_count != '0) || 32'(tag_gap(tag_count, next_tag)) >= TAG_HALF) begin
+      inv_tag_ok = 1'b0;
+    end
+    if (tracked && !tracked_left && (tracked_tag - next_tag) >= (tag_count - next_tag)) begin
+      inv_tag_ok = 1'b0;
+    end
+    if (tracked && tracked_left && ((next_tag - tracked_tag) == '0 ||
+                                    (next_tag - tracked_tag) > (tag_count - tracked_tag) ||
+                                    32'(tag_gap(tag_count, tracked_tag)) > TAG_HALF)) begin
+      inv_tag_ok = 1'b0;
+    end
+
+    // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
+    for (int j = 0; j < ONE_SLOTS; j++) begin
+      one_entry_tag[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_SLOTS].tag -
+          u_itc.u_msg.next_tag;
+      one_entry_count[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_SLOTS].count;
+      one_entry_end[j] = 32'(one_entry_tag[j]) + 32'(one_entry_count[j]);
+    end
+    for (int j = 0; j < ONE_SLOTS; j++) begin
+      if (j < 32'(u_itc.u_msg.one_level)) begin
+        if (one_entry_count[j] == '0 || one_entry_end[j] > 32'(tag_gap(tag_count, u_itc.u_msg.next_tag)) ||
+            (j > 0 && 32'(one_entry_tag[j]) < one_entry_end[(j+ONE_SLOTS-1)%ONE_SLOTS])) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+    end
+
+    // Acquisition tags run up to the tag counter, behind every queued one-beat entry
+    acq_used = u_itc.u_acq.tail - u_itc.u_acq.head;
+    for (int i = 0; i < ACQ_DEPTH; i++) begin
+      if (ACQ_PTR_W'(i) < acq_used &&
+          u_itc.u_acq.entry_tag[(u_itc.u_acq.head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] !=
+          tag_count - TAG_W'(acq_used) + TAG_W'(i)) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+    // The sector at the writer is the youngest after the acquisition queue
+    young_tag = tag_count - TAG_W'(acq_used) - TAG_W'(u_itc.fill_slot_mode);
+    for (int j = 0; j < ONE_SLOTS; j++) begin
+      if (j < 32'(u_itc.u_msg.one_level) &&
+          one_entry_end[j] > 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+    if (u_itc.fill_slot_mode && slot_tag[u_itc.fill_slot] != young_tag) inv_tag_ok = 1'b0;
+
+    // The sink has seen the previous round of every slot, and the current one once it is taken
+    for (int s = 0; s < SLOTS; s++) begin
+      round_taken[s] = slot_state[s] == SLOT_WAIT;
+      for (int i = 0; i < RING_DEPTH; i++) begin
+        if (RING_PTR_W'(i) < ring_taken &&
+            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
+            SLOT_W'(s)) begin
+          round_taken[s] = 1'b1;
+        end
+      end
+      if (slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT}) begin
+        if (round_taken[s] && (round_sent[s] != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
+          inv_tag_ok = 1'b0;
+        end
+        if (!round_taken[s] && slot_round[s] != '0 &&
+            (round_sent[s] + 1'b1 != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+    end
+
+    // Round-0 slots that are not issued yet hold tags between the issued ones and the writer
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_waiting[s] = slot_round[s] == '0 &&
+          !(u_itc.fill_slot_mode && u_itc.fill_slot == SLOT_W'(s)) &&
+          (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
+           (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
+      slot_offset[s] = slot_tag[s] - u_itc.u_msg.next_tag;
+      if (slot_waiting[s] && slot_offset[s] >= (young_tag - u_itc.u_msg.next_tag)) begin
+        inv_tag_ok = 1'b0;
+      end
+      for (int j = 0; j < ONE_SLOTS; j++) begin
+        if (slot_waiting[s] && j < 32'(u_itc.u_msg.one_level) &&
+            32'(slot_offset[s]) >= 32'(one_entry_tag[j]) && 32'(slot_offset[s]) < one_entry_end[j]) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+      for (int r = 0; r < SLOTS; r++) begin
+        if (r != s && slot_waiting[s] && slot_waiting[r] && slot_tag[r] == slot_tag[s]) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+    end
+
+    // Those slots and the one-beat entries hold every tag up to the writer's, so a new
+    // one-beat entry past the fourth needs a slot in the gap before it
+    for (int j = 0; j < ONE_SLOTS; j++) begin
+      one_held[j] = (j < 32'(u_itc.u_msg.one_level)) ? 32'(one_entry_count[j]) : 0;
+      if (j >= ONE_FULL && j < 32'(u_itc.u_msg.one_level) &&
+          32'(one_entry_tag[j]) <= one_entry_end[j-1]) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+    one_total = one_held[0] + one_held[1] + one_held[2] + one_held[3] + one_held[4] +
+        one_held[5] + one_held[6];
+    waiting_total = 32'(slot_waiting[0]) + 32'(slot_waiting[1]) + 32'(slot_waiting[2]);
+    if (one_total + waiting_total != 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) inv_tag_ok = 1'b0;
+  end
+
   if (BUFFER) begin : g_buffer_check
     logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use, pass_on, read_on, back_use;
     logic [SLOTS-1:0] ring_read;
@@ -984,6 +1157,9 @@ module sol_handoff_formal
       assert (round_ok);
       assert (tracked_once_ok);
       assert (one_queue_ok);
+`ifdef CHECK_TAGS
+      assert (inv_tag_ok);
+`endif
 `endif
 `ifdef CHECK_OWNER
       assert (fill_owner_ok);
@@ -1041,7 +1217,7 @@ module sol_handoff_formal
   else $error("handoff: pass past its budget");
   assert property (@(posedge clk) disable iff (!rst_n)
       inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok && inv_engine_ok && inv_count_ok &&
-      inv_buffer_ok)
+      inv_buffer_ok && inv_tag_ok)
   else $error("handoff: induction invariant broken");
   assert property (@(posedge clk) disable iff (!rst_n) slot_progress_ok && tag_progress_ok)
   else $error("handoff: no progress within the bound");

@@ -108,7 +108,8 @@ module sol_handoff_sim
             u_harness.taken_owner_ok && u_harness.owners_apart_ok && u_harness.buffer_ok &&
             u_harness.budget_ok && u_harness.slot_progress_ok && u_harness.tag_progress_ok &&
             u_harness.inv_ring_ok && u_harness.inv_sink_ok && u_harness.inv_queue_ok &&
-            u_harness.inv_slot_ok && u_harness.inv_engine_ok && u_harness.inv_count_ok)) begin
+            u_harness.inv_slot_ok && u_harness.inv_engine_ok && u_harness.inv_count_ok &&
+            u_harness.write_read_ok && u_harness.inv_buffer_ok && u_harness.inv_tag_ok)) begin
         violations++;
       end
     end
