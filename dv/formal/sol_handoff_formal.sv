@@ -898,7 +898,6 @@ module sol_handoff_formal
   end
 
   // Tags of the issued ring entries that the stream has not taken run on from the expected tag
-  localparam int unsigned ONE_SLOTS = 7;
   localparam int unsigned ONE_FULL = 4;
 
   logic inv_tag_ok;
@@ -907,22 +906,22 @@ module sol_handoff_formal
   logic [RING_DEPTH-1:0][TAG_W-1:0] ring_step, ring_tag_at;
   logic [RING_DEPTH-1:0][TAG_W+1:0] ring_offset;
   logic [TAG_W+1:0] ring_offset_end;
-  logic [ONE_SLOTS-1:0][TAG_W-1:0] one_entry_tag;
-  logic [ONE_SLOTS-1:0][COUNT_W-1:0] one_entry_count;
-  int unsigned one_entry_end[ONE_SLOTS];
+  logic [ONE_DEPTH-1:0][TAG_W-1:0] one_entry_tag;
+  logic [ONE_DEPTH-1:0][COUNT_W-1:0] one_entry_count;
+  int unsigned one_entry_end[ONE_DEPTH];
   logic [ACQ_PTR_W-1:0] acq_used;
   logic [TAG_W-1:0] young_tag;
   logic [SLOTS-1:0] round_taken, slot_waiting;
   logic [SLOTS-1:0][TAG_W-1:0] slot_offset;
-  int unsigned one_held[ONE_SLOTS];
+  int unsigned one_held[ONE_DEPTH];
   int unsigned one_total, waiting_total;
 
   always_comb begin
     ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
     inv_tag_ok =
-        32'(u_itc.u_msg.one_level) <= ONE_SLOTS && 32'(u_itc.u_msg.one_head) < ONE_SLOTS &&
+        32'(u_itc.u_msg.one_level) <= ONE_DEPTH && 32'(u_itc.u_msg.one_head) < ONE_DEPTH &&
         32'(u_itc.u_msg.one_tail) == (32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level)) %
-        ONE_SLOTS;
+        ONE_DEPTH;
     for (int i = 0; i < RING_DEPTH; i++) begin
       ring_counted[i] = RING_PTR_W'(i) < ring_waiting &&
           (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ||
@@ -971,16 +970,16 @@ module sol_handoff_formal
     end
 
     // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
-    for (int j = 0; j < ONE_SLOTS; j++) begin
-      one_entry_tag[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_SLOTS].tag -
+    for (int j = 0; j < ONE_DEPTH; j++) begin
+      one_entry_tag[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_DEPTH].tag -
           u_itc.u_msg.next_tag;
-      one_entry_count[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_SLOTS].count;
+      one_entry_count[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_DEPTH].count;
       one_entry_end[j] = 32'(one_entry_tag[j]) + 32'(one_entry_count[j]);
     end
-    for (int j = 0; j < ONE_SLOTS; j++) begin
+    for (int j = 0; j < ONE_DEPTH; j++) begin
       if (j < 32'(u_itc.u_msg.one_level)) begin
         if (one_entry_count[j] == '0 || one_entry_end[j] > 32'(tag_gap(tag_count, u_itc.u_msg.next_tag)) ||
-            (j > 0 && 32'(one_entry_tag[j]) < one_entry_end[(j+ONE_SLOTS-1)%ONE_SLOTS])) begin
+            (j > 0 && 32'(one_entry_tag[j]) < one_entry_end[(j+ONE_DEPTH-1)%ONE_DEPTH])) begin
           inv_tag_ok = 1'b0;
         end
       end
@@ -997,7 +996,7 @@ module sol_handoff_formal
     end
     // The sector at the writer is the youngest after the acquisition queue
     young_tag = tag_count - TAG_W'(acq_used) - TAG_W'(u_itc.fill_slot_mode);
-    for (int j = 0; j < ONE_SLOTS; j++) begin
+    for (int j = 0; j < ONE_DEPTH; j++) begin
       if (j < 32'(u_itc.u_msg.one_level) &&
           one_entry_end[j] > 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) begin
         inv_tag_ok = 1'b0;
@@ -1037,7 +1036,7 @@ module sol_handoff_formal
       if (slot_waiting[s] && slot_offset[s] >= (young_tag - u_itc.u_msg.next_tag)) begin
         inv_tag_ok = 1'b0;
       end
-      for (int j = 0; j < ONE_SLOTS; j++) begin
+      for (int j = 0; j < ONE_DEPTH; j++) begin
         if (slot_waiting[s] && j < 32'(u_itc.u_msg.one_level) &&
             32'(slot_offset[s]) >= 32'(one_entry_tag[j]) && 32'(slot_offset[s]) < one_entry_end[j]) begin
           inv_tag_ok = 1'b0;
@@ -1052,7 +1051,7 @@ module sol_handoff_formal
 
     // Those slots and the one-beat entries hold every tag up to the writer's, so a new
     // one-beat entry past the fourth needs a slot in the gap before it
-    for (int j = 0; j < ONE_SLOTS; j++) begin
+    for (int j = 0; j < ONE_DEPTH; j++) begin
       one_held[j] = (j < 32'(u_itc.u_msg.one_level)) ? 32'(one_entry_count[j]) : 0;
       if (j >= ONE_FULL && j < 32'(u_itc.u_msg.one_level) &&
           32'(one_entry_tag[j]) <= one_entry_end[j-1]) begin
