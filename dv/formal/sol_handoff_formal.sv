@@ -157,18 +157,24 @@ module sol_handoff_formal
 
   logic [ACQ_PTR_W-1:0] acq_head, acq_resolved, acq_tail;
   logic [ACQ_DEPTH-1:0] acq_good;
-  logic acq_push, acq_room, acq_head_good, acq_resolve, bad_pop, fill_abort_q;
-  logic [TAG_W-1:0] tag_count;
+  // Distance between two tags, in tag width so that it wraps
+  function automatic logic [TAG_W-1:0] tag_gap(logic [TAG_W-1:0] later, logic [TAG_W-1:0] earlier);
+    return later - earlier;
+  endfunction
+
+  logic acq_push, acq_room, tag_room, acq_head_good, acq_resolve, bad_pop, fill_abort_q;
+  logic [TAG_W-1:0] tag_count, next_tag;
 
   // A failed sector leaves the scheduler queue one clock before its event pulse, so the mirror lags
   assign bad_pop = evt.sync_fail || (evt.aborted && !fill_abort_q);
   assign acq_room = (acq_tail - acq_head) < ACQ_PTR_W'(ACQ_DEPTH);
+  assign tag_room = 32'(tag_gap(tag_count, next_tag)) < TAG_HALF - 1;
   assign acq_head_good = (acq_head != acq_resolved) && acq_good[acq_head[ACQ_PTR_W-2:0]];
   assign acq_resolve = (acq_resolved != acq_tail) && (sync_pick || quiet);
 
   always_comb begin
     read_gate = gate_pick;
-    sector_pulse = pulse_pick && (!gate_pick || (acq_room && !quiet));
+    sector_pulse = pulse_pick && (!gate_pick || (acq_room && tag_room && !quiet));
     acq_push = sector_pulse && read_gate;
     sync_evt = '0;
     sync_evt.valid = acq_resolve;
@@ -470,13 +476,12 @@ module sol_handoff_formal
   // ---------------------------------------------------------------------------
   // Reference counts
 
-  logic [TAG_W-1:0] next_tag;
   logic [SLOTS-1:0][PASS_W:0] passes, round_passes;
   logic [SLOTS-1:0][ROUND_W-1:0] round_sent;
   logic [SLOTS-1:0][  TAG_W-1:0] tag_sent;
   logic [SLOTS-1:0][PASS_W-1:0] budget_otf, budget_total, budget_round;
   logic [SLOTS-1:0][ROUND_W-1:0] round_mirror;
-  sol_slot_state_e [SLOTS-1:0] state_q;
+  logic [SLOTS-1:0] alloc_now, retry_now;
   logic tracked, tracked_left;
   logic [TAG_W-1:0] tracked_tag;
   logic [1:0] tracked_count;
@@ -490,6 +495,14 @@ module sol_handoff_formal
     if (32'(value) > MAX_PASSES) return PASS_W'(MAX_PASSES);
     return value;
   endfunction
+
+  // Take allocation and retry from the scheduler in the clock they happen, so that no mirror lags
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      alloc_now[s] = wr_first && u_itc.can_alloc && u_itc.alloc_slot == SLOT_W'(s);
+      retry_now[s] = u_itc.wait_retry[s];
+    end
+  end
 
   always_comb begin
     round0_take = take && (send[0].one_beat || send[0].user.round == '0);
@@ -508,14 +521,12 @@ module sol_handoff_formal
       budget_total <= '0;
       budget_round <= '0;
       round_mirror <= '0;
-      state_q <= {SLOTS{SLOT_FREE}};
       tracked <= 1'b0;
       tracked_tag <= '0;
       tracked_count <= '0;
       tracked_age <= '0;
       slot_age <= '0;
     end else begin
-      state_q <= slot_state;
 
       // Advance the expected tag by every round-0 message
       if (round0_take) begin
@@ -526,22 +537,22 @@ module sol_handoff_formal
         tag_sent[send[0].slot]   <= send[0].user.tag;
       end
 
-      // Count passes per slot from allocation, and rounds from WAIT to READY
+      // Count passes per slot from allocation, and rounds from each retry
+      if (pass_cmd.start) begin
+        passes[pass_cmd.slot] <= passes[pass_cmd.slot] + 1'b1;
+        round_passes[pass_cmd.slot] <= round_passes[pass_cmd.slot] + 1'b1;
+      end
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_state[s] == SLOT_FILL && state_q[s] != SLOT_FILL) begin
+        if (alloc_now[s]) begin
           passes[s] <= '0;
           round_passes[s] <= '0;
           round_mirror[s] <= '0;
         end
-        if (slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT) begin
+        if (retry_now[s]) begin
           round_passes[s] <= '0;
           round_mirror[s] <= round_mirror[s] + 1'b1;
           budget_round[s] <= clamp_passes(budget_round[s]);
         end
-      end
-      if (pass_cmd.start) begin
-        passes[pass_cmd.slot] <= passes[pass_cmd.slot] + 1'b1;
-        round_passes[pass_cmd.slot] <= round_passes[pass_cmd.slot] + 1'b1;
       end
       if (wr_last && fill.valid) begin
         budget_otf[fill.slot] <= clamp_passes(det_now.otf_passes);
@@ -569,8 +580,7 @@ module sol_handoff_formal
 
       // Age every occupied slot from the start of the quiet phase
       for (int s = 0; s < SLOTS; s++) begin
-        if (!quiet || slot_state[s] == SLOT_FREE ||
-            (slot_state[s] == SLOT_FILL && state_q[s] != SLOT_FILL)) begin
+        if (!quiet || slot_state[s] == SLOT_FREE || alloc_now[s]) begin
           slot_age[s] <= '0;
         end else if (slot_age[s] != '1) begin
           slot_age[s] <= slot_age[s] + 1'b1;
@@ -587,7 +597,7 @@ module sol_handoff_formal
   logic order_ok, count_ok, pushed_ok, round_ok, tracked_once_ok;
   logic fill_owner_ok, pass_owner_ok, send_owner_ok, taken_owner_ok, owners_apart_ok;
   logic budget_ok, one_queue_ok, slot_progress_ok, tag_progress_ok;
-  logic buffer_ok;
+  logic buffer_ok, write_read_ok, inv_buffer_ok;
   logic [SLOTS-1:0] taken_data_slots;
   logic [PASS_W:0] start_passes, start_round_passes;
   logic [PASS_W-1:0] start_round_limit;
@@ -699,7 +709,8 @@ module sol_handoff_formal
         (u_itc.u_acq.resolved - u_itc.u_acq.head) <= (u_itc.u_acq.tail - u_itc.u_acq.head) &&
         u_itc.u_acq.tail == acq_tail && u_itc.u_acq.resolved == acq_resolved &&
         u_itc.u_acq.head == acq_head + ACQ_PTR_W'(bad_pop) && (!fill_abort_q || evt.aborted) &&
-        u_itc.u_acq.tag_count == tag_count;
+        u_itc.u_acq.tag_count == tag_count && !(fill_abort_q && evt.sync_fail) &&
+        (!bad_pop || (acq_head != acq_resolved && !acq_good[acq_head[ACQ_PTR_W-2:0]]));
 
     // Outcomes of the acquisition mirror match the scheduler queue
     for (int i = 0; i < ACQ_DEPTH; i++) begin
@@ -726,6 +737,7 @@ module sol_handoff_formal
       end
     end
     inv_slot_ok = 32'(gap_count) <= WRITER_GAP && !(wr_busy && desc_wait) &&
+        (!wr_busy || 32'(gap_count) == WRITER_GAP) &&
         ((u_itc.in_fill & (u_itc.in_fill - 1'b1)) == '0) && (u_itc.writer_busy == wr_busy) &&
         (!u_itc.fill_slot_mode || u_itc.writer_busy);
     for (int s = 0; s < SLOTS; s++) begin
@@ -737,6 +749,9 @@ module sol_handoff_formal
       if (slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s] &&
           (wr_busy || desc_wait == u_itc.s_desc_seen[s][0] || 32'(u_itc.s_drain[s]) > DRAIN_CLOCKS ||
            (u_itc.s_drain[s] != '0 && 32'(gap_count) + 32'(u_itc.s_drain[s]) > DRAIN_CLOCKS))) begin
+        inv_slot_ok = 1'b0;
+      end
+      if (u_itc.s_drain[s] != '0 && !(slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s])) begin
         inv_slot_ok = 1'b0;
       end
       if (slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s] && u_itc.s_desc_seen[s] != '0) begin
@@ -783,6 +798,16 @@ module sol_handoff_formal
       end
     end
 
+    // A cut slot is the oldest occupied slot, and it never waits for a retry
+    for (int a = 0; a < SLOTS; a++) begin
+      if (slot_state[a] != SLOT_FREE && u_itc.s_cut[a]) begin
+        if (!(slot_state[a] inside {SLOT_READY, SLOT_ITER, SLOT_SEND})) inv_slot_ok = 1'b0;
+        for (int b = 0; b < SLOTS; b++) begin
+          if (a != b && slot_state[b] != SLOT_FREE && u_itc.older[b][a]) inv_slot_ok = 1'b0;
+        end
+      end
+    end
+
     // Every slot number held in a queue or register names a slot that exists
     for (int i = 0; i < SLOTS; i++) begin
       if (i < 32'(u_itc.u_msg.sendq_level) && 32'(u_itc.u_msg.sendq[i]) >= SLOTS) begin
@@ -810,9 +835,8 @@ module sol_handoff_formal
     // Pass counts of the harness run one pass ahead of the scheduler while a pass runs
     inv_count_ok = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
-      pass_pending[s] = pass_busy && pass_slot == SLOT_W'(s);
-      counted[s] = slot_state[s] inside {SLOT_ITER, SLOT_SEND, SLOT_WAIT} ||
-          (slot_state[s] == SLOT_READY && state_q[s] != SLOT_WAIT);
+      pass_pending[s] = u_itc.eng_busy && !pass_cmd.start && u_itc.eng_slot == SLOT_W'(s);
+      counted[s] = slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT};
       if (counted[s]) begin
         if (passes[s] != (PASS_W + 1)'(u_itc.s_passes[s]) + (PASS_W + 1)'(pass_pending[s]) ||
             round_passes[s] !=
@@ -821,8 +845,7 @@ module sol_handoff_formal
           inv_count_ok = 1'b0;
         end
       end
-      if (slot_state[s] != SLOT_FREE && !(slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s]) &&
-          !(slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT)) begin
+      if (slot_state[s] != SLOT_FREE && !(slot_state[s] == SLOT_FILL && !u_itc.s_last_seen[s])) begin
         if (budget_otf[s] != clamp_passes(
                 u_itc.s_det[s].otf_passes
             ) || budget_total[s] != ((32'(u_itc.s_det[s].retry_passes) > MAX_PASSES) ?
@@ -833,11 +856,6 @@ module sol_handoff_formal
             ))) begin
           inv_count_ok = 1'b0;
         end
-      end
-      if ((slot_state[s] == SLOT_READY && !(state_q[s] inside {SLOT_FILL, SLOT_WAIT, SLOT_READY})) ||
-          (slot_state[s] == SLOT_READY && state_q[s] == SLOT_WAIT &&
-           (round_mirror[s] + 1'b1 != slot_round[s] || u_itc.s_round_passes[s] != '0))) begin
-        inv_count_ok = 1'b0;
       end
       if (slot_state[s] == SLOT_FILL && u_itc.s_last_seen[s] && u_itc.s_budget[s] != clamp_passes(
               u_itc.s_det[s].otf_passes
@@ -859,8 +877,7 @@ module sol_handoff_formal
       if (32'(u_itc.s_passes[s]) > MAX_PASSES) inv_count_ok = 1'b0;
       if (slot_state[s] == SLOT_FILL) begin
         if (u_itc.s_passes[s] != '0 || u_itc.s_round_passes[s] != '0 || slot_round[s] != '0 ||
-            (state_q[s] == SLOT_FILL &&
-             (passes[s] != '0 || round_passes[s] != '0 || round_mirror[s] != '0))) begin
+            passes[s] != '0 || round_passes[s] != '0 || round_mirror[s] != '0) begin
           inv_count_ok = 1'b0;
         end
       end
@@ -880,8 +897,176 @@ module sol_handoff_formal
     end
   end
 
+  // Tags of the issued ring entries that the stream has not taken run on from the expected tag
+  localparam int unsigned ONE_FULL = 4;
+
+  logic inv_tag_ok;
+  logic [RING_PTR_W-1:0] ring_waiting;
+  logic [RING_DEPTH-1:0] ring_counted;
+  logic [RING_DEPTH-1:0][TAG_W-1:0] ring_step, ring_tag_at;
+  logic [RING_DEPTH-1:0][TAG_W+1:0] ring_offset;
+  logic [TAG_W+1:0] ring_offset_end;
+  logic [ONE_DEPTH-1:0][TAG_W-1:0] one_entry_tag;
+  logic [ONE_DEPTH-1:0][COUNT_W-1:0] one_entry_count;
+  int unsigned one_entry_end[ONE_DEPTH];
+  logic [ACQ_PTR_W-1:0] acq_used;
+  logic [TAG_W-1:0] young_tag;
+  logic [SLOTS-1:0] round_taken, slot_waiting;
+  logic [SLOTS-1:0][TAG_W-1:0] slot_offset;
+  int unsigned one_held[ONE_DEPTH];
+  int unsigned one_total, waiting_total;
+
+  always_comb begin
+    ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
+    inv_tag_ok =
+        32'(u_itc.u_msg.one_level) <= ONE_DEPTH && 32'(u_itc.u_msg.one_head) < ONE_DEPTH &&
+        32'(u_itc.u_msg.one_tail) == (32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level)) %
+        ONE_DEPTH;
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      ring_counted[i] = RING_PTR_W'(i) < ring_waiting &&
+          (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ||
+           u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.round == '0);
+      ring_step[i] = '0;
+      if (ring_counted[i]) begin
+        ring_step[i] =
+            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ?
+            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.count :
+            TAG_W'(1);
+      end
+    end
+    // Sum the steps one by one and wider than a tag, so that no sum wraps
+    ring_offset[0] = '0;
+    ring_offset[1] = ring_offset[0] + (TAG_W + 2)'(ring_step[0]);
+    ring_offset[2] = ring_offset[1] + (TAG_W + 2)'(ring_step[1]);
+    ring_offset[3] = ring_offset[2] + (TAG_W + 2)'(ring_step[2]);
+    ring_offset_end = ring_offset[3] + (TAG_W + 2)'(ring_step[3]);
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      ring_tag_at[i] = next_tag + TAG_W'(ring_offset[i]);
+    end
+    if (ring_offset_end != (TAG_W + 2)'(tag_gap(u_itc.u_msg.next_tag, next_tag))) inv_tag_ok = 1'b0;
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      if (ring_counted[i] &&
+          (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag !=
+           ring_tag_at[i] ||
+           (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.count ==
+            '0))) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+
+    // Issued tags were pushed, and the tracked sector lies ahead of the expected tag until it leaves
+    if ((u_itc.u_msg.next_tag - next_tag) > (tag_count - next_tag) || tracked_count > 2'd1 ||
+        (!tracked && tracked_count != '0) || 32'(tag_gap(tag_count, next_tag)) >= TAG_HALF) begin
+      inv_tag_ok = 1'b0;
+    end
+    if (tracked && !tracked_left && (tracked_tag - next_tag) >= (tag_count - next_tag)) begin
+      inv_tag_ok = 1'b0;
+    end
+    if (tracked && tracked_left && ((next_tag - tracked_tag) == '0 ||
+                                    (next_tag - tracked_tag) > (tag_count - tracked_tag) ||
+                                    32'(tag_gap(tag_count, tracked_tag)) > TAG_HALF)) begin
+      inv_tag_ok = 1'b0;
+    end
+
+    // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
+    for (int j = 0; j < ONE_DEPTH; j++) begin
+      one_entry_tag[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_DEPTH].tag -
+          u_itc.u_msg.next_tag;
+      one_entry_count[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_DEPTH].count;
+      one_entry_end[j] = 32'(one_entry_tag[j]) + 32'(one_entry_count[j]);
+    end
+    for (int j = 0; j < ONE_DEPTH; j++) begin
+      if (j < 32'(u_itc.u_msg.one_level)) begin
+        if (one_entry_count[j] == '0 || one_entry_end[j] > 32'(tag_gap(tag_count, u_itc.u_msg.next_tag)) ||
+            (j > 0 && 32'(one_entry_tag[j]) < one_entry_end[(j+ONE_DEPTH-1)%ONE_DEPTH])) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+    end
+
+    // Acquisition tags run up to the tag counter, behind every queued one-beat entry
+    acq_used = u_itc.u_acq.tail - u_itc.u_acq.head;
+    for (int i = 0; i < ACQ_DEPTH; i++) begin
+      if (ACQ_PTR_W'(i) < acq_used &&
+          u_itc.u_acq.entry_tag[(u_itc.u_acq.head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] !=
+          tag_count - TAG_W'(acq_used) + TAG_W'(i)) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+    // The sector at the writer is the youngest after the acquisition queue
+    young_tag = tag_count - TAG_W'(acq_used) - TAG_W'(u_itc.fill_slot_mode);
+    for (int j = 0; j < ONE_DEPTH; j++) begin
+      if (j < 32'(u_itc.u_msg.one_level) &&
+          one_entry_end[j] > 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+    if (u_itc.fill_slot_mode && slot_tag[u_itc.fill_slot] != young_tag) inv_tag_ok = 1'b0;
+
+    // The sink has seen the previous round of every slot, and the current one once it is taken
+    for (int s = 0; s < SLOTS; s++) begin
+      round_taken[s] = slot_state[s] == SLOT_WAIT;
+      for (int i = 0; i < RING_DEPTH; i++) begin
+        if (RING_PTR_W'(i) < ring_taken &&
+            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
+            SLOT_W'(s)) begin
+          round_taken[s] = 1'b1;
+        end
+      end
+      if (slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT}) begin
+        if (round_taken[s] && (round_sent[s] != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
+          inv_tag_ok = 1'b0;
+        end
+        if (!round_taken[s] && slot_round[s] != '0 &&
+            (round_sent[s] + 1'b1 != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+    end
+
+    // Round-0 slots that are not issued yet hold tags between the issued ones and the writer
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_waiting[s] = slot_round[s] == '0 &&
+          !(u_itc.fill_slot_mode && u_itc.fill_slot == SLOT_W'(s)) &&
+          (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
+           (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
+      slot_offset[s] = slot_tag[s] - u_itc.u_msg.next_tag;
+      if (slot_waiting[s] && slot_offset[s] >= (young_tag - u_itc.u_msg.next_tag)) begin
+        inv_tag_ok = 1'b0;
+      end
+      for (int j = 0; j < ONE_DEPTH; j++) begin
+        if (slot_waiting[s] && j < 32'(u_itc.u_msg.one_level) &&
+            32'(slot_offset[s]) >= 32'(one_entry_tag[j]) && 32'(slot_offset[s]) < one_entry_end[j]) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+      for (int r = 0; r < SLOTS; r++) begin
+        if (r != s && slot_waiting[s] && slot_waiting[r] && slot_tag[r] == slot_tag[s]) begin
+          inv_tag_ok = 1'b0;
+        end
+      end
+    end
+
+    // Those slots and the one-beat entries hold every tag up to the writer's, so a new
+    // one-beat entry past the fourth needs a slot in the gap before it
+    for (int j = 0; j < ONE_DEPTH; j++) begin
+      one_held[j] = (j < 32'(u_itc.u_msg.one_level)) ? 32'(one_entry_count[j]) : 0;
+      if (j >= ONE_FULL && j < 32'(u_itc.u_msg.one_level) &&
+          32'(one_entry_tag[j]) <= one_entry_end[j-1]) begin
+        inv_tag_ok = 1'b0;
+      end
+    end
+    one_total = one_held[0] + one_held[1] + one_held[2] + one_held[3] + one_held[4] +
+        one_held[5] + one_held[6];
+    waiting_total = 32'(slot_waiting[0]) + 32'(slot_waiting[1]) + 32'(slot_waiting[2]);
+    if (one_total + waiting_total != 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) inv_tag_ok = 1'b0;
+  end
+
   if (BUFFER) begin : g_buffer_check
-    logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use;
+    logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use, pass_on, read_on, back_use;
+    logic [SLOTS-1:0] ring_read;
 
     // Every request of a buffer port goes to a slot in its own state, and one stage uses a slot
     always_comb begin
@@ -902,8 +1087,63 @@ module sol_handoff_formal
       end
       if (g_buffer.u_sbuf.pass_cmd.start && g_buffer.u_sbuf.pass_busy) buffer_ok = 1'b0;
     end
+
+    // The buffer's writer, pass and output port follow the scheduler
+    always_comb begin
+      inv_buffer_ok = (u_itc.eng_busy == (g_buffer.u_sbuf.pass_busy || pass_cmd.start ||
+                                          g_buffer.buffer_rsp.done)) &&
+          !(g_buffer.u_sbuf.pass_busy && (pass_cmd.start || g_buffer.buffer_rsp.done)) &&
+          !(pass_cmd.start && g_buffer.buffer_rsp.done) &&
+          (!g_buffer.u_sbuf.pass_busy || g_buffer.u_sbuf.pass_slot == u_itc.eng_slot) &&
+          (!pass_cmd.start || pass_cmd.slot == u_itc.eng_slot);
+
+      // Writer slot, while the sector streams and in the clock of its delayed last bit
+      if (g_buffer.u_sbuf.u_writer.active && !g_buffer.u_sbuf.u_writer.wr_q.aborted) begin
+        if (g_buffer.u_sbuf.u_writer.wr_q.valid && g_buffer.u_sbuf.u_writer.wr_q.last) begin
+          if (slot_state[g_buffer.u_sbuf.u_writer.slot_q] != SLOT_FILL ||
+              !u_itc.s_last_seen[g_buffer.u_sbuf.u_writer.slot_q] ||
+              32'(u_itc.s_drain[g_buffer.u_sbuf.u_writer.slot_q]) != DRAIN_CLOCKS ||
+              wr_busy || gap_count != '0 || u_itc.fill_slot_mode) begin
+            inv_buffer_ok = 1'b0;
+          end
+        end else if (!wr_busy || !u_itc.fill_slot_mode ||
+                     g_buffer.u_sbuf.u_writer.slot_q != u_itc.fill_slot) begin
+          inv_buffer_ok = 1'b0;
+        end
+      end
+
+      // The output port reads only a slot whose message the stream took and has not retired
+      for (int s = 0; s < SLOTS; s++) begin
+        ring_read[s] = 1'b0;
+        for (int i = 0; i < RING_DEPTH; i++) begin
+          if (RING_PTR_W'(i) < ring_taken &&
+              !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+              u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
+              SLOT_W'(s)) begin
+            ring_read[s] = 1'b1;
+          end
+        end
+      end
+      if (g_buffer.u_sbuf.out1_valid && !ring_read[g_buffer.u_sbuf.out1_slot]) inv_buffer_ok = 1'b0;
+    end
+
+    // No slot is written while another stage reads it
+    always_comb begin
+      write_read_ok = 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        pass_on[s] = g_buffer.u_sbuf.pass_busy && g_buffer.u_sbuf.pass_slot == SLOT_W'(s);
+        read_on[s] = out_use[s] || taken_data_slots[s];
+        back_use[s] = pass_on[s] && (g_buffer.u_sbuf.pend_valid != '0) &&
+            !g_buffer.u_sbuf.write_block;
+        if (writer_use[s] && (pass_on[s] || read_on[s])) write_read_ok = 1'b0;
+        if (verdict_use[s] && pass_on[s]) write_read_ok = 1'b0;
+        if (back_use[s] && read_on[s]) write_read_ok = 1'b0;
+      end
+    end
   end else begin : g_no_buffer_check
     assign buffer_ok = 1'b1;
+    assign write_read_ok = 1'b1;
+    assign inv_buffer_ok = 1'b1;
   end
 
 `ifdef FORMAL
@@ -916,6 +1156,9 @@ module sol_handoff_formal
       assert (round_ok);
       assert (tracked_once_ok);
       assert (one_queue_ok);
+`ifdef CHECK_TAGS
+      assert (inv_tag_ok);
+`endif
 `endif
 `ifdef CHECK_OWNER
       assert (fill_owner_ok);
@@ -926,6 +1169,7 @@ module sol_handoff_formal
 `endif
 `ifdef CHECK_BUFFER
       assert (buffer_ok);
+      assert (write_read_ok);
 `endif
 `ifdef CHECK_BUDGET
       assert (budget_ok);
@@ -937,6 +1181,7 @@ module sol_handoff_formal
       assert (inv_slot_ok);
       assert (inv_engine_ok);
       assert (inv_count_ok);
+      assert (inv_buffer_ok);
 `endif
 `ifdef COVER_DATA
       cover (round0_take && !send[0].one_beat);
@@ -965,10 +1210,13 @@ module sol_handoff_formal
   else $error("handoff: slot owned outside its state");
   assert property (@(posedge clk) disable iff (!rst_n) buffer_ok)
   else $error("handoff: buffer port used outside its slot state");
+  assert property (@(posedge clk) disable iff (!rst_n) write_read_ok)
+  else $error("handoff: slot written while another stage reads it");
   assert property (@(posedge clk) disable iff (!rst_n) budget_ok)
   else $error("handoff: pass past its budget");
   assert property (@(posedge clk) disable iff (!rst_n)
-      inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok && inv_engine_ok && inv_count_ok)
+      inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok && inv_engine_ok && inv_count_ok &&
+      inv_buffer_ok && inv_tag_ok)
   else $error("handoff: induction invariant broken");
   assert property (@(posedge clk) disable iff (!rst_n) slot_progress_ok && tag_progress_ok)
   else $error("handoff: no progress within the bound");
