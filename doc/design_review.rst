@@ -58,7 +58,7 @@ First review
      - medium
      - A round runs min(R, B_retry - passes used) passes, and an assertion
        checks the count at every pass start.
-     - ``unit-itc`` (every verdict fails, R does not divide the budget), the scheduler's budget assertion, the ``sched_budget`` proof and ``retry_verdicts``.
+     - ``unit-itc`` (every verdict fails, R does not divide the budget), the scheduler's budget assertion, the budget properties of the ``sched_owner`` proof and ``retry_verdicts``.
    * - 6
      - A lane needs this pass's values outside its segment that do not exist
        yet or were already overwritten.

@@ -243,6 +243,12 @@ round is above 0 or its tag equals the next tag, and otherwise the head of the
 one-beat queue is issued when its tag equals the next tag. Issuing a round-0
 message adds its ``count`` to the next tag.
 
+Tags are 8 bits wide and compared modulo 256, so fewer than 126 sectors may
+lie between the next tag and the tag counter. The sink must therefore never
+hold off the LLR stream while 126 sector pulses arrive. At the default sector
+length that is several milliseconds of stall, far beyond the slot budget, and
+every one of those sectors overruns.
+
 Each track has its own pointer into the ring. ``send[t]`` shows the ring entry
 at track ``t``'s pointer with ``valid`` set, and ``send_ready[t]`` moves the
 pointer on. A pulse on ``sent[t]`` says that track ``t`` has finished the
