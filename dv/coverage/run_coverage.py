@@ -26,8 +26,12 @@ TARGET = 90.0
 UNITS = ["sync", "row", "itc", "col", "itr", "regs"]
 TOP_TESTS = ["single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "reset_mid", "tracks_1"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL"]
-BUILD_FLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique"]
+VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal",
+                  "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
+                  "--output-split", "5000"]
+# Compile the models without optimization, because -Os on the large generated functions of the
+# instrumented top level costs far more time than the slower runs save
+COMPILE_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0"]
 BRANCH_KINDS = ("if", "elsif", "else", "cond_then", "cond_else", "case", "default")
 GAPS_SHOWN = 10
 ERROR_LIMIT = "+verilator+error+limit+100000"
@@ -51,32 +55,33 @@ def verilator_coverage():
     return ["verilator_coverage"]
 
 
-# Build one coverage model, or reuse it when its command is the same and its sources are older
-def build_model(name, file_list, top, obj_dir, jobs, defines=(), extra=()):
-    binary = os.path.join(obj_dir, "sim")
-    stamp = os.path.join(obj_dir, "command.txt")
-    extra = [FATAL_HOOK] + list(extra)
-    sources = [os.path.join(ROOT, file_list)] + list_sources(file_list) + [os.path.join(ROOT, e) for e in extra]
-    command = (verilator() + BUILD_FLAGS + COVERAGE_FLAGS + ["-j", str(jobs)] + list(defines)
-               + ["-f", file_list] + extra + ["--top-module", top, "-Mdir", obj_dir, "-o", "sim"])
-    if os.path.exists(binary) and os.path.exists(stamp):
-        with open(stamp) as handle:
-            same = handle.read() == shlex.join(command)
-        if same and all(os.path.getmtime(source) <= os.path.getmtime(binary) for source in sources):
-            log(f"{name}: coverage model is up to date")
-            return binary
-    log(f"{name}: building coverage model")
-    started = time.time()
-    os.makedirs(obj_dir, exist_ok=True)
-    done = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
-    with open(os.path.join(obj_dir, "build.log"), "w") as handle:
-        handle.write(done.stdout + done.stderr)
-    if done.returncode != 0:
-        raise RuntimeError(f"build failed, see {os.path.relpath(obj_dir, ROOT)}/build.log")
-    with open(stamp, "w") as handle:
-        handle.write(shlex.join(command))
-    log(f"{name}: built in {time.time() - started:.0f} s")
-    return binary
+class Model:
+    """One coverage model: a testbench verilated with one set of defines."""
+
+    def __init__(self, name, file_list, top, obj_dir, defines=(), extra=()):
+        self.name = name
+        self.obj_dir = obj_dir
+        self.binary = os.path.join(obj_dir, "sim")
+        self.stamp = os.path.join(obj_dir, "command.txt")
+        self.log = os.path.join(obj_dir, "build.log")
+        self.makefile = f"V{top}.mk"
+        extra = [FATAL_HOOK] + list(extra)
+        self.sources = ([os.path.join(ROOT, file_list)] + list_sources(file_list)
+                        + [os.path.join(ROOT, e) for e in extra])
+        self.command = (verilator() + VERILATE_FLAGS + COVERAGE_FLAGS + list(defines)
+                        + ["-f", file_list] + extra + ["--top-module", top, "-Mdir", obj_dir, "-o", "sim"])
+        self.compile = ["-C", obj_dir, "-f", self.makefile, "sim"] + COMPILE_OPT
+
+    def signature(self):
+        return shlex.join(self.command + ["make"] + self.compile)
+
+    def up_to_date(self):
+        if not (os.path.exists(self.binary) and os.path.exists(self.stamp)):
+            return False
+        with open(self.stamp) as handle:
+            if handle.read() != self.signature():
+                return False
+        return all(os.path.getmtime(source) <= os.path.getmtime(self.binary) for source in self.sources)
 
 
 def list_sources(file_list):
@@ -91,8 +96,147 @@ def list_sources(file_list):
     return found
 
 
+def build_key(build):
+    return "_".join(f"{k}{v}" for k, v in sorted(build.items())) or "default"
+
+
+def top_suite():
+    from dv import run_tests
+
+    return {entry["name"]: entry for entry in run_tests.DEFAULT_SUITE + run_tests.LONG_SUITE}
+
+
+class Plan:
+    """The models, stimuli and runs of one coverage run."""
+
+    def __init__(self, args, build):
+        self.build = build
+        self.models = {}
+        self.runs = []
+        self.errors = []
+        self.seed = args.seed
+        for unit in args.units:
+            file_list = os.path.join("dv", "unit", unit, "tb.f")
+            name = f"vunit-{unit}"
+            if not os.path.exists(os.path.join(ROOT, file_list)):
+                self.errors.append((name, "no file list"))
+                continue
+            key = f"unit {unit}"
+            out_dir = os.path.join(build, "unit", unit)
+            self.models[key] = Model(key, file_list, f"sol_{unit}_tb", out_dir)
+            self.runs.append(dict(name=name, model=key, out_dir=out_dir, top=None))
+        suite = top_suite() if args.top else {}
+        for name in args.top:
+            entry = suite.get(name)
+            if entry is None:
+                self.errors.append((name, "not in the top-level suites"))
+                continue
+            key = f"top {build_key(entry['build'])}"
+            if key not in self.models:
+                from dv import run_tests
+
+                defines = [f"+define+SOL_{k}={v}" for k, v in sorted(entry["build"].items())]
+                self.models[key] = Model(key, run_tests.TB_LIST[0], "sol_tb",
+                                         os.path.join(build, "top", "obj", build_key(entry["build"])),
+                                         defines, [COVER_BIND])
+            self.runs.append(dict(name=name, model=key, out_dir=os.path.join(build, "top", name), top=name))
+
+    def result_path(self, run):
+        return os.path.join(run["out_dir"], f"{run['name']}.result.json")
+
+
+def make_recipe(words):
+    return shlex.join(words).replace("$", "$$")
+
+
+# Write one makefile that verilates and compiles the models, writes the stimuli and runs the tests,
+# so that every step shares the same job slots and a test starts as soon as its model is built
+def write_makefile(plan, args, stale):
+    script = os.path.relpath(os.path.abspath(__file__), ROOT)
+    python = ([sys.executable, script, "--build", plan.build, "--seed", str(args.seed), "--units"] + args.units
+              + ["--top"] + args.top)
+    text = [".PHONY: all", ""]
+    targets = []
+    for key, model in sorted(plan.models.items(), key=lambda item: not item[0].startswith("top")):
+        target = "model-" + key.replace(" ", "-")
+        targets.append(target)
+        text.append(f".PHONY: {target}")
+        if key not in stale:
+            text += [f"{target}:", ""]
+            continue
+        log_path = model.log
+        text += [f"{target}:",
+                 f"\t@echo 'coverage: {key}: building coverage model'",
+                 f"\t@mkdir -p {model.obj_dir} && date +%s > {model.obj_dir}/started",
+                 f"\t@cd {ROOT} && {make_recipe(model.command)} > {log_path} 2>&1 || "
+                 f"{{ echo 'coverage: {key}: verilation failed, see {os.path.relpath(log_path, ROOT)}'; exit 1; }}",
+                 f"\t@$(MAKE) --no-print-directory {make_recipe(model.compile)} >> {log_path} 2>&1 || "
+                 f"{{ echo 'coverage: {key}: compile failed, see {os.path.relpath(log_path, ROOT)}'; exit 1; }}",
+                 f"\t@echo \"coverage: {key}: built in $$(( $$(date +%s) - $$(cat {model.obj_dir}/started) )) s\"",
+                 ""]
+    runs = []
+    for run in plan.runs:
+        target = f"run-{run['name']}"
+        needs = ["model-" + run["model"].replace(" ", "-")]
+        if run["top"]:
+            stimulus = f"stimulus-{run['name']}"
+            text += [f".PHONY: {stimulus}", f"{stimulus}:",
+                     f"\t@echo 'coverage: {run['name']}: writing stimulus and expected messages'",
+                     f"\t@{make_recipe(python + ['--stimulus', run['name']])}", ""]
+            targets.append(stimulus)
+            needs.append(stimulus)
+        text += [f".PHONY: {target}", f"{target}: {' '.join(needs)}",
+                 f"\t@echo 'coverage: {run['name']}: running'",
+                 f"\t@{make_recipe(python + ['--run', run['name']])}",
+                 ""]
+        runs.append(target)
+
+    # Start the models first and the top-level runs, which are the longest, before the units
+    runs.sort(key=lambda target: not any(r["top"] for r in plan.runs if f"run-{r['name']}" == target))
+    text.insert(1, f"all: {' '.join(targets + runs)}")
+    path = os.path.join(plan.build, "coverage.mk")
+    with open(path, "w") as handle:
+        handle.write("\n".join(text) + "\n")
+    return path
+
+
+# Write the stimulus and expected messages of one top-level test
+def write_stimulus(plan, name):
+    from dv import run_tests
+    from dv.model import run_case
+
+    run = next(run for run in plan.runs if run["name"] == name)
+    entry = top_suite()[name]
+    os.makedirs(run["out_dir"], exist_ok=True)
+    with open(os.path.join(run["out_dir"], "model.log"), "w") as handle:
+        stdout, sys.stdout = sys.stdout, handle
+        try:
+            run_case.build(os.path.join(run_tests.CASES, entry["case"]), run["out_dir"], entry["build"],
+                           seed=entry["seed"])
+        finally:
+            sys.stdout = stdout
+
+
+# Run one testbench and keep its coverage data and result
+def run_one(plan, name, data_dir):
+    run = next(run for run in plan.runs if run["name"] == name)
+    model = plan.models[run["model"]]
+    os.makedirs(run["out_dir"], exist_ok=True)
+    if run["top"]:
+        entry = top_suite()[name]
+        with open(os.path.join(run["out_dir"], "plusargs.txt")) as handle:
+            plusargs = shlex.split(entry["plusargs"]) + shlex.split(handle.read())
+        command = [model.binary] + plusargs + [f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2"]
+    else:
+        command = [model.binary, f"+verilator+seed+{plan.seed}"]
+    data = os.path.join(data_dir, f"{name}.dat")
+    ok, detail = run_test(command, data, os.path.join(run["out_dir"], f"{name}.log"))
+    with open(plan.result_path(run), "w") as handle:
+        json.dump(dict(ok=ok, detail=detail), handle)
+
+
 # Run one test and keep its coverage data
-def run_test(name, command, data, log_path):
+def run_test(command, data, log_path):
     started = time.time()
     if os.path.exists(data):
         os.remove(data)
@@ -112,56 +256,46 @@ def run_test(name, command, data, log_path):
     return ok, detail
 
 
-def unit_runs(args, build):
-    for unit in args.units:
-        file_list = os.path.join("dv", "unit", unit, "tb.f")
-        if not os.path.exists(os.path.join(ROOT, file_list)):
-            yield f"vunit-{unit}", None, None, "no file list"
-            continue
-        try:
-            binary = build_model(f"unit {unit}", file_list, f"sol_{unit}_tb", os.path.join(build, "unit", unit),
-                                 args.jobs)
-        except RuntimeError as error:
-            yield f"vunit-{unit}", None, None, str(error)
-            continue
-        command = [binary, f"+verilator+seed+{args.seed}"]
-        yield f"vunit-{unit}", command, os.path.join(build, "unit", unit), None
+# Build the models and run every test under one make, then collect the results
+def run_all(plan, args, data_dir):
+    stale = {key for key, model in plan.models.items() if not model.up_to_date()}
+    for key, model in plan.models.items():
+        if key in stale:
+            if os.path.exists(model.binary):
+                os.remove(model.binary)
+        else:
+            log(f"{key}: coverage model is up to date")
+    for run in plan.runs:
+        if os.path.exists(plan.result_path(run)):
+            os.remove(plan.result_path(run))
+    makefile = write_makefile(plan, args, stale)
 
+    # Give the inner make its own job slots, because the caller's are not passed to this script
+    env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    started = time.time()
+    log(f"building {len(stale)} models and running {len(plan.runs)} tests with {args.jobs} jobs")
+    subprocess.run(["make", "--no-print-directory", "-k", f"-j{args.jobs}", "-f", makefile, "all"], cwd=ROOT,
+                   env=env)
+    log(f"models built and tests run in {time.time() - started:.0f} s")
+    for key in stale:
+        model = plan.models[key]
+        if os.path.exists(model.binary):
+            with open(model.stamp, "w") as handle:
+                handle.write(model.signature())
 
-def top_runs(args, build):
-    if not args.top:
-        return
-    from dv import run_tests
-    from dv.model import run_case
-
-    suite = {entry["name"]: entry for entry in run_tests.DEFAULT_SUITE + run_tests.LONG_SUITE}
-    for name in args.top:
-        entry = suite.get(name)
-        if entry is None:
-            yield name, None, None, "not in the top-level suites"
-            continue
-        key = "_".join(f"{k}{v}" for k, v in sorted(entry["build"].items())) or "default"
-        defines = [f"+define+SOL_{k}={v}" for k, v in sorted(entry["build"].items())]
-        out_dir = os.path.join(build, "top", name)
-        try:
-            binary = build_model(f"top {key}", run_tests.TB_LIST[0], "sol_tb", os.path.join(build, "top", "obj", key),
-                                 args.jobs, defines, [COVER_BIND])
-            log(f"{name}: writing stimulus and expected messages")
-            os.makedirs(out_dir, exist_ok=True)
-            with open(os.path.join(out_dir, "model.log"), "w") as handle:
-                stdout, sys.stdout = sys.stdout, handle
-                try:
-                    run_case.build(os.path.join(run_tests.CASES, entry["case"]), out_dir, entry["build"],
-                                   seed=entry["seed"])
-                finally:
-                    sys.stdout = stdout
-            with open(os.path.join(out_dir, "plusargs.txt")) as handle:
-                plusargs = shlex.split(entry["plusargs"]) + shlex.split(handle.read())
-        except Exception as error:  # a test that cannot run fails
-            yield name, None, None, f"could not run: {error}"
-            continue
-        command = [binary] + plusargs + [f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2"]
-        yield name, command, out_dir, None
+    results = [(name, False, error) for name, error in plan.errors]
+    for run in plan.runs:
+        model = plan.models[run["model"]]
+        path = plan.result_path(run)
+        if os.path.exists(path):
+            with open(path) as handle:
+                result = json.load(handle)
+            results.append((run["name"], result["ok"], result["detail"]))
+        elif not os.path.exists(model.binary):
+            results.append((run["name"], False, f"build failed, see {os.path.relpath(model.log, ROOT)}"))
+        else:
+            results.append((run["name"], False, "could not run, see the log above"))
+    return results
 
 
 # Find the lines of a named function or task, or of the simulation-only blocks
@@ -371,37 +505,40 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--units", nargs="*", default=UNITS, help="unit testbenches to run")
     parser.add_argument("--top", nargs="*", default=TOP_TESTS, help="top-level tests to run")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="job slots shared by the builds and the runs")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--keep", action="store_true", help="keep the data of runs not repeated now")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already there")
+    parser.add_argument("--stimulus", help=argparse.SUPPRESS)
+    parser.add_argument("--run", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
     build = os.path.abspath(args.build)
     data_dir = os.path.join(build, "data")
     os.makedirs(data_dir, exist_ok=True)
+    plan = Plan(args, build)
+
+    # Steps of the inner make
+    if args.stimulus:
+        write_stimulus(plan, args.stimulus)
+        return 0
+    if args.run:
+        run_one(plan, args.run, data_dir)
+        return 0
+
     rules = read_exclusions()
     issues = known_issues()
     started = time.time()
 
     # Run the testbenches
     runs = []
-    failed = 0
     if not args.report_only:
         for old in os.listdir(data_dir) if not args.keep else []:
             os.remove(os.path.join(data_dir, old))
-        for name, command, out_dir, error in itertools.chain(unit_runs(args, build), top_runs(args, build)):
-            if error is None:
-                log(f"{name}: running")
-                data = os.path.join(data_dir, f"{name}.dat")
-                ok, detail = run_test(name, command, data, os.path.join(out_dir, f"{name}.log"))
-            else:
-                ok, detail = False, error
-            runs.append((name, ok, detail))
+        runs = run_all(plan, args, data_dir)
+        for name, ok, detail in runs:
             known = name in issues or name.replace("vunit-", "unit-") in issues
             log(f"{name}: {'pass' if ok else 'known issue' if known else 'FAIL'} ({detail})")
-            failed += 0 if ok or known else 1
-
     # Keep the results of earlier runs whose data is kept
     results = os.path.join(data_dir, "runs.json")
     if os.path.exists(results) and (args.keep or args.report_only):
