@@ -172,6 +172,7 @@ def write_makefile(plan, args, stale):
                  f"{{ echo 'coverage: {key}: verilation failed, see {os.path.relpath(log_path, ROOT)}'; exit 1; }}",
                  f"\t@$(MAKE) --no-print-directory {make_recipe(model.compile)} >> {log_path} 2>&1 || "
                  f"{{ echo 'coverage: {key}: compile failed, see {os.path.relpath(log_path, ROOT)}'; exit 1; }}",
+                 f"\t@cp {model.stamp}.next {model.stamp}",
                  f"\t@echo \"coverage: {key}: built in $$(( $$(date +%s) - $$(cat {model.obj_dir}/started) )) s\"",
                  ""]
     runs = []
@@ -261,8 +262,12 @@ def run_all(plan, args, data_dir):
     stale = {key for key, model in plan.models.items() if not model.up_to_date()}
     for key, model in plan.models.items():
         if key in stale:
-            if os.path.exists(model.binary):
-                os.remove(model.binary)
+            for path in (model.binary, model.stamp):
+                if os.path.exists(path):
+                    os.remove(path)
+            os.makedirs(model.obj_dir, exist_ok=True)
+            with open(f"{model.stamp}.next", "w") as handle:
+                handle.write(model.signature())
         else:
             log(f"{key}: coverage model is up to date")
     for run in plan.runs:
@@ -277,11 +282,6 @@ def run_all(plan, args, data_dir):
     subprocess.run(["make", "--no-print-directory", "-k", f"-j{args.jobs}", "-f", makefile, "all"], cwd=ROOT,
                    env=env)
     log(f"models built and tests run in {time.time() - started:.0f} s")
-    for key in stale:
-        model = plan.models[key]
-        if os.path.exists(model.binary):
-            with open(model.stamp, "w") as handle:
-                handle.write(model.signature())
 
     results = [(name, False, error) for name, error in plan.errors]
     for run in plan.runs:
