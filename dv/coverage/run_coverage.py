@@ -23,8 +23,12 @@ COVER_BIND = os.path.join("dv", "coverage", "sol_cover_top.sv")
 FATAL_HOOK = os.path.join("dv", "coverage", "sol_cover_fatal.cpp")
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 TARGET = 90.0
-UNITS = ["sync", "row", "itc", "col", "itr", "regs"]
-TOP_TESTS = ["single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "reset_mid", "tracks_1"]
+UNITS = ["sync", "row", "itc", "col", "itr", "regs", "fe", "eq2d"]
+TOP_TESTS = ["single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "reset_mid", "fe_loops",
+             "asperity_hangover", "stat_missing", "freeze_periodic", "retry_verdicts", "pressure_cut",
+             "overrun_recover", "tracks_1"]
+BUILD_TESTS = ["tracks_2", "readers_2", "readers_4", "isi_mem_2", "isi_mem_3", "two_pass_w2", "windows_3",
+               "windows_4", "windows_5", "windows_6", "two_pass_w7", "llr_w_5", "llr_w_7"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL"]
 VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal",
                   "-Wno-lint", "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
@@ -402,6 +406,12 @@ def read_cover_points(path):
     return points
 
 
+# Every cover point that the bound module declares
+def declared_cover_points():
+    with open(os.path.join(ROOT, COVER_BIND)) as handle:
+        return set(re.findall(r"^\s*(COVER_\w+)\s*:", handle.read(), re.MULTILINE))
+
+
 # A file of assigns and instances only gets no coverage points
 def has_procedural_code(path):
     with open(os.path.join(ROOT, path)) as handle:
@@ -488,16 +498,18 @@ def report(files, out_path, runs, cover_points, rules):
             span = f"{first}" if first == last else f"{first}-{last}"
             text.append(f"    {name}:{span}  {points} missed")
     text += ["", "Cover points (hits summed over tracks)"]
-    for label, count in sorted(cover_points.items()):
+    labels = sorted(set(cover_points) | declared_cover_points())
+    for label in labels:
+        count = cover_points.get(label, 0)
         text.append(f"  {label:16} {count:>8}" + ("" if count else "  not hit"))
-    if not cover_points:
-        text.append("  none in the data")
+    missed = [label for label in labels if not cover_points.get(label)]
+    text.append(f"  {len(labels) - len(missed)} of {len(labels)} hit")
     text += ["", "Runs"] + [f"  {name}: {'pass' if ok else 'FAIL'} ({detail})" for name, ok, detail in runs]
 
     with open(out_path, "w") as handle:
         handle.write("\n".join(text) + "\n")
     print("\n".join(text), flush=True)
-    return line_pct, branch_pct, not unmeasured
+    return line_pct, branch_pct, not unmeasured, not missed
 
 
 def main():
@@ -505,6 +517,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--units", nargs="*", default=UNITS, help="unit testbenches to run")
     parser.add_argument("--top", nargs="*", default=TOP_TESTS, help="top-level tests to run")
+    parser.add_argument("--all-builds", action="store_true",
+                        help="also run one test in every other build of the top-level suite")
     parser.add_argument("--jobs", type=int, default=2, help="job slots shared by the builds and the runs")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--keep", action="store_true", help="keep the data of runs not repeated now")
@@ -512,6 +526,8 @@ def main():
     parser.add_argument("--stimulus", help=argparse.SUPPRESS)
     parser.add_argument("--run", help=argparse.SUPPRESS)
     args = parser.parse_args()
+    if args.all_builds:
+        args.top += [name for name in BUILD_TESTS if name not in args.top]
 
     build = os.path.abspath(args.build)
     data_dir = os.path.join(build, "data")
@@ -564,10 +580,10 @@ def main():
     subprocess.run(verilator_coverage() + ["--annotate", os.path.join(build, "annotated"), merged], cwd=ROOT,
                    check=True, stdout=subprocess.DEVNULL)
 
-    line_pct, branch_pct, complete = report(read_info(info, rules), os.path.join(build, "report.txt"), runs,
-                                  read_cover_points(merged), rules)
+    line_pct, branch_pct, complete, all_hit = report(read_info(info, rules), os.path.join(build, "report.txt"),
+                                                     runs, read_cover_points(merged), rules)
     log(f"report in {os.path.relpath(os.path.join(build, 'report.txt'), ROOT)}, {time.time() - started:.0f} s")
-    checks = [failed == 0, complete, line_pct >= TARGET, branch_pct >= TARGET]
+    checks = [failed == 0, complete, line_pct >= TARGET, branch_pct >= TARGET, all_hit]
     print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed", flush=True)
     return 0 if all(checks) else 1
 
