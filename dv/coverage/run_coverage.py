@@ -160,10 +160,10 @@ def write_makefile(plan, args, stale):
     python = ([sys.executable, script, "--build", plan.build, "--seed", str(args.seed), "--units"] + args.units
               + ["--top"] + args.top)
     text = [".PHONY: all", ""]
-    targets = []
-    for key, model in sorted(plan.models.items(), key=lambda item: not item[0].startswith("top")):
+    order = defaultdict(list)
+    for key, model in plan.models.items():
         target = "model-" + key.replace(" ", "-")
-        targets.append(target)
+        order["top models" if key.startswith("top") else "unit models"].append(target)
         text.append(f".PHONY: {target}")
         if key not in stale:
             text += [f"{target}:", ""]
@@ -188,17 +188,18 @@ def write_makefile(plan, args, stale):
             text += [f".PHONY: {stimulus}", f"{stimulus}:",
                      f"\t@echo 'coverage: {run['name']}: writing stimulus and expected messages'",
                      f"\t@{make_recipe(python + ['--stimulus', run['name']])}", ""]
-            targets.append(stimulus)
+            order["stimuli"].append(stimulus)
             needs.append(stimulus)
         text += [f".PHONY: {target}", f"{target}: {' '.join(needs)}",
                  f"\t@echo 'coverage: {run['name']}: running'",
                  f"\t@{make_recipe(python + ['--run', run['name']])}",
                  ""]
-        runs.append(target)
+        order["top runs" if run["top"] else "unit runs"].append(target)
 
-    # Start the models first and the top-level runs, which are the longest, before the units
-    runs.sort(key=lambda target: not any(r["top"] for r in plan.runs if f"run-{r['name']}" == target))
-    text.insert(1, f"all: {' '.join(targets + runs)}")
+    # Start the top-level models first, because they take longest and their runs follow
+    targets = [target for group in ("top models", "stimuli", "top runs", "unit models", "unit runs")
+               for target in order[group]]
+    text.insert(1, f"all: {' '.join(targets)}")
     path = os.path.join(plan.build, "coverage.mk")
     with open(path, "w") as handle:
         handle.write("\n".join(text) + "\n")
