@@ -513,6 +513,11 @@ def report(files, out_path, runs, cover_points, rules):
     return line_pct, branch_pct, not unmeasured, not missed
 
 
+# A run is known to fail under its test's name, or as coverage-NAME when it fails only in this run
+def is_known(name, issues):
+    return any(key in issues for key in (name, name.replace("vunit-", "unit-"), f"coverage-{name}"))
+
+
 def main():
     parser = argparse.ArgumentParser(description="Measure line and branch coverage of the RTL")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
@@ -554,7 +559,7 @@ def main():
             os.remove(os.path.join(data_dir, old))
         runs = run_all(plan, args, data_dir)
         for name, ok, detail in runs:
-            known = name in issues or name.replace("vunit-", "unit-") in issues
+            known = is_known(name, issues)
             log(f"{name}: {'pass' if ok else 'known issue' if known else 'FAIL'} ({detail})")
     # Keep the results of earlier runs whose data is kept
     results = os.path.join(data_dir, "runs.json")
@@ -565,7 +570,7 @@ def main():
     with open(results, "w") as handle:
         json.dump(runs, handle)
     failed = sum(1 for name, ok, _ in runs
-                 if not ok and name not in issues and name.replace("vunit-", "unit-") not in issues)
+                 if not ok and not is_known(name, issues))
 
     # Merge the data and write lcov and annotated sources
     merged = os.path.join(build, "merged.dat")
