@@ -158,15 +158,15 @@ Budget cut of the oldest sector          ``unit itc``, ``pressure_cut``      COV
 Overrun message                          ``unit itc``, ``overrun_recover``   COVER_OVERRUN     covered
 Merged one-beat messages                 ``unit itc``, ``merge_stall``       COVER_11          covered
 Reset in fill, pass, send, APB write     ``reset_*``, ``unit regs``          COVER_RESET       covered
-Every build parameter value              top-level suite builds              COVER_BUILD       partly
+Every build parameter value              top-level suite builds              COVER_BUILD       covered
 =======================================  ==================================  ================  ===============
 
 The status says whether a test drives the scenario. Whether that test passes
 today is recorded in ``dv/known_issues.txt`` and in the coverage report.
 
-The top-level suite runs one test per value of READERS, TRACKS, ISI_MEM and
-LLR_W and WINDOWS 2, 7 and 8. WINDOWS 3 to 6 are linted and elaborated but not
-run at the top level.
+The top-level suite runs ``single`` in every build that changes one parameter
+from the default (``readers_2`` to ``llr_w_7``) and two passes at WINDOWS 2, 7
+and 8, so every value of every build parameter runs at the top level.
 
 Corner cases and targets
 ------------------------
@@ -248,16 +248,30 @@ are these:
   statistics, which match a model whose target and canceller taps do not move.
   The equalizer taps and front-end loop values are not visible at the ports,
   so their freeze is checked only through those LLRs.
-* Only the cover points that can be seen at the ports of ``sol_top`` are
-  written as ``cover property`` statements (``dv/coverage/sol_cover_top.sv``,
-  bound into the top level in the coverage build). The others are reached by
-  running their test, whose checks must pass, and are not counted.
+* The cover points that a signal of ``sol_top`` can show are written as
+  ``cover property`` statements in ``dv/coverage/sol_cover_top.sv``, which is
+  bound into the top level in the coverage builds. They are COVER_1 to COVER_3,
+  COVER_11, and COVER_ADC, COVER_FE, COVER_TA, COVER_SYNC, COVER_SKEW,
+  COVER_EQ, COVER_GPR, COVER_SBUF, COVER_ROW, COVER_ITI, COVER_COL, COVER_OTF,
+  COVER_RETRY, COVER_PASS, COVER_LLR, COVER_EXT, COVER_REGS, COVER_IRQ,
+  COVER_STAT, COVER_CUT, COVER_OVERRUN, COVER_SYNC_FAIL, COVER_FREEZE and
+  COVER_RESET. The others (COVER_4 to COVER_10, COVER_S1 to COVER_S5,
+  COVER_RATE, COVER_ORDER, COVER_LAT, COVER_BER and COVER_BUILD) describe a
+  whole scenario, an assertion or a measurement. They are reached by running
+  their test, whose checks must pass, and are not counted by the coverage run.
 
 Code coverage
 -------------
 
 Line and branch coverage of the RTL is measured under Verilator by
-``dv/coverage/run_coverage.py``, which ``make coverage`` runs. The target is
-90% of the lines and 90% of the branches over every RTL file. Excluded lines
-are listed in ``dv/coverage/exclusions.txt``, each with its reason.
-``dv/coverage/README.rst`` describes the run and its latest figures.
+``dv/coverage/run_coverage.py``, which ``make coverage`` runs. The run takes
+every unit testbench and 14 top-level tests in the default and single-track
+builds, chosen to reach every counted cover point. The other 13 builds of the
+top-level suite are measured only on request (``--all-builds``), because the
+run time of the whole set has not been measured yet. The target is 90% of the
+lines and 90% of the branches over every RTL file, and every counted cover
+point must be hit. Excluded lines are listed in ``dv/coverage/exclusions.txt``,
+each with its reason. ``dv/coverage/README.rst`` describes the run and its
+latest figures. In the latest run every counted cover point but COVER_FE is
+hit. COVER_FE is not, although ``fe_loops`` runs its scenario and passes,
+because its condition has not been corrected yet.
