@@ -57,10 +57,23 @@ module sol_cover_top
 
   // Sample path
   sol_set_t start_set;
+  logic     started;
+  logic     started_bank;
   logic     erased;
   logic     skewed;
 
-  assign start_set = bank[start_bank];
+  // Read the sector's bank one clock after its start, because the pulse copies the shadow set into it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      started_bank <= 1'b0;
+    end else begin
+      started <= sector_start;
+      started_bank <= start_bank;
+    end
+  end
+
+  assign start_set = bank[started_bank];
   assign erased = aligned.valid && (aligned.erase != '0);
   assign skewed = sync_evt.skew != '0;
 
@@ -68,10 +81,10 @@ module sol_cover_top
   cover property (@(posedge clk) disable iff (!rst_n) read_gate && adc_data != '0);
   COVER_FE :
   cover property (@(posedge clk) disable iff (!rst_n)
-    sector_start && !start_set.fe.gain_freeze && !start_set.fe.baseline_freeze && start_set.fe.asym != '0);
+    started && !start_set.fe.gain_freeze && !start_set.fe.baseline_freeze && start_set.fe.asym != '0);
   COVER_FREEZE :
   cover property (@(posedge clk) disable iff (!rst_n)
-    sector_start && start_set.fe.gain_freeze && start_set.fe.baseline_freeze
+    started && start_set.fe.gain_freeze && start_set.fe.baseline_freeze
     && start_set.eq[0].tap_freeze && start_set.eq[0].target_freeze);
   COVER_TA :
   cover property (@(posedge clk) disable iff (!rst_n) erased);
