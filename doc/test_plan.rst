@@ -272,6 +272,4 @@ run time of the whole set has not been measured yet. The target is 90% of the
 lines and 90% of the branches over every RTL file, and every counted cover
 point must be hit. Excluded lines are listed in ``dv/coverage/exclusions.txt``,
 each with its reason. ``dv/coverage/README.rst`` describes the run and its
-latest figures. In the latest run every counted cover point but COVER_FE is
-hit. COVER_FE is not, although ``fe_loops`` runs its scenario and passes,
-because its condition has not been corrected yet.
+latest figures. In the latest run every counted cover point is hit.
