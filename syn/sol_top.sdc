@@ -5,7 +5,11 @@ set io_max [expr {0.4 * $clock_period}]
 set io_min 20
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Keep the hold uncertainty small, because jitter does not act on a hold check
+# and the layout times hold with the propagated clock tree.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Constrain every data port, minimum and maximum
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
