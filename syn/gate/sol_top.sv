@@ -64,6 +64,33 @@ module sol_top
       .irq         (irq)
   );
 
+  // Hold the testbench's internal probes idle, because the netlist is flat. A
+  // case that needs them (an expected scheduler scenario, or the activity at a
+  // reset) fails on the netlist.
+  if (1) begin : u_itc
+    sol_slot_state_e [SLOTS-1:0] slot_state;
+    logic [SLOTS-1:0][ROUND_W-1:0] slot_round;
+    sol_fill_t fill;
+    sol_itc_evt_t evt;
+    assign slot_state = sol_slot_state_e'('0);
+    assign slot_round = '0;
+    assign fill = '0;
+    assign evt = '0;
+  end
+
+  for (genvar t = 0; t < NTRACKS; t++) begin : g_track
+    if (1) begin : u_eq2d
+      struct packed {logic valid;} out;
+      assign out = '0;
+    end
+    if (1) begin : u_row
+      struct packed {logic valid;} in[NWINDOWS];
+      for (genvar w = 0; w < NWINDOWS; w++) begin : g_window
+        assign in[w] = '0;
+      end
+    end
+  end
+
   // Control outputs known out of reset
   logic [2*NTRACKS+2:0] control;
   assign control = {llr_tvalid, ext_tready, pready, pslverr, irq};
