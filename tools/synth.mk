@@ -71,7 +71,7 @@ define syn_run
 	@cat $(2)/summary.txt
 endef
 
-.PHONY: synth synth-unit synth-units pnr pnr-synth equiv gate-sim FORCE
+.PHONY: synth synth-unit synth-units pnr pnr-synth pnr-slack equiv gate-sim FORCE
 
 FORCE:
 
@@ -112,6 +112,19 @@ pnr-synth:
 	@grep -E "FLOW-04[0-2]" $(PNR_DIR)/synth.log | sed 's/^Note: //' || true
 	@cp $(PNR_DIR)/sol_top.v $(PNR_RESULTS)/1_2_yosys.v
 	@cp $(PNR_RESULTS)/1_synth.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+
+# Worst slack at each corner of one layout stage, PNR_STAGE=3_5_place_dp for example
+PNR_STAGE ?= 6_final
+PNR_STAGE_SDC = $(notdir $(lastword $(sort $(wildcard $(PNR_RESULTS)/[1-$(firstword $(subst _, ,$(PNR_STAGE)))]_*.sdc))))
+
+pnr-slack:
+	@test -f $(PNR_RESULTS)/$(PNR_STAGE).odb || { echo "pnr-slack: no $(PNR_STAGE).odb, run make pnr"; exit 1; }
+	@echo "pnr-slack: $(PNR_STAGE) with $(PNR_STAGE_SDC)"
+	@cd $(FLOW_HOME) && bash -c 'source $(PNR_DIR)/objects/asap7/sol_top/base/vars.sh && \
+	  SOL_STAGE_ODB=$(PNR_STAGE).odb SOL_STAGE_SDC=$(PNR_STAGE_SDC) \
+	  $(PNR_EXE) -threads $(SYN_THREADS) -exit $(CURDIR)/syn/corner_slack.tcl' > $(PNR_REPORTS)/$(PNR_STAGE)_corners.log 2>&1 \
+	  || { tail -20 $(PNR_REPORTS)/$(PNR_STAGE)_corners.log; exit 1; }
+	@grep "^corner_slack:" $(PNR_REPORTS)/$(PNR_STAGE)_corners.log | tee $(PNR_REPORTS)/$(PNR_STAGE)_corners.txt
 
 # Prove the routed netlist, or with EQ_UNIT=name the unit netlist, equal to its RTL
 equiv: SYN_STAGES = $(EQ_DIR)/in/stages
