@@ -30,6 +30,14 @@ foreach corner $::env(CORNERS) {
     $corner $setup $setup_tns $hold $hold_tns]
 }
 
+# Report the tree's insertion delay, which the port clock must stay below
+if { [string index $stage 0] >= 4 } {
+  foreach corner $::env(CORNERS) {
+    puts "corner_slack: $corner clock latency"
+    report_clock_latency -corner $corner -digits 1
+  }
+}
+
 # Show the worst path of each kind
 report_checks -path_delay max -group_path_count 1 -format end
 report_checks -path_delay min -group_path_count 1 -format end
