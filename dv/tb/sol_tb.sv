@@ -47,6 +47,7 @@ module sol_tb;
   int                                               board_passed  [NTRACKS];
   int                                               board_failed  [NTRACKS];
   int                                               board_extra   [NTRACKS];
+  int                                               verdicts_lost [NTRACKS];
   int                                               bit_errors    [NTRACKS];
   int                                               bits_checked  [NTRACKS];
   int                                               bit_messages  [NTRACKS];
@@ -182,7 +183,8 @@ module sol_tb;
         .ext_tdata (ext_tdata[t]),
         .ext_tuser (ext_tuser[t]),
         .ext_tlast (ext_tlast[t]),
-        .done      (verdicts_done[t])
+        .done      (verdicts_done[t]),
+        .lost      (verdicts_lost[t])
     );
 
     sol_tb_scoreboard #(
@@ -534,7 +536,7 @@ module sol_tb;
 `endif
     for (int t = 0; t < NTRACKS; t++) begin
       total_passed += board_passed[t];
-      total_failed += board_failed[t] + board_extra[t];
+      total_failed += board_failed[t] + board_extra[t] + (verdicts_lost[t] != 0 ? 1 : 0);
       if (!board_done[t]) begin
         $display("scoreboard %0d: FAIL messages still missing at the end", t);
         total_failed++;

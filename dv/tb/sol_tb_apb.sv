@@ -100,6 +100,12 @@ module sol_tb_apb
     end else if (held) begin
       $display("apb: access to %h started in reset completed at cycle %0d", address, cycle);
     end
+  endtask
+
+  // Return the bus to idle before a clock without an access
+  // An access leaves the bus as it is, so that a following access sets each signal once in its
+  // time step. Verilator can let a clear made later in a loop body win over a set made after it.
+  task automatic idle_bus();
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
@@ -208,6 +214,7 @@ module sol_tb_apb
       ) == 5) begin
 
         // Wait for the access cycle, and start the setup phase in reset when told to
+        idle_bus();
         @(posedge clk);
         while (int'(cycle) < at_cycle) begin
           @(posedge clk);
@@ -270,6 +277,7 @@ module sol_tb_apb
           default: $fatal(1, "apb: unknown operation %0d", op);
         endcase
       end
+      idle_bus();
       $fclose(fd);
       $display("apb: script done at cycle %0d", cycle);
       done = 1'b1;

@@ -24,7 +24,8 @@ module sol_tb_decoder
     output logic [    BEAT_W-1:0] ext_tdata,
     output logic [EXT_USER_W-1:0] ext_tuser,
     output logic                  ext_tlast,
-    output logic                  done
+    output logic                  done,
+    output int                    lost
 );
 
   localparam int unsigned KEY_W = TAG_W + ROUND_W;
@@ -51,6 +52,8 @@ module sol_tb_decoder
   string                        path;
   int                           fd;
   int                           sent;
+  int                           offered;
+  int                           taken = 0;
   verdict_t                     script     [$];
   logic          [BEAT_W-1:0]   script_data[$];
   bit                           used       [];
@@ -136,6 +139,13 @@ module sol_tb_decoder
     end
   end
 
+  // Count the beats that the stream takes
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && ext_tvalid === 1'b1 && ext_tready === 1'b1) begin
+      taken <= taken + 1;
+    end
+  end
+
   // Queue finished messages in the order they left
   always @(posedge clk) begin
     if (msg_done) begin
@@ -143,10 +153,19 @@ module sol_tb_decoder
     end
   end
 
+  // Drop the stream's valid before a clock in which no beat is offered
+  task automatic idle_stream();
+    ext_tvalid <= 1'b0;
+    ext_tlast  <= 1'b0;
+  endtask
+
   // Send one verdict, with random gaps between its beats
+  // A beat's valid stays set into the next beat, because Verilator can let a clear made
+  // later in the loop body win over a set made after it in the same time step.
   task automatic send_verdict(input int index);
     for (int beat = 0; beat < script[index].beats; beat++) begin
       while ($urandom_range(99) < gap_pct) begin
+        idle_stream();
         @(posedge clk);
       end
       ext_tvalid <= 1'b1;
@@ -157,8 +176,7 @@ module sol_tb_decoder
       while (!(ext_tready && rst_n)) begin
         @(posedge clk);
       end
-      ext_tvalid <= 1'b0;
-      ext_tlast  <= 1'b0;
+      offered++;
     end
     sent++;
     $display("decoder %0d: verdict tag %0d round %0d pass %0d (%0d beats) sent at cycle %0d", TRACK,
@@ -173,9 +191,12 @@ module sol_tb_decoder
     ext_tuser  = '0;
     ext_tlast  = 1'b0;
     done       = 1'b0;
+    lost       = 0;
     sent       = 0;
+    offered    = 0;
     #0;
     while (sent < script.size()) begin
+      idle_stream();
       @(posedge clk);
 
       // Offer the R verdicts from the first clock edge of operation after a reset in mid-traffic
@@ -197,11 +218,20 @@ module sol_tb_decoder
         if (!used[index] && !script[index].after_reset && script[index].trigger == key) begin
           used[index] = 1'b1;
           while (int'(cycle) < script[index].not_before) begin
+            idle_stream();
             @(posedge clk);
           end
           send_verdict(index);
         end
       end
+    end
+    idle_stream();
+
+    // Check that the stream took every beat that was offered
+    @(posedge clk);
+    lost = offered - taken;
+    if (lost != 0) begin
+      $display("decoder %0d: FAIL %0d verdict beats offered, %0d taken on the stream", TRACK, offered, taken);
     end
     done = 1'b1;
   end
