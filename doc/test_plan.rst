@@ -118,11 +118,13 @@ Test                    Where                           What it drives
 The lifecycle tests, from ``retry_verdicts`` on, script the decoder model's
 verdicts. A pass verdict is one beat long, and a fail verdict carries ``N / 8``
 beats whose ``Le_dec`` values are the written bits at a fixed confidence. The
-scoreboard takes round-0 and one-beat messages in tag order and each retry
-round only after the round before it, and it matches every message bit-exactly
-with the model. Each of these tests reads every statistics record over APB and
-matches it with the model's record, checks the counters at the end, and raises
-and clears the interrupts that its scenario sets. A monitor on the scheduler's
+decoder model counts the beats that the verdict stream takes and fails the test
+when fewer were taken than it offered. The scoreboard takes round-0 and
+one-beat messages in tag order and each retry round only after the round before
+it, and it matches every message bit-exactly with the model. Each of these
+tests reads every statistics record over APB and matches it with the model's
+record, checks the counters at the end, and raises and clears the interrupts
+that its scenario sets. A monitor on the scheduler's
 ports fails the test when its scenario is not reached: a waiting slot released
 for a new sector or by pressure, a gate fall or a sector pulse during a retry
 round, or a cut.
