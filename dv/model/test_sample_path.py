@@ -390,10 +390,19 @@ def test_sync_missing_reader_corrected_to_preamble_phase():
 
 def test_sync_late_mark_is_missing():
     a = sync_stream(260, 30)
-    late = sync_stream(260, 30 + 65)
+    late = sync_stream(260, 30 + 66)
     sector = run_sync([a, late], window=200).history[0]
     assert sector.missing == [False, True]
     assert sector.skew == [0, 0]
+
+
+def test_sync_mark_at_limit_is_found():
+    # Allow the one bit of slack beyond a 64-bit spread
+    a = sync_stream(260, 30)
+    late = sync_stream(260, 30 + 65)
+    sector = run_sync([a, late], window=200).history[0]
+    assert sector.missing == [False, False]
+    assert sector.skew == [0, 65]
 
 
 def test_sync_gate_fall():
