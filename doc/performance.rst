@@ -35,11 +35,11 @@ architecture gives as absorbed at full rate.
 ====================  ==================================  ======  ===================  ===================
 Test                  Sink                                Result  Worst latency        Mean latency
 ====================  ==================================  ======  ===================  ===================
-``throughput``        ready on a random 90% of cycles     pass    14,827 (1.508 T)     14,777 (1.503 T)
+``throughput``        ready on a random 90% of cycles     pass    14,783 (1.504 T)     14,767 (1.502 T)
 ``throughput_ready``  always ready                        pass    14,276 (1.452 T)     14,276 (1.452 T)
 ``throughput_stall``  stalled 4,915 of every 9,912        pass    19,009 (1.934 T)     19,008 (1.934 T)
                       clocks, otherwise ready
-``throughput_snr28``  as ``throughput``, at 28 dB         fail    14,827 (1.508 T)     14,777 (1.503 T)
+``throughput_snr28``  as ``throughput``, at 28 dB         fail    14,783 (1.504 T)     14,767 (1.502 T)
 ====================  ==================================  ======  ===================  ===================
 
 Latencies are in clocks. The first three tests run at an SNR of 34 dB, where
