@@ -5,7 +5,7 @@ set io_max [expr {0.4 * $clock_period}]
 set io_min 20
 
 # Clock tree insertion delay at the fast corner
-set tree_latency 500
+set tree_latency 420
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
