@@ -72,7 +72,7 @@ run one at a time.
 | `make elab` | synthesis elaboration of every build, refusing latches, loops and bad drivers |
 | `make test` | unit testbenches in the simulator and Verilator, the model self-tests, the top-level suite and the throughput group |
 | `make mutants` | the drawn RTL mutants of the units whose tests pass |
-| `make formal` | bounded proofs of the scheduler and sector-buffer handoff |
+| `make formal` | proofs of the scheduler and sector-buffer handoff, and the same properties in simulation |
 | `make coverage` | line and branch coverage under Verilator |
 
 Every top-level test matches each message bit-exactly with the model and also
@@ -86,24 +86,28 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 ## Measured results
 
 Each figure names the target that measured it. The targets are the
-requirements' figures. Synthesis and layout figures are for earlier revisions,
-named in `syn/README.rst`.
+requirements' figures. Synthesis, layout and equivalence figures name their
+revisions in `syn/README.rst`. The layout and its proofs precede the last
+changes of the row, column, sync and timing-recovery units, and the
+default-build synthesis precedes the change of the sync search limit.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 17,653 checks, row 3,212 (revision 991379a), itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 53 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 55 of 68 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 13 fail as listed known issues, one of them (`settings_nominal`) on the model match and the others on the bit-error or delivery check; the 68 include eleven drawn random cases (`dv/tests/make_random.py`) |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,827 clocks (1.51 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
+| `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
+| `make test-model` | 13 detection and 54 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`) |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
-| `make mutants` | 24 of the 30 drawn mutants run: 19 killed, 4 proved equivalent, 1 waived; the 6 of sol_itr wait for its unit test to pass |
-| `make formal` | 6 bounded proofs pass at depths 16 to 39 (see `dv/formal/README.rst`), and the harness passes in both simulators |
-| `make coverage` | not measured to the end on this revision, because its run was still compiling the single-track model when these results were written; the last complete figure, 99.0% of lines and 97.2% of branches, is from an earlier revision without the single-track build (see `dv/coverage/README.rst`) |
-| `make synth` | default build: 1,746,688 cells and 1,920 macros, 0.92 mm2, 23 ps of setup slack at 2.5 ns at the slow corner after the repair estimate, with the smallest-area macro mapping |
-| `make pnr` | not routed on the current revision; after detailed placement the reduced build failed setup by 1,032 ps on the sector buffer's paths into the macro enables, before the pass reads were registered |
+| `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; tag order bounded at depth 16 and progress at depth 39, neither covering the longest path; the harness passes in both simulators (see `dv/formal/README.rst`) |
+| `make coverage` | 99.3% of lines and 97.9% of branches over the default and single-track builds, all 28 cover points hit; the 13 other builds of the top-level suite are not measured (see `dv/coverage/README.rst`) |
+| `make synth` | default build: 1,753,785 cells and 1,920 macros, 0.92 mm2, 17 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-594 ps before it, in the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed, no DRC violation, setup +119 ps and hold +68 ps at the slow corner, setup +653 ps and hold +23 ps at the fast corner, on extracted wires |
+| `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 856 s; every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
+| `make gate-sim` | the synthesized reduced build passes `single` from x, with every control output known out of reset |
 | `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
 
 ## Known issues
@@ -112,12 +116,6 @@ The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
 release.
 
-- Sync and deskew. A reader that trails the earliest one by exactly 64 bits,
-  which the formatter rules allow, can find no mark within the 64-position
-  limit, because a mark position can come out one bit off. It is then declared
-  missing and placed one bit early from its stored skew, or 64 bits off in the
-  first sector after reset, and its track decodes as noise (`random_09`,
-  `random_41`).
 - Timing recovery. Acquisition within 100 bit times is missed in 11 of 64 unit
   runs. A reader whose signal carries two tracks loses timing lock in data
   (`readers_4`, `tracks_2`), and with two readers over tracks 0 and 2 no
@@ -132,21 +130,25 @@ release.
 - With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
   slowly leaves 21 wrong decisions outside the erased span (`asperity`). In
   `stat_missing` the asperity over reader 2's mark reaches 10 bits into the
-  data unflagged and gives one wrong decision.
+  data unflagged and gives one wrong decision. The front-end specification
+  tells you to set the hangover to cover such a tail.
+- The deskew rings hold the worst case of the 65-bit search limit with 2 bits
+  to spare.
 - The third review of the latest plan changes found seven open faults
   (`doc/design_review.rst`): the slicer state above, an asperity over a
   preamble window, undefined collisions at the end of acquisition, a stored
-  skew two bits off, the baseline estimate with the gain frozen, a missing rule
-  in the absorbed-stall figure and the value of an APB read across reset.
-- The mutants of sol_itr wait for its unit test to pass. m26 is equivalent by
-  reasoning but not proved.
-- The proofs are bounded. No unbounded proof of order, ownership or budget has
-  converged.
-- `make pnr` has not reached a routed layout on the current revision, and the
-  proof of the synthesized reduced build ran out of time without an answer.
-  The smallest-area macro mapping makes the sector buffer's paths into the
-  macro enables the worst in placement. The pass reads are now registered one
-  clock early, which has not been timed.
+  skew two bits off (also seen in one drawn random case outside the suite), the
+  baseline estimate with the gain frozen, a missing rule in the absorbed-stall
+  figure and the value of an APB read across reset.
+- Proofs. Tag order and progress are proved only to a bounded depth that does
+  not cover the longest path through the handoff, and at depth 42 the progress
+  bound of 32 clocks fails for a sector with four sectors ahead of it
+  (`formal_progress_bound`). m26 is equivalent by reasoning, but its proof gave
+  no answer in 20 minutes, so it is waived.
+- Coverage is measured over the default and single-track builds only.
+- The layout, its proof and the gate-level test ran on a revision before the
+  last RTL changes of the row, column, sync and timing-recovery units, so they
+  must run again for the revision you take.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in CI,
   because each build takes several minutes.
