@@ -100,7 +100,7 @@ formal:
 	SIM="$(SIM) $(SIM_FLAGS)" VERILATOR=verilator $(PYTHON) dv/formal/run_formal.py --sim --build $(BUILD)/formal-sim
 
 coverage:
-	VERILATOR=verilator $(PYTHON) dv/coverage/run_coverage.py --jobs 4 --build $(BUILD)/coverage
+	VERILATOR=verilator $(PYTHON) dv/coverage/run_coverage.py --all-builds --jobs 6 --build $(BUILD)/coverage
 
 # Everything that CI runs, each step parallel inside
 JOBS ?= $(shell nproc)
