@@ -87,9 +87,9 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The layout and its proofs precede the last
-changes of the row, column, sync and timing-recovery units, and the
-default-build synthesis precedes the change of the sync search limit.
+revisions in `syn/README.rst`. The default-build synthesis has the current
+RTL, and the layout and its proofs precede the last changes of the row,
+column, sync and timing-recovery units.
 
 | Target | Result |
 |---|---|
@@ -104,7 +104,7 @@ default-build synthesis precedes the change of the sync search limit.
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; tag order bounded at depth 16 and progress at depth 39, neither covering the longest path; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build: 1,753,785 cells and 1,920 macros, 0.92 mm2, 17 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-594 ps before it, in the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
+| `make synth` | default build: 1,753,687 cells and 1,920 macros, 0.92 mm2, 16 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-395 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed, no DRC violation, setup +119 ps and hold +68 ps at the slow corner, setup +653 ps and hold +23 ps at the fast corner, on extracted wires |
 | `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 856 s; every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
 | `make gate-sim` | the synthesized reduced build passes `single` from x, with every control output known out of reset |
