@@ -105,7 +105,7 @@ column, sync and timing-recovery units.
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; tag order bounded at depth 16 and progress at depth 39, neither covering the longest path; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,753,687 cells and 1,920 macros, 0.92 mm2, 16 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-395 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed, no DRC violation, setup +119 ps and hold +68 ps at the slow corner, setup +653 ps and hold +23 ps at the fast corner, on extracted wires |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision dcb8af4: every net routed, no DRC violation, setup +119 ps and hold +68 ps at the slow corner, setup +653 ps and hold +23 ps at the fast corner, on extracted wires; on the current RTL the router ended with 28 violations (23 shorts) and the final report stopped (see `syn/README.rst`) |
 | `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 856 s; every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
 | `make gate-sim` | the synthesized reduced build passes `single` from x, with every control output known out of reset |
 | `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
@@ -145,9 +145,11 @@ release.
   bound of 32 clocks fails for a sector with four sectors ahead of it
   (`formal_progress_bound`). m26 is equivalent by reasoning, but its proof gave
   no answer in 20 minutes, so it is waived.
-- The layout, its proof and the gate-level test ran on a revision before the
-  last RTL changes of the row, column, sync and timing-recovery units, so they
-  must run again for the revision you take.
+- Layout. The signed-off layout, its proof and the gate-level test ran on a
+  revision before the last RTL changes of the row, column, sync and
+  timing-recovery units. The one layout of the current RTL ended with 28
+  router violations, 23 of them shorts, and no extracted timing, so the current
+  revision has no signed-off layout.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in CI,
   because each build takes several minutes.
