@@ -911,10 +911,25 @@ module sol_handoff_formal
   int unsigned one_entry_end[ONE_DEPTH];
   logic [ACQ_PTR_W-1:0] acq_used;
   logic [TAG_W-1:0] young_tag;
-  logic [SLOTS-1:0] round_taken, slot_waiting;
+  logic [SLOTS-1:0] round_taken, slot_waiting, slot_in_ring;
   logic [SLOTS-1:0][TAG_W-1:0] slot_offset;
   int unsigned one_held[ONE_DEPTH];
   int unsigned one_total, waiting_total;
+
+  // Mark the slots with a data message that the stream took and has not retired
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_in_ring[s] = 1'b0;
+      for (int i = 0; i < RING_DEPTH; i++) begin
+        if (RING_PTR_W'(i) < ring_taken &&
+            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
+            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
+            SLOT_W'(s)) begin
+          slot_in_ring[s] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
@@ -1006,15 +1021,7 @@ module sol_handoff_formal
 
     // The sink has seen the previous round of every slot, and the current one once it is taken
     for (int s = 0; s < SLOTS; s++) begin
-      round_taken[s] = slot_state[s] == SLOT_WAIT;
-      for (int i = 0; i < RING_DEPTH; i++) begin
-        if (RING_PTR_W'(i) < ring_taken &&
-            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
-            SLOT_W'(s)) begin
-          round_taken[s] = 1'b1;
-        end
-      end
+      round_taken[s] = slot_state[s] == SLOT_WAIT || slot_in_ring[s];
       if (slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT}) begin
         if (round_taken[s] && (round_sent[s] != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
           inv_tag_ok = 1'b0;
@@ -1066,7 +1073,6 @@ module sol_handoff_formal
 
   if (BUFFER) begin : g_buffer_check
     logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use, pass_on, read_on, back_use;
-    logic [SLOTS-1:0] ring_read;
 
     // Every request of a buffer port goes to a slot in its own state, and one stage uses a slot
     always_comb begin
@@ -1113,18 +1119,7 @@ module sol_handoff_formal
       end
 
       // The output port reads only a slot whose message the stream took and has not retired
-      for (int s = 0; s < SLOTS; s++) begin
-        ring_read[s] = 1'b0;
-        for (int i = 0; i < RING_DEPTH; i++) begin
-          if (RING_PTR_W'(i) < ring_taken &&
-              !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-              u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
-              SLOT_W'(s)) begin
-            ring_read[s] = 1'b1;
-          end
-        end
-      end
-      if (g_buffer.u_sbuf.out1_valid && !ring_read[g_buffer.u_sbuf.out1_slot]) inv_buffer_ok = 1'b0;
+      if (g_buffer.u_sbuf.out1_valid && !slot_in_ring[g_buffer.u_sbuf.out1_slot]) inv_buffer_ok = 1'b0;
     end
 
     // No slot is written while another stage reads it
