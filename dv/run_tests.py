@@ -98,6 +98,11 @@ DEFAULT_SUITE = [
     test("random_09", "random_09.yaml", seed=109),
     test("random_10", "random_10.yaml", seed=110),
     test("random_41", "random_41.yaml", seed=141),
+    # Open faults of the third review
+    test("slicer_110", "slicer_110.yaml", seed=40),
+    test("ta_window_2", "ta_window_2.yaml", seed=5),
+    test("skew_two_bits", "skew_two_bits.yaml", seed=1),
+    test("fe_gain_frozen", "fe_gain_frozen.yaml", seed=6),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
