@@ -98,6 +98,8 @@ DEFAULT_SUITE = [
     test("random_09", "random_09.yaml", seed=109),
     test("random_10", "random_10.yaml", seed=110),
     test("random_41", "random_41.yaml", seed=141),
+    test("random_52", "random_52.yaml", seed=152),
+    test("random_54", "random_54.yaml", seed=154),
     # Open faults of the third review
     test("slicer_110", "slicer_110.yaml", seed=40),
     test("ta_window_2", "ta_window_2.yaml", seed=5),
