@@ -102,6 +102,15 @@ Test                    Where                           What it drives
                                                         its tail
 ``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
                                                         +-0.5%, four write phases each
+``slicer_110``          top                             110-periodic data at 24 dB through the
+                                                        nominal target (16, 32, 16)
+``ta_window_2``         top                             asperity that saturates preamble window 2 of
+                                                        one reader's acquisition
+``skew_two_bits``       top                             asperity over one reader's mark in a sector
+                                                        whose skew differs by two bits from the
+                                                        stored one
+``fe_gain_frozen``      top                             gain frozen, baseline free, preamble
+                                                        estimate on, offset of 10 ADC steps
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
@@ -139,7 +148,12 @@ Random cases
 
 ``dv/tests/make_random.py`` draws top-level cases from a seed and writes them
 as ``random_NN.yaml``, with seed ``100 + NN`` for case ``NN``. The cases
-``random_01`` to ``random_10`` and ``random_41`` are in the default suite. You
+``random_01`` to ``random_10``, ``random_41``, ``random_52`` and ``random_54``
+are in the default suite. ``random_52`` is a pressure case at 28 dB in which
+the generator expects two rounds to be cut, and ``random_54`` runs retry
+rounds in two sectors with a sector aborted by the gate between them. They
+come from the draw of ``random_42`` to ``random_61``, all 20 of which pass in
+the simulator at revision ea714da (``make test-top`` with ``--case``). You
 draw further cases into a folder of your own and run them with the ``--case``
 option of the runner, which takes the seed from the case file::
 
@@ -309,6 +323,12 @@ COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``,
                                                                    ``wait_release``
 COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                         covered
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
+COVER_F1     110-periodic data with the target (16, 32, 16), the   ``slicer_110``                       fails
+             slicer one bit late from the start of the data
+COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      fails
+COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    fails
+COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   fails
+             estimate whose gain differs from the frozen one
 ===========  ====================================================  ===================================  =======
 
 Every scenario now runs in at least one top-level test. The gaps that remain
@@ -330,6 +350,11 @@ are these:
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
   not tie the cut flag of a message to that of its statistics record.
+* The open faults F1, F2, F4 and F5 of the third review each have a test
+  that reaches the fault and fails on it, so these cover points are not
+  reached until the fixes are in. Every one of these tests matches the model
+  message by message and fails only on the written bits, because the model
+  follows the specification that holds the fault. F3 and F8 have no test yet.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.
 * ``freeze_periodic`` checks frozen adaptation through the LLRs and
