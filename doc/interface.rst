@@ -180,8 +180,14 @@ that edge, so an APB access in its access phase at that edge is extended by
 one wait state, and the first verdict beat can be taken at the following edge.
 An APB access that starts in reset is held the same way and completes after
 reset as an ordinary access, so a write issued during reset takes effect once
-reset ends. So is an access whose access phase has begun when reset is
-asserted, and a write in it takes effect once reset ends.
+reset ends. So is an access whose setup phase began before reset, whether
+reset is asserted in its setup or its access phase. For every held access the
+first clock edge at which ``rst_n`` is high ends the setup phase. A write in it
+therefore takes effect once reset ends, and a read in it returns the value
+that the register holds at that edge, which is its reset value (0 for a
+counter, a statistics word or the interrupt status). The value from before
+reset is never returned, and a held read of ``STAT_SIG`` pops nothing, because
+the statistics queue is empty.
 
 The ADC input register is cleared in reset like the formatter inputs, so no
 ADC block is taken while the block is in reset. The first ADC block that

@@ -612,6 +612,74 @@ module sol_regs_tb;
     check("ID after reset", data, 32'h534F_0100);
   endtask
 
+  // Hold a read through reset, asserted in its setup or its access phase, and check what it returns
+  task automatic hold_read_in_reset(input string what, input logic [11:0] addr, input logic [31:0] want,
+                                    input bit in_setup);
+    int waits;
+
+    // Start the read and assert reset in the chosen phase
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    pstrb = 4'h0;
+    if (in_setup) begin
+      #(DRIVE_DELAY);
+      rst_n = 1'b0;
+    end
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    penable = 1'b1;
+    if (!in_setup) begin
+      #(DRIVE_DELAY);
+      rst_n = 1'b0;
+    end
+    repeat (3) @(posedge clk);
+    #(DRIVE_DELAY);
+    check({what, ": pready low in reset"}, 32'(pready), 0);
+    check({what, ": prdata low in reset"}, prdata, 0);
+
+    // Release reset with the access held and count its wait states
+    @(negedge clk);
+    rst_n = 1'b1;
+    waits = 0;
+    @(negedge clk);
+    while (pready !== 1'b1 && waits < 8) begin
+      waits++;
+      @(negedge clk);
+    end
+    check({what, ": one wait state after reset"}, 32'(waits), 0);
+    check({what, ": value after reset"}, prdata, want);
+    check({what, ": no error"}, 32'(pslverr), 0);
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    psel = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    check({what, ": prdata low after the access"}, prdata, 0);
+  endtask
+
+  // Read across reset, which returns the register's value after reset
+  task automatic test_read_across_reset();
+    $display("test: read held across reset");
+    write_reg(FE_GAIN, 32'h0000_0777);
+    expect_reg("gain before reset", FE_GAIN, 32'h0000_0777);
+    hold_read_in_reset("gain, reset in access phase", FE_GAIN, 32'h0008_0400, 1'b0);
+
+    push_record(make_record(1));
+    push_record(make_record(2));
+    expect_reg("sectors before reset", SECTORS, 2);
+    hold_read_in_reset("sectors, reset in setup phase", SECTORS, 0, 1'b1);
+
+    push_record(make_record(1));
+    expect_reg("record before reset", STAT_INFO, 32'h0002_0241);
+    hold_read_in_reset("record, reset in access phase", STAT_INFO, 0, 1'b0);
+    expect_reg("queue empty after reset", STAT_LEVEL, 0);
+    expect_reg("no count after reset", SECTORS, 0);
+  endtask
+
   initial begin
     $display("sol_regs_tb: READERS %0d TRACKS %0d ISI_MEM %0d", NREADERS, NTRACKS, MEM);
     repeat (3) @(posedge clk);
@@ -627,6 +695,7 @@ module sol_regs_tb;
     test_interrupts();
     test_statistics();
     test_reset_in_traffic();
+    test_read_across_reset();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_regs_tb failed");
     $finish;
