@@ -100,12 +100,14 @@ DEFAULT_SUITE = [
     test("random_41", "random_41.yaml", seed=141),
 ]
 
-# Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
+# Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
 THROUGHPUT_SUITE = [
     test("throughput", "throughput.yaml", seed=30),
     test("throughput_ready", "throughput_ready.yaml", seed=30),
     test("throughput_stall", "throughput_stall.yaml", seed=30),
     test("throughput_snr28", "throughput_snr28.yaml", seed=30),
+    test("throughput_stall_3pass", "throughput_stall_3pass.yaml", seed=30),
+    test("throughput_3pass_cut", "throughput_3pass_cut.yaml", seed=30),
 ]
 
 LONG_SUITE = [

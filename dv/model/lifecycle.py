@@ -104,7 +104,7 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
     expected = [[] for _ in range(tracks)]
     verdicts = [[] for _ in range(tracks)]
     stats = []
-    events = dict(overrun=0, sync_fail=0, abort=0, cut=int(bool(spec.get("cut_expected"))), mismatch=0,
+    events = dict(overrun=0, sync_fail=0, abort=0, cut=int(bool(spec.get("cut_expected") or spec.get("cut"))), mismatch=0,
                   verdicts=0, sectors=0)
     overruns = set(spec.get("overrun", []))
     if programmed:
@@ -149,16 +149,25 @@ def plan(cfg, case, outcomes, truth, pulse_lines, programmed=None):
         natural = outcome["passes"]
 
         # Expect round 0, and every shorter round that a cut can leave
+        # A case that lists its cut sectors expects exactly those cut, after any number of passes.
+        listed = "cut" in spec
+        must_cut = index in spec.get("cut", [])
         for t in range(tracks):
-            message = data_message(cfg, outcome, t, outcome["l_out"])
-            if spec.get("pressure"):
-                message.alternatives = [data_message(cfg, outcome, t, trace[k]["l_out"], cut=1)
-                                        for k in range(natural)]
+            cut_rounds = [data_message(cfg, outcome, t, trace[k]["l_out"], cut=1) for k in range(natural)]
+            if must_cut:
+                message = cut_rounds[-1]
+                message.alternatives = cut_rounds[:-1]
+            else:
+                message = data_message(cfg, outcome, t, outcome["l_out"])
+                if spec.get("pressure") and not listed:
+                    message.alternatives = cut_rounds
             expected[t].append(message)
-        candidates = [data_stat(cfg, outcome, natural, 0)]
-        if spec.get("pressure"):
+        candidates = [] if must_cut else [data_stat(cfg, outcome, natural, 0)]
+        if must_cut or (spec.get("pressure") and not listed):
             candidates += [data_stat(cfg, outcome, k + 1, 1) for k in range(natural)]
         stats.append(candidates)
+        if must_cut:
+            log(f"tag {tag}: expected to be cut")
         log(f"tag {tag}: round 0 of {natural} passes, {bit_errors(outcome['l_out'], data)} bit errors")
 
         # Report how far the target and canceller taps moved, and hold frozen ones to zero
