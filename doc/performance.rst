@@ -15,8 +15,9 @@ six back-to-back 36,864-bit sectors on three tracks at a rate ratio of 0.9375,
 which is 1.5 Gb/s at 1.6 GS/s. The sectors are separated by the formatter's
 minimum gap of the specification (a 208-bit preamble and an 80-bit postamble),
 so one sector period is 9,912 clocks, of which the sector itself takes
-T = 9,830 clocks. Every sector gets two passes on the fly, and the ITI
-canceller adapts from zero taps.
+T = 9,830 clocks. In the first four tests every sector gets two passes on the
+fly, and the ITI canceller adapts from zero taps. Two more tests run three
+passes a round (see below).
 
 A test passes when every message matches the bit-exact model and leaves once
 and in order, when no message carries the ``cut``, ``overrun``, ``aborted`` or
@@ -28,9 +29,11 @@ last beat of its round-0 message is accepted on the last track.
 ``dv/tb/sol_tb_latency.sv`` measures it and prints the worst and the mean.
 
 The stall test stalls the sink for half a sector time (4,915 clocks) once in
-every sector period and keeps it ready in every other cycle. Half a sector
-time is the stall per sector that the Budgets section of the Solingen-TDMR
-architecture gives as absorbed at full rate.
+every sector period and keeps it ready in every other cycle. At two passes
+the absorbed-stall rules of the scheduler specification (``doc/spec/itc.rst``,
+sink stalls at full rate) allow a stall of up to 5,304 clocks per period, the
+first rule binding. The pass deadline holds there with about 270 clocks to
+spare.
 
 ====================  ==================================  ======  ===================  ===================
 Test                  Sink                                Result  Worst latency        Mean latency
@@ -54,6 +57,35 @@ overrun, so the test fails when the stall is not absorbed.
 has 11 bit errors over the six sectors, one above the case limit, and it is
 listed in ``dv/known_issues.txt``. On earlier revisions of timing recovery the
 loops lost lock at 28 dB in the second and later sectors, which then aborted.
+
+Three passes take about 14,460 clocks, more than the sector period of 9,912
+clocks, so back-to-back sectors miss the pass deadline of the absorbed-stall
+rules and some of them are cut, however short the stall. Two tests run three
+passes a round on either side of that rule, and each sector loads the
+canceller taps.
+
+* ``throughput_stall_3pass`` adds 20,960 bits of postamble to each sector, for
+  a period of 15,501 clocks, and stalls the sink for 7,750 of them, within the
+  10,893 clocks that the rules allow there. Each sector loads wrong canceller
+  taps (-34 at the centre), so that its second pass changes decisions and its
+  round runs all three passes. The test passes on the conditions above, with
+  a latency limit of two periods (31,002 clocks).
+* ``throughput_3pass_cut`` runs the sectors at the minimum gap with a stall of
+  400 clocks per period, which meets the two rules that the specification
+  gave before the pass deadline was added. The rules, applied with the pass
+  counts that the model's early stop leaves (2, 3, 2, 3, 3 and 2), cut
+  sectors 1, 2 and 3 and no other. The test passes when exactly those three
+  messages and statistics records carry the ``cut`` flag, after any number of
+  passes, when the cut interrupt is raised, and when nothing overruns.
+
+Both passed with the RTL of revision ea714da (``make test-throughput``). In
+``throughput_stall_3pass`` every round ran three passes and every sector's
+last beat left 21,842 or 21,843 clocks (2.22 T) after its last sample. That
+is above the 2T of the two-pass tests because sending waits for the end of
+each 7,750-clock stall. Track 1 had 9 bit errors over the six
+sectors, caused by the wrong taps, and the other tracks none. In
+``throughput_3pass_cut`` sector 1 was cut after three passes and sectors 2
+and 3 after two, and no track had a bit error.
 
 The group took 6.5 minutes for three tests on a lightly loaded machine. On the
 machine of these runs, loaded well beyond its cores, each test took 2 to 5

@@ -228,7 +228,10 @@ sector's on-the-fly round runs up to ``det.otf_passes`` passes (1 to 8). From
 the second pass on, a pass that changed no hard decision on any track ends the
 round. Finished rounds join one send queue in completion order, so round 0 of
 every sector leaves in tag order. The rules for retry rounds, cuts, aborts and
-one-beat messages are in the ``sol_itc`` section.
+one-beat messages are in the ``sol_itc`` section. On back-to-back sectors the
+budget and the sink stalls must also meet the three rules of its section on
+sink stalls at full rate, which include a pass deadline. Otherwise sectors are
+cut or overrun.
 
 Unit boundaries
 ---------------

@@ -37,7 +37,8 @@ Test                    Where                           What it drives
 ``unit itc``            ``dv/unit/itc``                 scheduler and sector buffer handoff, cuts,
                                                         overruns, merging, retry rounds, resets
 ``unit regs``           ``dv/unit/regs``                reset values, strobes, errors, banks,
-                                                        interrupts, statistics queue, reset
+                                                        interrupts, statistics queue, reset,
+                                                        reads held across reset
 ``single``              top, every build of the suite   one sector, one pass
 ``back_to_back``        top                             four sectors with their own settings, sink
                                                         ready 60%
@@ -109,7 +110,9 @@ Test                    Where                           What it drives
 ``make test-model``     ``dv/model``                    self-tests of the bit-exact and
                                                         double-precision models
 ``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
-                                                        90%, always, or stalled, latency per sector
+                                                        90%, always, or stalled, latency per sector,
+                                                        three-pass rounds inside the absorbed-stall
+                                                        rules and past the pass deadline
 ``full_sector``         top, long suite                 one 36,864-bit sector, two passes
 ``random_*``            top                             cases drawn from a seed by
                                                         ``dv/tests/make_random.py`` (see below)

@@ -201,23 +201,54 @@ Sink stalls at full rate
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 On back-to-back sectors the three slots hold one sector in ``FILL``, one in
-its passes and one being sent. With ``T`` the sector period in clocks, ``F``
-the clocks of ``FILL``, ``P`` the clocks of one pass (about
-``32 * (S + 2) + 150``) and ``B`` the on-the-fly budget, a sector's slot must be
-free again ``3T`` after its ``FILL`` began. A sink stall of ``D`` clocks in the
-sending of each sector therefore causes no cut and no overrun as long as both
-of the following hold.
+its passes and one being sent. In the rules below ``T`` is the sector period
+in clocks (from one ``wr.first`` to the next), ``F`` the clocks from
+``wr.first`` to ``READY``, ``P`` the clocks of one pass (about
+``32 * (S + 2) + 150``), ``B`` the on-the-fly budget and ``D`` the clocks for
+which the sink stalls while each sector is sent. A sector's slot is taken by
+the sector two behind it when that sector starts ``FILL``, ``2T`` after the
+sector's own ``FILL`` began, and is needed again by the sector three behind it
+at ``3T``. No sector is cut or overruns as long as all three of the following
+rules hold.
 
-* ``N / 8 + D <= T``, so that sending keeps up with the sectors.
-* ``F + B * P + N / 8 + D <= 3T``, so that the slot is free in time.
+* Sending keeps up with the sectors: ``N / 8 + D <= T``.
+* The pass deadline. Every round must end, with its slot in ``SEND``, within
+  ``2T`` of its ``FILL`` start, because pressure cuts the oldest slot while it
+  is ``READY`` or ``ITER`` once the sector two behind it fills. The one pass
+  engine serves one sector per period, so on a run of sectors
+  ``B * P <= T`` and ``F + B * P <= 2T`` must both hold.
+* The slot is free in time: ``F + B * P + N / 8 + D <= 3T``. Otherwise the
+  sector three behind it overruns.
 
-At 1.5 Gb/s (3.75 bits per clock) with ``N`` = 36,864, ``WINDOWS`` 8 and two
-passes, ``T`` is at least 9,830 clocks, ``F`` about 9,835 and ``P`` about 4,820,
-so the first rule binds and a stall of up to 5,222 clocks per sector (0.53 T)
-is absorbed. A single stall can be longer, up to about 5,400 clocks. These
-figures follow from the rules of this section and were not measured here. A
-stalled sink never cuts the oldest sector while it is being sent, because
-pressure cuts only a slot in ``READY`` or ``ITER``.
+The stall does not enter the pass deadline. A budget that misses it cuts
+sectors even when the sink is always ready, and no stall is absorbed. When
+the deadline holds, the largest stall per sector is
+``D = min(T - N / 8, 3T - F - B * P - N / 8)``. A single stall, with the sink
+ready in the other periods, is bounded by the last rule alone. Size ``D`` for
+the full budget, because early stop cannot be relied on to shorten a round.
+
+The table gives the rules at 1.5 Gb/s (3.75 bits per clock) for
+``N`` = 36,864 and ``WINDOWS`` 8. With the formatter's minimum gap (a 208-bit
+preamble, the 16-bit mark and an 80-bit postamble) ``T`` is 9,912 clocks,
+``F`` is about 9,835 and ``P`` about 4,820.
+
+=====  =========  =========  ===============  ========================
+``B``  ``B * P``  ``F+B*P``  Pass deadline    Largest stall per sector
+=====  =========  =========  ===============  ========================
+1      4,820      14,655     met              5,304 (0.54 T)
+2      9,640      19,475     met, 272 spare   5,304 (0.54 T)
+3      14,460     24,295     missed           none, sectors are cut
+=====  =========  =========  ===============  ========================
+
+At one and two passes the first rule binds. A single stall can be longer, up
+to about 10,470 clocks at one pass and 5,650 at two. Three passes keep up only
+when ``T`` is at least ``3P``, about 14,460 clocks, which at this rate takes
+about 17,060 bits of gap beyond the minimum. At a period of 15,501 clocks the
+largest stall per sector is then 10,893 clocks. These figures follow from the
+rules of this section, and the throughput tests of ``doc/performance.rst`` run
+the two- and three-pass cases. A stalled sink never cuts the oldest sector
+while it is being sent, because pressure cuts only a slot in ``READY`` or
+``ITER``.
 
 Messages
 --------
