@@ -154,8 +154,9 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. Only F7 is fixed. The others stand as open faults and
-are listed with the known issues in the README.
+was cleared in reset. F6, F7 and F8 are fixed in the specification. The
+others stand as open faults and are listed with the known issues in the
+README.
 
 .. list-table::
    :header-rows: 1
@@ -214,9 +215,18 @@ are listed with the known issues in the README.
        within 2T of its FILL start). With three passes a round, both stated
        rules hold and two sectors are cut.
      - medium
-     - Open. Add the third rule. At the default of two passes it holds with
-       about 313 clocks of margin.
-     - ``throughput_stall`` at two passes.
+     - The scheduler specification (sink stalls at full rate) now has the
+       pass deadline as its second rule. On a run of sectors it needs
+       ``B * P <= T`` and ``F + B * P <= 2T``, and the stall does not enter
+       it. The section gives the largest stall per sector for one, two and
+       three passes. At two passes the deadline holds with about 270 clocks
+       to spare, and three passes need a sector period of about 14,460
+       clocks.
+     - ``throughput_stall`` at two passes. ``throughput_stall_3pass`` runs
+       three-pass rounds at a 15,501-clock period with a 7,750-clock stall
+       and must cut nothing. ``throughput_3pass_cut`` runs them back to back
+       with a 400-clock stall that meets the two old rules, and checks that
+       exactly the sectors that the rules predict are cut and flagged.
    * - F7
      - The specification claimed that bit 128 lies 16 bits before the earliest
        sync mark. The bound is 14 bits, and nothing breaks.
@@ -227,5 +237,9 @@ are listed with the known issues in the README.
      - The value returned by an APB read whose setup is before reset and
        whose access phase ends after it is not stated.
      - low
-     - Open.
-     - Not covered.
+     - The interface's reset section now states that the first clock edge
+       after reset ends the setup phase of a held access, so the read returns
+       the register's reset value and never the value from before reset.
+       ``sol_regs`` already behaves so.
+     - ``unit regs``, with reset asserted in the setup and in the access
+       phase of reads of a setting, a counter and a statistics word.
