@@ -205,20 +205,20 @@ its passes and one being sent. In the rules below ``T`` is the sector period
 in clocks (from one ``wr.first`` to the next), ``F`` the clocks from
 ``wr.first`` to ``READY``, ``P`` the clocks of one pass (about
 ``32 * (S + 2) + 150``), ``B`` the on-the-fly budget and ``D`` the clocks for
-which the sink stalls while each sector is sent. A sector's slot is taken by
-the sector two behind it when that sector starts ``FILL``, ``2T`` after the
-sector's own ``FILL`` began, and is needed again by the sector three behind it
-at ``3T``. No sector is cut or overruns as long as all three of the following
+which the sink stalls while each sector is sent. Sector ``k + 2`` starts
+``FILL`` ``2T`` after sector ``k``, and from then on every slot is occupied
+and there is pressure. Sector ``k + 3`` needs the slot of sector ``k`` at
+``3T``. No sector is cut or overruns as long as all three of the following
 rules hold.
 
 * Sending keeps up with the sectors: ``N / 8 + D <= T``.
 * The pass deadline. Every round must end, with its slot in ``SEND``, within
-  ``2T`` of its ``FILL`` start, because pressure cuts the oldest slot while it
-  is ``READY`` or ``ITER`` once the sector two behind it fills. The one pass
-  engine serves one sector per period, so on a run of sectors
-  ``B * P <= T`` and ``F + B * P <= 2T`` must both hold.
-* The slot is free in time: ``F + B * P + N / 8 + D <= 3T``. Otherwise the
-  sector three behind it overruns.
+  ``2T`` of its ``FILL`` start, because from then on pressure cuts it while
+  it is ``READY`` or ``ITER``. The one pass engine serves one sector per
+  period, so on a run of sectors ``B * P <= T`` and ``F + B * P <= 2T`` must
+  both hold.
+* The slot is free in time: ``F + B * P + N / 8 + D <= 3T``. Otherwise
+  sector ``k + 3`` overruns.
 
 The stall does not enter the pass deadline. A budget that misses it cuts
 sectors even when the sink is always ready, and no stall is absorbed. When
