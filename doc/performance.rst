@@ -89,7 +89,8 @@ and 3 after two, and no track had a bit error.
 
 The group took 6.5 minutes for three tests on a lightly loaded machine. On the
 machine of these runs, loaded well beyond its cores, each test took 2 to 5
-minutes, most of it in the sample-path model.
+minutes, most of it in the sample-path model. The two three-pass tests took
+2 to 6 minutes each on that machine.
 
 Accuracy
 --------
