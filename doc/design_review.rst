@@ -154,7 +154,7 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. Only F7 is fixed. The others stand as open faults and
+was cleared in reset. F5 and F7 are fixed. The others stand as open faults and
 are listed with the known issues in the README.
 
 .. list-table::
@@ -207,8 +207,10 @@ are listed with the known issues in the README.
        computes the baseline at the estimated gain but applies it at the
        frozen gain.
      - medium
-     - Open. Compute the baseline with the gain in use.
-     - Not covered.
+     - Fixed. The baseline estimate is taken at the gain that the next block
+       uses, which is the bank's start gain when the gain is frozen.
+     - ``unit fe``, whose frozen-gain sectors fail without the fix, and the
+       model self-test ``test_fe_preamble_baseline_at_frozen_gain``.
    * - F6
      - The absorbed-stall rules omit the pass deadline (every slot in SEND
        within 2T of its FILL start). With three passes a round, both stated

@@ -283,13 +283,14 @@ module sol_fe #(
     end
   end
 
-  // Scale the window's mean by the new gain
+  // Scale the window's mean by the gain that follows the estimate
+  // A frozen gain loop keeps the bank's start gain, so the baseline is taken at that gain.
   always_ff @(posedge clk) begin
     if (acq_index == ACQ_COUNT_W'(ACQ_PRODUCT)) begin
       logic [GAIN_W-1:0] gain;
       logic signed [ACQ_PROD_W-1:0] factor;
       gain   = div_over ? '1 : div_quot;
-      factor = ACQ_PROD_W'({1'b0, gain});
+      factor = ACQ_PROD_W'({1'b0, set4.gain_freeze ? set4.gain : gain});
       acq_gain <= gain;
       acq_product <= ACQ_PROD_W'(acq_sum) * factor;
     end

@@ -152,14 +152,17 @@ With ``L`` the ``preamble_level`` of the bank of block ``s``, the gain and
 baseline estimates are
 
 * ``q = 4095`` if ``M <= 16 * L``, otherwise ``q = floor(L * 2^16 / M)``
-* ``b = sat(rnd(S * q, 16), 8)``
+* ``b = sat(rnd(S * c, 16), 8)``, where ``c`` is ``gain`` of the bank when
+  ``gain_freeze`` is set and ``q`` otherwise
 
 ``q`` is the gain (Q2.10) that gives the window a mean magnitude of ``L`` in
-output units, and ``b`` is the window's mean in output units at that gain.
-The estimates are used only if ``L`` is not 0, no sample of the window is
-erased and no further start marker arrives in blocks ``s + 1`` to ``s + 31``.
-They then act as follows, and block ``s + 32`` is the first block that uses
-both.
+output units, and ``b`` is the window's mean in output units at ``c``, the gain
+that block ``s + 32`` uses. A frozen gain loop keeps its start gain, which is
+why ``c`` is then ``gain``. The estimates are used only if ``L`` is not 0, no
+sample of the window is erased and no further start marker arrives in blocks
+``s + 1`` to ``s + 31``. Blocks ``s`` to ``s + 31`` then share one bank, whose
+settings do not change during the sector. The estimates act as follows, and
+block ``s + 32`` is the first block that uses both.
 
 * At the update in which block ``s + 31`` has its ``p`` computed, ``G``
   becomes ``q * 256`` in place of the loop update, unless ``gain_freeze`` of

@@ -85,7 +85,9 @@ class FrontEnd:
                 if apply:
                     magnitude = preamble["magnitude"]
                     q = PREAMBLE_GAIN_MAX if magnitude <= 16 * level else (level << 16) // magnitude
-                    b = sat_int(rnd(preamble["total"] * q, 16), FE_W)
+                    # Take the baseline at the gain that the next block uses
+                    scale = int(settings["gain"]) if settings["gain_freeze"] else q
+                    b = sat_int(rnd(preamble["total"] * scale, 16), FE_W)
             else:
                 preamble["blocks"] += 1
 

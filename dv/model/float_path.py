@@ -95,7 +95,7 @@ class FloatFrontEnd:
             self.base = start_base
         elif apply:
             if not settings["baseline_freeze"]:
-                self.base = preamble["total"] * estimate / PREAMBLE_SAMPLES
+                self.base = preamble["total"] * self.gain / PREAMBLE_SAMPLES
         elif not settings["baseline_freeze"] and not erased:
             self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
                             BASE_LIMIT)

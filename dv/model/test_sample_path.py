@@ -287,6 +287,19 @@ def test_fe_preamble_acquisition():
     assert front.gain_acc == 1024 * 256
 
 
+def test_fe_preamble_baseline_at_frozen_gain():
+    # With the gain frozen, the baseline estimate is the window's mean at the start gain
+    settings = dict(FE_SET, preamble_level=29, gain=1536, gain_freeze=1)
+    front = FrontEnd()
+    block = [12, 12, -8, -8]
+    for n in range(32):
+        front.block(block, n == 0, settings, 0, 0)
+    assert front.gain_acc == 1536 * 256
+    assert front.base_acc == ((64 * 8 * 1536 + (1 << 15)) >> 16) * 256
+    x, _ = front.block(block, False, settings, 0, 0)
+    assert x[0] == ((48 * 1536 + 512) >> 10) - 12
+
+
 def test_fe_erasure_freezes_loops():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
     front = FrontEnd()

@@ -100,7 +100,7 @@ module sol_fe_tb;
       if (sector.kind == CASE_OFF) sector.set.preamble_level = '0;
       if (sector.kind == CASE_ERASED) sector.set.ta_enable = 1'b1;
       if (sector.kind == CASE_FROZEN) begin
-        sector.set.gain_freeze = 1'($urandom_range(1));
+        sector.set.gain_freeze = 1'((i / 5) % 2);
         sector.set.baseline_freeze = !sector.set.gain_freeze;
       end
       sectors[i] = sector;
@@ -163,7 +163,7 @@ module sol_fe_tb;
       longint quotient;
       quotient = (magnitude <= 16 * level) ? 4095 : (longint'(level) * 65536) / magnitude;
       if (!sector.set.gain_freeze) gain = int'(quotient);
-      if (!sector.set.baseline_freeze) baseline = saturate((sum * quotient + 32768) >>> 16, 8);
+      if (!sector.set.baseline_freeze) baseline = saturate((sum * gain + 32768) >>> 16, 8);
     end
   endtask
 
