@@ -98,12 +98,12 @@ Test                    Where                           What it drives
                                                         64-bit skew limit
 ``skew_limit_slack``    top                             reader 0 trails by 64 bits at rate 0.83,
                                                         and the first sector measures 65
-``asperity_hangover``   top                             200-bit asperity with a hangover that covers
-                                                        its tail
+``asperity_hangover``   top                             200-bit asperity with a hangover of 80
+                                                        samples after the tail hold
 ``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
                                                         +-0.5%, four write phases each
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
-                                                        erasure flags
+                                                        erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
                                                         gaps in the input stream
 ``make test-model``     ``dv/model``                    self-tests of the bit-exact and

@@ -38,6 +38,8 @@ module sol_fe #(
   localparam int unsigned TA_LEN = 8;
   localparam int unsigned TA_SUM_W = ADC_W + $clog2(TA_LEN);
   localparam int unsigned HANG_W = 10;
+  localparam int unsigned HOLD_BLOCKS = 64;
+  localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
   localparam int unsigned FE_LAT = 6;
@@ -142,6 +144,9 @@ module sol_fe #(
   adc_t                     raw3   [LANES];
   logic        [ LANES-1:0] erase3;
   logic        [HANG_W-1:0] hang;
+  logic                     hold;
+  logic                     hold_positive;
+  logic        [HOLD_W-1:0] hold_blocks;
   sol_marker_t              mark3;
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
@@ -163,24 +168,46 @@ module sol_fe #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hang   <= '0;
-      erase3 <= '0;
-      mark3  <= '0;
+      hang          <= '0;
+      hold          <= 1'b0;
+      hold_positive <= 1'b0;
+      hold_blocks   <= '0;
+      erase3        <= '0;
+      mark3         <= '0;
     end else begin
       logic [HANG_W-1:0] count;
-      count = hang;
+      logic              holding;
+      logic              positive;
+      logic              raw_seen;
+      count    = hang;
+      holding  = hold;
+      positive = hold_positive;
+      raw_seen = 1'b0;
       for (int k = 0; k < LANES; k++) begin
         logic        [TA_SUM_W-1:0] magnitude;
         logic                       raw_flag;
+        logic                       same;
+        logic                       in_time;
         logic signed [TA_SUM_W-1:0] window_sum;
         window_sum = loaded[0] ? ta_sum2[k] : '0;
         magnitude  = window_sum[TA_SUM_W-1] ? TA_SUM_W'(-window_sum) : TA_SUM_W'(window_sum);
         raw_flag   = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
-        erase3[k] <= raw_flag || (count != '0);
-        if (raw_flag) count = set2.ta_hangover;
+
+        // Hold through the tail while the sum keeps the polarity of the last raw flag
+        if (raw_flag) positive = !window_sum[TA_SUM_W-1];
+        same      = positive ? (window_sum > 0) : window_sum[TA_SUM_W-1];
+        in_time   = raw_seen || (hold_blocks < HOLD_W'(HOLD_BLOCKS));
+        holding   = raw_flag || (holding && same && in_time);
+        raw_seen  = raw_seen || raw_flag;
+        erase3[k] <= holding || (count != '0);
+        if (holding) count = set2.ta_hangover;
         else if (count != '0) count = count - 1'b1;
       end
-      hang  <= set2.ta_enable ? count : '0;
+      hang          <= set2.ta_enable ? count : '0;
+      hold          <= set2.ta_enable && holding;
+      hold_positive <= positive;
+      if (raw_seen) hold_blocks <= '0;
+      else if (hold_blocks < HOLD_W'(HOLD_BLOCKS)) hold_blocks <= hold_blocks + 1'b1;
       mark3 <= mark2;
       if (!set2.ta_enable) erase3 <= '0;
     end

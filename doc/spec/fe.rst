@@ -84,7 +84,7 @@ Field                  Format  Meaning
 ``baseline_shift``     u4      baseline loop step, larger is slower
 ``baseline_freeze``    1       holds the baseline loop
 ``ta_threshold``       u10     thermal-asperity threshold on the window sum
-``ta_hangover``        u10     samples the erasure flag is held after the sum falls
+``ta_hangover``        u10     samples the erasure flag is held after the tail hold
 ``ta_enable``          1       enables the detector
 ``preamble_level``     u8      mean magnitude of the preamble after acquisition, in
                                output units, 0 turns acquisition off
@@ -187,33 +187,56 @@ For every sample the unit forms the sum ``s`` of the raw ADC samples over a
 window of eight samples that ends with the sample itself. For lane ``k`` of
 block ``n`` the window holds lanes ``0 .. k`` of block ``n``, all four lanes of
 block ``n - 1`` and lanes ``k + 1 .. 3`` of block ``n - 2``. After reset the
-earlier blocks read as zeros. The raw
-flag of a sample is ``r = ta_enable and |s| > ta_threshold``.
+earlier blocks read as zeros. The raw flag of a sample is
+``r = ta_enable and |s| > ta_threshold``.
 
-A hangover counter ``h`` (10 bits, 0 after reset) runs through the four lanes
-in order. With ``h`` the count before the lane:
+A thermal asperity rises within a few samples and then decays slowly. Its tail
+keeps swamping the signal after the window sum has fallen below the threshold,
+and the equalizer adapts on every sample that is not flagged. The unit
+therefore holds the flag through the tail for as long as the window sum keeps
+the polarity of the last window over the threshold, and starts the hangover
+only when the sum returns to 0 or crosses it. Ordinary data moves the sum to
+both sides of 0 within a few samples, so a short asperity is held only a little
+longer than its raw flags.
 
-* the sample's erasure flag is ``r or h > 0``
-* the count after the lane is ``ta_hangover`` when ``r`` is set, ``h - 1``
-  when ``h > 0``, and 0 otherwise
+The detector keeps a hold bit ``t``, a polarity ``v``, a block count ``c`` (7
+bits) and a hangover count ``h`` (10 bits), all 0 after reset. The lanes are
+taken in order. With ``t``, ``v`` and ``h`` the values before the lane, and
+``e`` set when an earlier lane of the same block has its raw flag set:
 
-The count after lane 3 carries into the next block. When ``ta_enable`` is
-clear, every flag is clear and the count becomes 0. The settings of a block's
-bank are used for its window sums and flags. The flag is set for the sample
-that ends the first window over the threshold, and is held for
-``ta_hangover`` samples after the last such window.
+* ``v`` becomes 1 if ``s > 0`` and 0 if ``s < 0`` when ``r`` is set
+* the sample is held if ``r`` is set, or if ``t`` is set, ``s`` has the
+  polarity ``v`` (``s > 0`` for 1, ``s < 0`` for 0) and ``e`` is set or
+  ``c < 64``
+* ``t`` becomes 1 if the sample is held and 0 otherwise
+* the sample's erasure flag is set if the sample is held or ``h > 0``
+* ``h`` becomes ``ta_hangover`` if the sample is held, ``h - 1`` if ``h > 0``,
+  and 0 otherwise
 
-An asperity that decays slowly keeps swamping the signal after its window sum
-has dropped below the threshold, and the equalizer adapts on every sample that
-is not flagged. Set ``ta_hangover`` to cover that tail, measured from the point
-where the sum falls below ``ta_threshold``, rather than lowering the threshold
-into the range of ordinary data. The reset value of 16 samples covers only an
-asperity that ends abruptly.
+``t``, ``v`` and ``h`` after lane 3 carry into the next block. After the block,
+``c`` becomes 0 if any lane of the block has its raw flag set, and otherwise
+``c + 1`` up to 64. When ``ta_enable`` is clear, every flag is clear and ``t``
+and ``h`` become 0. The settings of a block's bank are used for its window
+sums and flags.
+
+The flag is therefore set from the sample that ends the first window over the
+threshold. It is held while the sums keep the polarity of the last such window,
+at most to the end of the 64th block (256 samples) after the block of the last
+raw flag, and then for ``ta_hangover`` more samples. The limit bounds the
+erased span when a constant offset of the same polarity follows an asperity.
+The samples of the rising edge before the first window over the threshold are
+not flagged.
+
+The hold ends where the tail has fallen to about the level of ordinary data,
+and ``ta_hangover`` covers the rest. A larger ``ta_hangover`` covers more of a
+long, weak tail, but it also erases good bits after every asperity. Keep
+``ta_threshold`` above the window sums of ordinary data (eight samples of the
+largest data level), because a false raw flag is held like an asperity.
 
 Reset
 -----
 
-``rst_n`` clears the active bank, the previous read gate, the hangover counter
+``rst_n`` clears the active bank, the previous read gate, the detector's state
 and the loops' state as stated above, and ends any preamble acquisition.
 ``out`` carries zeros and no marker until the first block has passed the
 pipeline.

@@ -8,6 +8,7 @@ GAIN_ACC_MAX = (1 << 20) - 1
 BASE_ACC_W = 16
 GAIN_START = 1 << 18
 TA_WINDOW = 8
+TA_HOLD_BLOCKS = 64
 LANES = 4
 PREAMBLE_BLOCKS = 16
 PREAMBLE_APPLY = 31
@@ -32,6 +33,9 @@ class FrontEnd:
         self.gain_acc = GAIN_START
         self.base_acc = 0
         self.hangover = 0
+        self.holding = False
+        self.positive = False
+        self.hold_blocks = 0
         self.previous = [0] * (2 * LANES)
         self.preamble = None
 
@@ -52,18 +56,30 @@ class FrontEnd:
         # Flag thermal asperities from eight-sample sums that reach back into block n - 2
         window = self.previous + [int(a) for a in samples]
         erase = [False] * LANES
+        raw_seen = False
         if settings["ta_enable"]:
             threshold = int(settings["ta_threshold"])
             hangover = int(settings["ta_hangover"])
             count = self.hangover
+            holding = self.holding
             for lane in range(LANES):
                 total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
                 raw = abs(total) > threshold
-                erase[lane] = raw or count > 0
-                count = hangover if raw else count - 1 if count > 0 else 0
+                # Hold through the tail while the sum keeps the polarity of the last raw flag
+                if raw:
+                    self.positive = total > 0
+                same = total > 0 if self.positive else total < 0
+                in_time = raw_seen or self.hold_blocks < TA_HOLD_BLOCKS
+                holding = raw or (holding and same and in_time)
+                raw_seen = raw_seen or raw
+                erase[lane] = holding or count > 0
+                count = hangover if holding else count - 1 if count > 0 else 0
             self.hangover = count
+            self.holding = holding
         else:
             self.hangover = 0
+            self.holding = False
+        self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
         self.previous = window[LANES:]
         erased = any(erase)
 

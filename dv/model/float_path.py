@@ -7,7 +7,7 @@ import numpy as np
 
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY
-from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, TA_WINDOW
+from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, TA_HOLD_BLOCKS, TA_WINDOW
 from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
                   WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
@@ -30,6 +30,9 @@ class FloatFrontEnd:
         self.gain = GAIN_START / float(1 << 18)
         self.base = 0.0
         self.hangover = 0
+        self.holding = False
+        self.positive = False
+        self.hold_blocks = 0
         self.previous = [0] * (2 * LANES)
         self.preamble = None
 
@@ -40,17 +43,27 @@ class FloatFrontEnd:
         # Flag thermal asperities as the fixed-point unit does
         window = self.previous + [float(a) for a in samples]
         erase = [False] * LANES
+        raw_seen = False
         if settings["ta_enable"]:
             threshold = int(settings["ta_threshold"])
             count = self.hangover
+            holding = self.holding
             for lane in range(LANES):
                 total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
                 raw = abs(total) > threshold
-                erase[lane] = raw or count > 0
-                count = int(settings["ta_hangover"]) if raw else count - 1 if count > 0 else 0
+                if raw:
+                    self.positive = total > 0
+                same = total > 0 if self.positive else total < 0
+                holding = raw or (holding and same and (raw_seen or self.hold_blocks < TA_HOLD_BLOCKS))
+                raw_seen = raw_seen or raw
+                erase[lane] = holding or count > 0
+                count = int(settings["ta_hangover"]) if holding else count - 1 if count > 0 else 0
             self.hangover = count
+            self.holding = holding
         else:
             self.hangover = 0
+            self.holding = False
+        self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
         self.previous = window[LANES:]
         erased = any(erase)
 

@@ -249,16 +249,33 @@ def test_fe_thermal_asperity_flags():
     for block in ([30] * 4, [30] * 4, [0] * 4, [0] * 4, [0] * 4):
         _, erase = front.block(block, False, settings, 0, 0)
         flags += erase
-    # Window sums reach 240 at the eighth sample, fall below 200 at the twelfth
-    sums = np.convolve(np.r_[[30] * 8, [0] * 12], np.ones(8))[:20]
-    raw = np.abs(sums) > 200
-    expected = []
-    count = 0
-    for r in raw:
-        expected.append(bool(r or count > 0))
-        count = 3 if r else max(count - 1, 0)
-    assert flags == expected
-    assert flags[6] and not flags[5]
+    # Window sums pass 200 from the seventh to the ninth sample and reach 0 at the sixteenth, so
+    # the tail is held to the fifteenth and the hangover covers three more
+    assert flags == [False] * 6 + [True] * 12 + [False] * 2
+
+
+def test_fe_thermal_asperity_tail_hold():
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
+
+    # A negative burst holds while the sums stay negative, and a positive sum ends the hold
+    front = FrontEnd()
+    flags = []
+    for block in ([-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4):
+        _, erase = front.block(block, False, settings, 0, 0)
+        flags += erase
+    sums = np.convolve(np.r_[[-32] * 8, [-2] * 8, [8] * 4, [0] * 8], np.ones(8))[:28]
+    release = next(i for i in range(9, 28) if sums[i] >= 0)
+    assert flags == [i >= 6 and i < release + 3 for i in range(28)]
+
+    # A small offset of the same polarity is held through the 64 blocks after the last raw flag
+    # in block 2, and the hangover ends in block 67
+    front = FrontEnd()
+    flags = []
+    for n in range(80):
+        _, erase = front.block([31] * 4 if n < 2 else [5] * 4, False, settings, 0, 0)
+        flags.append(erase)
+    assert flags[2] == [True] * 4 and flags[67] == [True, True, True, False]
+    assert all(all(f) for f in flags[3:67]) and not any(any(f) for f in flags[68:])
 
 
 def test_fe_preamble_acquisition():

@@ -13,6 +13,8 @@ module sol_fe_tb;
   localparam int SETTLE = 8;
   localparam int BURST_BLOCK = 5;
   localparam int RESTART_AT = 20;
+  localparam int TAIL_BLOCKS = 24;
+  localparam int HOLD_BLOCKS = 64;
 
   typedef enum int {
     CASE_PLAIN,
@@ -41,6 +43,11 @@ module sol_fe_tb;
   int samples[BLOCKS][LANES];
   bit flags[BLOCKS][LANES];
   int hang = 0;
+  bit hold = 0;
+  bit hold_positive = 0;
+  int hold_blocks = 0;
+  int tail_held = 0;
+  int hold_limited = 0;
   int pulse_bank[BLOCKS];
   sector_t sectors[SECTORS];
   int passed = 0;
@@ -122,9 +129,28 @@ module sol_fe_tb;
           samples[n][k] = value;
         end
       end
+      // Follow the burst with a tail that decays over TAIL_BLOCKS, of either polarity, or with a
+      // small constant offset that outlasts the longest hold
       if (sector.kind == CASE_ERASED) begin
+        int polarity;
+        polarity = (i % 4 < 2) ? 1 : -1;
         for (int n = first + BURST_BLOCK; n < first + BURST_BLOCK + 3; n++) begin
-          for (int k = 0; k < LANES; k++) samples[n][k] = 31;
+          for (int k = 0; k < LANES; k++) samples[n][k] = (polarity > 0) ? 31 : -32;
+        end
+        if (i % 4 == 3) begin
+          for (int n = first + BURST_BLOCK + 3; n < first + SECTOR_BLOCKS; n++) begin
+            for (int k = 0; k < LANES; k++) samples[n][k] = polarity * 5;
+          end
+        end else begin
+          for (int n = first + BURST_BLOCK + 3; n < first + BURST_BLOCK + 3 + TAIL_BLOCKS; n++) begin
+            for (int k = 0; k < LANES; k++) begin
+              int value;
+              value = samples[n][k] + polarity * (24 * (first + BURST_BLOCK + 3 + TAIL_BLOCKS - n)) / TAIL_BLOCKS;
+              if (value > 31) value = 31;
+              if (value < -32) value = -32;
+              samples[n][k] = value;
+            end
+          end
         end
       end
     end
@@ -170,10 +196,12 @@ module sol_fe_tb;
   // Flag the thermal asperities of block n as the specification gives them
   task automatic reference_flags(input int n);
     sol_fe_set_t set;
+    bit raw_seen;
     set = set_bank[current_bank(n)];
+    raw_seen = 0;
     for (int k = 0; k < LANES; k++) begin
       int sum;
-      bit raw;
+      bit raw, same;
       sum = 0;
       for (int j = 0; j < 8; j++) begin
         int position;
@@ -181,14 +209,24 @@ module sol_fe_tb;
         if (position >= 0) sum += samples[position/LANES][position%LANES];
       end
       raw = set.ta_enable && ((sum < 0) ? -sum : sum) > int'(set.ta_threshold);
-      flags[n][k] = raw || hang > 0;
-      if (raw) hang = set.ta_hangover;
+      if (raw) hold_positive = sum > 0;
+      same = hold_positive ? sum > 0 : sum < 0;
+      if (!raw && hold && same) begin
+        if (raw_seen || hold_blocks < HOLD_BLOCKS) tail_held++;
+        else hold_limited++;
+      end
+      hold = raw || (hold && same && (raw_seen || hold_blocks < HOLD_BLOCKS));
+      raw_seen |= raw;
+      flags[n][k] = hold || hang > 0;
+      if (hold) hang = set.ta_hangover;
       else if (hang > 0) hang--;
     end
     if (!set.ta_enable) begin
       for (int k = 0; k < LANES; k++) flags[n][k] = 0;
       hang = 0;
+      hold = 0;
     end
+    hold_blocks = raw_seen ? 0 : (hold_blocks < HOLD_BLOCKS) ? hold_blocks + 1 : HOLD_BLOCKS;
   endtask
 
   // Compare one output block with the reference
@@ -248,6 +286,13 @@ module sol_fe_tb;
         adc = '0;
         sector_pulse = 1'b0;
       end
+    end
+    // Count the tail holds and the holds ended by the limit, which the stimulus must reach
+    $display("sol_fe_tb: %0d samples held through a tail, %0d holds ended by the limit", tail_held,
+             hold_limited);
+    if (tail_held == 0 || hold_limited == 0) begin
+      failed++;
+      $error("sol_fe_tb: the stimulus missed a tail hold or the hold limit");
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("sol_fe_tb: %0d blocks differ from the reference", failed);
