@@ -100,6 +100,8 @@ Test                    Where                           What it drives
                                                         and the first sector measures 65
 ``asperity_hangover``   top                             200-bit asperity with a hangover of 80
                                                         samples after the tail hold
+``asperity_weak``       top                             200-bit asperity of 30 ADC steps, whose
+                                                        window sum falls below the threshold early
 ``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
                                                         +-0.5%, four write phases each
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
@@ -259,7 +261,8 @@ Case                                          Test                              
 ============================================  =====================================  ============  ==========
 Skew at the deskew limit                      ``skew_limit``, ``ta_sync_lead``,      COVER_S5      covered
                                               ``skew_limit_slack``
-Thermal asperity of 200 bits in mid-sector    ``asperity``, ``asperity_hangover``    COVER_TA      covered
+Thermal asperity of 200 bits in mid-sector    ``asperity``, ``asperity_hangover``,   COVER_TA      covered
+                                              ``asperity_weak``
 Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``, ``acq_*``  COVER_RATE    covered
 Periodic or all-ones data, LMS frozen         ``freeze_periodic``                    COVER_FREEZE  covered
 Gate dropped mid-iteration, next sector in    ``gate_retry``, ``gate_mid``           COVER_1       covered

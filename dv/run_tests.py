@@ -36,6 +36,7 @@ DEFAULT_SUITE = [
     test("skew_limit", "skew_limit.yaml", seed=5),
     test("asperity", "asperity.yaml", seed=6),
     test("asperity_hangover", "asperity_hangover.yaml", seed=6),
+    test("asperity_weak", "asperity_weak.yaml", seed=6),
     test("gate_after_last", "gate_after_last.yaml", seed=7),
     test("gate_mid", "gate_mid.yaml", seed=8),
     test("sync_fail", "sync_fail.yaml", seed=9),
