@@ -196,8 +196,8 @@ and the equalizer adapts on every sample that is not flagged. The unit
 therefore holds the flag through the tail for as long as the window sum keeps
 the polarity of the last window over the threshold, and starts the hangover
 only when the sum returns to 0 or crosses it. Ordinary data moves the sum to
-both sides of 0 within a few samples, so a short asperity is held only a little
-longer than its raw flags.
+both sides of 0 within a few samples, so the hold ends soon after the tail has
+fallen to the level of ordinary data.
 
 The detector keeps a hold bit ``t``, a polarity ``v``, a block count ``c`` (7
 bits) and a hangover count ``h`` (10 bits), all 0 after reset. The lanes are
@@ -227,11 +227,11 @@ erased span when a constant offset of the same polarity follows an asperity.
 The samples of the rising edge before the first window over the threshold are
 not flagged.
 
-The hold ends where the tail has fallen to about the level of ordinary data,
-and ``ta_hangover`` covers the rest. A larger ``ta_hangover`` covers more of a
-long, weak tail, but it also erases good bits after every asperity. Keep
-``ta_threshold`` above the window sums of ordinary data (eight samples of the
-largest data level), because a false raw flag is held like an asperity.
+The ``ta_hangover`` samples after the hold cover the rest of the tail. A
+larger ``ta_hangover`` covers more of a long, weak tail, but it also erases
+good bits after every asperity. Keep ``ta_threshold`` above the window sums of
+ordinary data (eight samples of the largest data level), because a false raw
+flag is held like an asperity.
 
 Reset
 -----
