@@ -96,8 +96,8 @@ column, sync and timing-recovery units.
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 54 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`) |
+| `make test-model` | 13 detection and 56 sample-path model self-tests pass on 827ec6e; the timing-target self-test fails as a known issue |
+| `make test-top` | 64 of 70 top-level tests pass on 7fafbc5, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 70 include eleven drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
@@ -127,11 +127,13 @@ release.
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
   `throughput_snr28` has 11 bit errors on one track against a limit of 10.
-- With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
-  slowly leaves 21 wrong decisions outside the erased span (`asperity`). In
-  `stat_missing` the asperity over reader 2's mark reaches 10 bits into the
-  data unflagged and gives one wrong decision. The front-end specification
-  tells you to set the hangover to cover such a tail.
+- The asperity detector holds its flag through a decaying tail, so the 200-bit
+  asperity of `asperity` erases 174 positions of every track, and their guessed
+  decisions exceed the case's limit of 70 (81 to 92 per track). Only 3 wrong
+  decisions lie outside the erased span, on the rising edge before the first
+  window over the threshold. In `stat_missing` the flag of the asperity over
+  reader 2's mark covers data bits 0 to 36, which gives 15 to 19 wrong
+  decisions per track where the case allows none.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
 - The third review of the latest plan changes leaves six faults open
