@@ -99,8 +99,10 @@ Test                    Where                           What it drives
                                                         64-bit skew limit
 ``skew_limit_slack``    top                             reader 0 trails by 64 bits at rate 0.83,
                                                         and the first sector measures 65
-``asperity_hangover``   top                             200-bit asperity with a hangover that covers
-                                                        its tail
+``asperity_hangover``   top                             200-bit asperity with a hangover of 80
+                                                        samples after the tail hold
+``asperity_weak``       top                             200-bit asperity of 30 ADC steps, whose
+                                                        window sum falls below the threshold early
 ``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
                                                         +-0.5%, four write phases each
 ``slicer_110``          top                             110-periodic data at 24 dB through the
@@ -113,7 +115,7 @@ Test                    Where                           What it drives
 ``fe_gain_frozen``      top                             gain frozen, baseline free, preamble
                                                         estimate on, offset of 10 ADC steps
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
-                                                        erasure flags
+                                                        erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
                                                         gaps in the input stream
 ``make test-model``     ``dv/model``                    self-tests of the bit-exact and
@@ -276,7 +278,8 @@ Case                                          Test                              
 ============================================  =====================================  ============  ==========
 Skew at the deskew limit                      ``skew_limit``, ``ta_sync_lead``,      COVER_S5      covered
                                               ``skew_limit_slack``
-Thermal asperity of 200 bits in mid-sector    ``asperity``, ``asperity_hangover``    COVER_TA      covered
+Thermal asperity of 200 bits in mid-sector    ``asperity``, ``asperity_hangover``,   COVER_TA      covered
+                                              ``asperity_weak``
 Rate ratio 0.5 and 0.94                       ``rate_050``, ``rate_094``, ``acq_*``  COVER_RATE    covered
 Periodic or all-ones data, LMS frozen         ``freeze_periodic``                    COVER_FREEZE  covered
 Gate dropped mid-iteration, next sector in    ``gate_retry``, ``gate_mid``           COVER_1       covered
