@@ -65,48 +65,75 @@ Resolution
 ----------
 
 Let ``m_min`` be the smallest mark position among the readers that have a mark,
-and ``e`` the lowest-numbered reader with that position. The limit is
-``L = min(window, m_min + 65)``, or ``L = window`` while no reader has a mark.
-Reader ``r`` is found when its mark satisfies ``m_r <= L``.
+and ``e`` the lowest-numbered reader with that position. The limit of reader
+``r`` is ``L_r = clamp(m_min + 65 + a_r - a_e, 0, window)``, where ``a`` are
+the count offsets described below, or ``L_r = window`` while no reader has a
+mark. Reader ``r`` is found when its mark satisfies ``m_r <= L_r``.
 
-The readers lie at most 64 bits apart, but a measured mark position can be one
-bit off (see the preamble phase below). The limit and the clamp of a predicted
-start therefore allow 65 bits, so that a reader 64 bits behind the earliest is
-still found.
+The readers lie at most 64 bits apart, but positions of two readers can be one
+bit off even after the count offsets (see below). The limit and the clamp of a
+predicted start therefore allow 65 bits, so that a reader 64 bits behind the
+earliest is still found.
 
 The resolution condition holds once every reader has seen the start marker and
-either has a mark or has written ``L`` or more bits. The sector is then
+either has a mark or has written ``L_r`` or more bits. The sector is then
 resolved as follows.
 
 * If no reader has a mark, the sector fails sync.
 * Otherwise each found reader starts at ``m_r``. A reader that is not found is
   missing. Its start is first predicted as
-  ``p_r = m_min + clamp(S_r - S_e, -65, 65)``, where ``S`` are the stored
-  skews, then corrected to the preamble phase as described below, and finally
-  clamped to ``m_r = clamp(p_r + d_r, 8, L)``.
+  ``p_r = m_min + a_r - a_e + clamp(S_r - S_e, -65, 65)``, where ``S`` are the
+  stored skews, then corrected to the preamble phase as described below, and
+  finally limited to ``m_r = max(8, min(p_r + d_r, L_r))``.
 
-A position counts bits from the first bit of its reader's start block, and
-which bit comes first depends on that reader's sampling phase before timing
-is acquired. A stored skew can therefore be one bit off in a later sector.
-The preamble removes this error. Each reader keeps the decisions at positions
-0 to 7, which lie in every reader's preamble under the formatter timing. If
-they are the 2T pattern, the reader's phase ``P_r`` is the value in 0 to 3
-for which the decision at position ``q`` is 1 exactly when
-``(q + P_r) mod 4 < 2``. Otherwise the reader has no phase. Because the
+The skew of every reader is ``skew_r = sat(m_r - m_0, SKEW_W)``, using the
+derived start for missing readers, and it is the skew that ``evt`` reports. At
+resolution the stored skew of every found reader is set to
+``S_r = sat(m_r - m_0 - a_r, SKEW_W)``, its skew net of the count offset.
+Stored skews of missing readers keep their value. Reset sets every stored skew
+to zero.
+
+Note that a reader whose mark lies past its limit is missing even though it
+found a mark, and that its stored skew then keeps its old value.
+
+Count offsets
+-------------
+
+A position counts bits from the start marker, and where a reader's count
+begins depends on its sampling phase before timing is acquired. The
+acquisition kick can also drop or repeat a bit on the preamble. Two readers'
+positions can therefore disagree by a few bits about the same moment, and the
+disagreement changes from sector to sector. A skew stored as ``m_r - m_0``
+would carry the disagreement of the sector that measured it, and in a later
+sector a prediction from it could be two bits or more off.
+
+The unit measures the disagreement from the bit counts. The first mark clock
+of a sector is the clock in which the first of its marks is found. At the end
+of that clock, ``c_r`` is the number of bits of the sector that reader ``r``
+has received, counting the bit with the start marker, or 0 if the reader has
+not seen the start marker. The count offset of reader ``r`` is
+``a_r = sat(c_r - c_0, SKEW_W)``.
+
+Every reader's bits reach the unit in the clock of their sampling instant, so
+``m_r - c_r`` counts the bits between the end of the first mark clock and the
+reader's mark, whatever bit its count began with. Skews net of the count
+offsets therefore hold from one sector to the next, and limits shifted by them
+fall at the same bit time in every reader. Only the bit nearest the clock edge
+can fall on either side of it, which leaves an error of at most one bit.
+
+Preamble phase
+--------------
+
+The preamble removes the remaining error of one bit. Each reader keeps the
+decisions at positions 0 to 7, which lie in every reader's preamble under the
+formatter timing. If they are the 2T pattern, the reader's phase ``P_r`` is
+the value in 0 to 3 for which the decision at position ``q`` is 1 exactly
+when ``(q + P_r) mod 4 < 2``. Otherwise the reader has no phase. Because the
 preamble ends in the same way before every reader's mark, ``m_r + P_r`` has
 the same value modulo 4 in every reader. If reader ``r`` and reader ``e`` both
 have a phase, ``d_r`` is the value in -1, 0 and +1 for which
 ``p_r + d_r + P_r - m_min - P_e`` is a multiple of 4. If no such value exists,
 or either reader has no phase, ``d_r`` is 0.
-
-The skew of every reader is ``skew_r = sat(m_r - m_0, SKEW_W)``, using the
-derived start for missing readers. At resolution the stored skew ``S_r`` of
-every found reader is set to ``skew_r``. Stored skews of missing readers keep
-their value. Reset sets every stored skew to zero.
-
-Note that a reader whose mark lies more than 65 bits after ``m_min`` is
-missing even though it found a mark, and that its stored skew then keeps its
-old value.
 
 Aligned stream
 --------------
@@ -153,13 +180,14 @@ bits behind a reader's write position aborts the sector. During delivery, a
 bit that would overwrite a bit that has not been popped aborts the sector.
 Neither case happens when the skews stay within 64 bits.
 
-The worst case is a missing reader placed 66 bits before ``m_min`` (the clamp
-plus one bit of phase correction) while the search runs 65 bits past
-``m_min``. That reader's ring then holds the 8 bits before its start, the 131
-bits from its start up to ``L`` and up to 19 bits past ``L`` that arrive before
-the first pop, 158 bits in all at four bits per clock. The remaining 2 bits
-cover the difference in bit count between readers, which is at most one bit
-when they run at the same bit rate.
+The worst case is a missing reader placed 66 bits before ``m_min + a_r - a_e``
+(the clamp plus one bit of phase correction) while the search runs 65 bits
+past it, up to ``L_r``. That reader's ring then holds the 8 bits before its
+start, the 131 bits from its start up to ``L_r`` and up to 19 bits past
+``L_r`` that arrive before the first pop, 158 bits in all at four bits per
+clock. The remaining 2 bits cover the difference in bit count between readers
+at the same moment. Because every limit falls at the same bit time, that
+difference is at most one bit when the readers run at the same bit rate.
 
 Gate fall and new start markers
 -------------------------------
@@ -218,7 +246,9 @@ Timing
 
 Bits presented on ``bits`` in clock ``c`` are registered at its end and
 written into the ring at the end of ``c + 1``. A mark found among them is
-known at the end of ``c + 1``. The resolution condition is tested from the
+known at the end of ``c + 1``. The bit counts of the count offsets include
+every bit presented in the clock that holds the sector's first mark, and no
+later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
 clock ``t``, the outcome is registered at the end of ``t + 2``, which is the
 moment of resolution. The first pop is in ``t + 4`` at the earliest, and each
