@@ -2,7 +2,7 @@
 
 SYNC_W = 16
 SKEW_W = 8
-# Readers lie up to 64 bits apart, and a measured mark can be one bit off
+# Readers lie up to 64 bits apart, and positions stay one bit uncertain after the count offsets
 SKEW_LIMIT = 64 + 1
 RING_BITS = 160
 LEAD = 8
@@ -48,6 +48,7 @@ class Sector:
         self.written = [0] * readers
         self.shift = [0] * readers
         self.mark = [None] * readers
+        self.counts = None
         self.early = [[] for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
@@ -132,8 +133,16 @@ class Sync:
                 continue
             marks = [m for m in sector.mark if m is not None]
             m_min = min(marks) if marks else None
-            limit = sector.window if m_min is None else min(sector.window, m_min + SKEW_LIMIT)
-            ready = all(sector.mark[r] is not None or sector.written[r] >= limit for r in range(self.readers))
+            if m_min is None:
+                limits = [sector.window] * self.readers
+            else:
+                # Shift each limit by the reader's count offset, so every limit falls at the same bit time
+                e = sector.mark.index(m_min)
+                offsets = self._count_offsets(sector)
+                limits = [clamp(m_min + SKEW_LIMIT + offsets[r] - offsets[e], 0, sector.window)
+                          for r in range(self.readers)]
+            ready = all(sector.mark[r] is not None or sector.written[r] >= limits[r]
+                        for r in range(self.readers))
             if not ready:
                 continue
 
@@ -144,20 +153,24 @@ class Sync:
             if m_min is None:
                 sector.pending = None
                 continue
-            e = sector.mark.index(m_min)
             start = []
             missing = []
             for r in range(self.readers):
                 m = sector.mark[r]
-                if m is not None and m <= limit:
+                if m is not None and m <= limits[r]:
                     start.append(m)
                     missing.append(False)
                 else:
-                    predicted = m_min + clamp(self.stored[r] - self.stored[e], -SKEW_LIMIT, SKEW_LIMIT)
-                    start.append(clamp(predicted + self._phase_correction(sector, r, e, predicted, m_min),
-                                       LEAD, limit))
+                    predicted = (m_min + offsets[r] - offsets[e]
+                                 + clamp(self.stored[r] - self.stored[e], -SKEW_LIMIT, SKEW_LIMIT))
+                    predicted += self._phase_correction(sector, r, e, predicted, m_min)
+                    start.append(max(LEAD, min(predicted, limits[r])))
                     missing.append(True)
             sector.pending = (start, missing)
+
+    def _count_offsets(self, sector):
+        """Bits each reader had received at the end of the first mark's clock, relative to reader 0."""
+        return [sat_int(sector.counts[r] - sector.counts[0], SKEW_W) for r in range(self.readers)]
 
     def _phase_correction(self, sector, r, e, predicted, m_min):
         """Move a predicted start by at most one bit onto the preamble phase of the reference reader."""
@@ -179,9 +192,10 @@ class Sync:
         sector.start = start
         sector.missing = missing
         sector.skew = [sat_int(start[r] - start[0], SKEW_W) for r in range(self.readers)]
+        offsets = self._count_offsets(sector)
         for r in range(self.readers):
             if not missing[r]:
-                self.stored[r] = sector.skew[r]
+                self.stored[r] = sat_int(start[r] - start[0] - offsets[r], SKEW_W)
         sector.state = "resolved"
         self._check_wait(sector, sector.resolved_at)
 
@@ -237,6 +251,11 @@ class Sync:
                 if bit["start"]:
                     self._start(t, r, bank, banks, sector_bits)
                 self._store(t, r, bit)
+
+        # Take every reader's bit count in the clock of a sector's first mark
+        for sector in self.sectors:
+            if sector.counts is None and any(m is not None for m in sector.mark):
+                sector.counts = list(sector.j)
 
     def _fall(self, t, r):
         sector = self.newest[r]

@@ -309,7 +309,15 @@ def sync_stream(length, mark_end, errors=()):
     return bits
 
 
-def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0):
+def slip(stream, at, bits):
+    """Drop (bits > 0) or repeat (bits < 0) stream bits at index at, keeping every other bit's time."""
+    times = list(range(len(stream)))
+    if bits > 0:
+        return stream[:at] + stream[at + bits:], times[:at] + times[at + bits:]
+    return stream[:at] + [stream[at]] * -bits + stream[at:], times[:at] + [times[at]] * -bits + times[at:]
+
+
+def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None):
     readers = len(streams)
     sync = Sync(readers)
     if stored is not None:
@@ -320,10 +328,11 @@ def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=N
     for t in range(clocks):
         per_reader = []
         for r, stream in enumerate(streams):
+            # Deliver each bit in the clock of its time, four bit times a clock
+            at = times[r] if times is not None and times[r] is not None else range(len(stream))
             lanes = []
-            for i in range(4):
-                j = 4 * (t - start_clock) + i
-                if t < start_clock or j >= len(stream):
+            for j, time in enumerate(at):
+                if t < start_clock or time // 4 != t - start_clock:
                     continue
                 lanes.append(dict(y=j, dec=stream[j], erase=False, start=j == 0,
                                   fall=fall_at is not None and j == fall_at))
@@ -386,6 +395,33 @@ def test_sync_missing_reader_corrected_to_preamble_phase():
     assert sector.start == [36, 56]
     sector = run_sync([a, lost], stored=[0, 21]).history[0]
     assert sector.start == [36, 56]
+
+
+def test_sync_stored_skew_net_of_count_offset():
+    # Reader 1 drops two preamble bits, so its mark is two positions early and it counts two bits fewer
+    a = sync_stream(200, 40)
+    dropped, times = slip(sync_stream(200, 60), 10, 2)
+    sync = run_sync([a, dropped], times=[None, times])
+    sector = sync.history[0]
+    assert sector.missing == [False, False]
+    assert sector.skew == [0, 18]
+    assert sync.stored == [0, 20]
+
+    # In the next sector it repeats two bits and misses its mark, and is placed on it all the same
+    repeated, times = slip(sync_stream(200, 60, errors=(0, 1, 2, 5)), 10, -2)
+    sector = run_sync([a, repeated], stored=sync.stored, times=[None, times]).history[0]
+    assert sector.missing == [False, True]
+    assert sector.start == [36, 58]
+    assert sector.skew == [0, 22]
+
+
+def test_sync_limit_follows_count_offset():
+    # A reader 64 bits late that repeats two bits lies 66 positions late and is still found
+    a = sync_stream(260, 30)
+    late, times = slip(sync_stream(260, 30 + 64), 10, -2)
+    sector = run_sync([a, late], window=200, times=[None, times]).history[0]
+    assert sector.missing == [False, False]
+    assert sector.skew == [0, 66]
 
 
 def test_sync_late_mark_is_missing():
