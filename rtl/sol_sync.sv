@@ -31,8 +31,8 @@ module sol_sync #(
   localparam int unsigned APOS_W = 12;
   localparam int unsigned OWED_W = POS_W + 1;
   localparam int unsigned CALC_W = OWED_W + 1;
-  // Allow one bit beyond the 64-bit reader spread, because a measured mark can be one bit off
-  // with the sampling phase before timing is acquired.
+  // Allow one bit beyond the 64-bit reader spread, because positions of two readers can still be
+  // one bit apart after their count offsets are taken out.
   localparam int unsigned SKEW_LIMIT = 65;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
@@ -87,9 +87,10 @@ module sol_sync #(
   logic a_resolved;
   logic [READERS-1:0] a_missing;
   logic [READERS-1:0][SKEW_W-1:0] a_skew;
+  logic signed [SKEW_W-1:0] a_offset[READERS];
 
   // Resolution pipeline
-  apos_t res_limit;
+  apos_t res_limit[READERS];
   apos_t res_min;
   logic [READER_W-1:0] res_earliest;
   logic res_any;
@@ -150,7 +151,8 @@ module sol_sync #(
   logic d_kill;
   logic start_bank;
   logic [SETTING_W-1:0] open_new;
-  apos_t limit_now;
+  apos_t limit_now[READERS];
+  calc_t net_min;
   apos_t min_now;
   logic [READER_W-1:0] earliest_now;
   logic any_now;
@@ -161,8 +163,14 @@ module sol_sync #(
   logic pop;
   logic final_pop;
   logic [READERS-1:0] derived_found;
+  logic [READERS-1:0] a_keep;
+  logic [READERS-1:0] found_next;
+  logic first_mark;
+  calc_t bit_count[READERS];
+  logic signed [SKEW_W-1:0] count_offset[READERS];
   apos_t stage2_mark[READERS];
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
+  logic signed [SKEW_W-1:0] stage3_net[READERS];
   logic [OWED_W-1:0] stage3_owed[READERS];
   logic d_evt_valid;
   logic a_evt_valid;
@@ -370,6 +378,24 @@ module sol_sync #(
     end
   end
 
+  function automatic logic signed [SKEW_W-1:0] sat_skew(input calc_t value);
+    if (value > calc_t'((1 << (SKEW_W - 1)) - 1)) return SKEW_W'((1 << (SKEW_W - 1)) - 1);
+    if (value < -calc_t'(1 << (SKEW_W - 1))) return SKEW_W'(-(1 << (SKEW_W - 1)));
+    return SKEW_W'(value);
+  endfunction
+
+  // Count every reader's bits in the clock of the sector's first mark
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      a_keep[r] = a_started[r] && !a_kill && !fail && !handover;
+      found_next[r] = (has_start[r] || a_keep[r]) && scan[r].found;
+      bit_count[r] = (has_start[r] || a_keep[r]) ?
+          calc_t'(open_new) + calc_t'(scan[r].pos) - calc_t'(scan[r].skip) : '0;
+    end
+    first_mark = |found_next && !(|(a_found & a_keep));
+    for (int r = 0; r < READERS; r++) count_offset[r] = sat_skew(bit_count[r] - bit_count[0]);
+  end
+
   // Find where delivery starts in each ring
   always_comb begin
     for (int r = 0; r < READERS; r++) handover_rd[r] = ring_back(wr_idx_next[r], handover_occ[r]);
@@ -387,13 +413,21 @@ module sol_sync #(
         any_now = 1'b1;
       end
     end
-    limit_now = apos_t'(window);
-    if (any_now && min_now + apos_t'(SKEW_LIMIT) < limit_now)
-      limit_now = min_now + apos_t'(SKEW_LIMIT);
+    net_min = '0;
+    for (int r = 0; r < READERS; r++) begin
+      if (int'(earliest_now) == r) net_min = calc_t'(min_now) - calc_t'(a_offset[r]);
+    end
     resolve = a_active && !a_stage1 && !a_stage2 && !a_resolved && &a_started;
     for (int r = 0; r < READERS; r++) begin
-      derived_found[r] = a_found[r] && a_mark[r] <= limit_now;
-      if (!a_found[r] && a_pos[r] < limit_now) resolve = 1'b0;
+      calc_t limit;
+
+      // Shift each limit by the reader's count offset, so every limit falls at the same bit time
+      limit = net_min + calc_t'(SKEW_LIMIT) + calc_t'(a_offset[r]);
+      if (limit < 0) limit = '0;
+      if (!any_now || limit > calc_t'(window)) limit = calc_t'(window);
+      limit_now[r] = apos_t'(limit);
+      derived_found[r] = a_found[r] && a_mark[r] <= limit_now[r];
+      if (!a_found[r] && a_pos[r] < limit_now[r]) resolve = 1'b0;
     end
   end
 
@@ -401,7 +435,9 @@ module sol_sync #(
   // res_earliest always names a reader (a_earliest), and the guard keeps the read inside the array
   // for reader counts that are not a power of two.
   logic signed [SKEW_W-1:0] earliest_skew;
+  logic signed [SKEW_W-1:0] earliest_offset;
   assign earliest_skew = (int'(res_earliest) < READERS) ? stored_skew[res_earliest] : '0;
+  assign earliest_offset = (int'(res_earliest) < READERS) ? a_offset[res_earliest] : '0;
 
   // Preamble phase of the earliest reader, guarded the same way
   logic [PHASE_W-1:0] earliest_phase;
@@ -418,7 +454,7 @@ module sol_sync #(
       offset = calc_t'(stored_skew[r]) - calc_t'(earliest_skew);
       if (offset > calc_t'(SKEW_LIMIT)) offset = calc_t'(SKEW_LIMIT);
       if (offset < -calc_t'(SKEW_LIMIT)) offset = -calc_t'(SKEW_LIMIT);
-      place   = calc_t'(res_min) + offset;
+      place = calc_t'(res_min) + calc_t'(a_offset[r]) - calc_t'(earliest_offset) + offset;
 
       // Move the prediction by one bit to the earliest reader's preamble phase
       residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(res_min) - earliest_phase;
@@ -426,7 +462,7 @@ module sol_sync #(
         if (residue == PHASE_W'(1)) place = place - calc_t'(1);
         else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
       end
-      if (place > calc_t'(res_limit)) place = calc_t'(res_limit);
+      if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
       stage2_mark[r] = res_found[r] ? res_mark[r] : apos_t'(place);
     end
@@ -441,6 +477,7 @@ module sol_sync #(
       if (skew > calc_t'((1 << (SKEW_W - 1)) - 1)) skew = calc_t'((1 << (SKEW_W - 1)) - 1);
       if (skew < -calc_t'(1 << (SKEW_W - 1))) skew = -calc_t'(1 << (SKEW_W - 1));
       stage3_skew[r] = SKEW_W'(skew);
+      stage3_net[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]) - calc_t'(a_offset[r]));
       owed = calc_t'(res_end[r]) - calc_t'(scan[r].pos);
       stage3_owed[r] = (owed < 0) ? '0 : OWED_W'(owed);
     end
@@ -494,7 +531,6 @@ module sol_sync #(
       a_resolved <= 1'b0;
       a_missing <= '0;
       a_skew <= '0;
-      res_limit <= '0;
       res_min <= '0;
       res_earliest <= '0;
       res_any <= 1'b0;
@@ -512,6 +548,8 @@ module sol_sync #(
         a_first[r] <= '0;
         res_mark[r] <= '0;
         res_end[r] <= '0;
+        res_limit[r] <= '0;
+        a_offset[r] <= '0;
         stored_skew[r] <= '0;
       end
     end else begin
@@ -534,6 +572,10 @@ module sol_sync #(
         end
       end
 
+      if (first_mark) begin
+        for (int r = 0; r < READERS; r++) a_offset[r] <= count_offset[r];
+      end
+
       // Keep or replace the sector
       if (|has_start) begin
         a_active <= 1'b1;
@@ -548,7 +590,6 @@ module sol_sync #(
       if (a_kill || fail || handover || |has_start) a_resolved <= 1'b0;
       else if (a_stage2) a_resolved <= 1'b1;
       if (resolve) begin
-        res_limit <= limit_now;
         res_min <= min_now;
         res_earliest <= earliest_now;
         res_any <= any_now;
@@ -557,6 +598,7 @@ module sol_sync #(
         for (int r = 0; r < READERS; r++) begin
           res_mark[r]  <= a_mark[r];
           res_phase[r] <= a_phase[r];
+          res_limit[r] <= limit_now[r];
         end
       end
       if (a_stage1) begin
@@ -572,7 +614,7 @@ module sol_sync #(
         for (int r = 0; r < READERS; r++) begin
           a_owed[r]  <= stage3_owed[r];
           a_first[r] <= res_mark[r] - apos_t'(PRE_BITS);
-          if (res_found[r]) stored_skew[r] <= stage3_skew[r];
+          if (res_found[r]) stored_skew[r] <= stage3_net[r];
         end
       end
     end
