@@ -17,6 +17,8 @@ module sol_sync_tb;
   localparam int CLOCK_LIMIT = 400000;
   localparam int SETTLE_CLOCKS = 2000;
   localparam int REPORT_WORD = 4;
+  localparam int PACE = 3;
+  localparam int SLIP_AT = 12;
 
   typedef enum int {
     FALL_NONE,
@@ -25,6 +27,12 @@ module sol_sync_tb;
     FALL_EXACT,
     FALL_SHORT
   } fall_e;
+
+  typedef enum int {
+    DRIVE_FULL,
+    DRIVE_RANDOM,
+    DRIVE_PACED
+  } drive_e;
 
   typedef enum int {
     OUT_FOUND,
@@ -39,12 +47,14 @@ module sol_sync_tb;
     bit start;
     bit fall;
     bit bank;
+    int at;
   } stream_bit_t;
 
   typedef struct {
     int    bank;
     int    skew[READERS];
     int    errors[READERS];
+    int    slip[READERS];
     int    lead;
     fall_e fall;
   } sector_spec_t;
@@ -56,7 +66,7 @@ module sol_sync_tb;
     bit [READERS-1:0] missing;
     logic [READERS-1:0][SKEW_W-1:0] skew;
     int words;
-    int base;
+    int base[READERS];
     int first[READERS];
     bit bank;
     int n;
@@ -86,10 +96,14 @@ module sol_sync_tb;
 
   // Test state
   stream_bit_t stream[READERS][$];
+  int due[READERS][$];
+  int first_at[READERS][$];
   bit track_bits[$];
   sector_spec_t specs[$];
   expect_t expected[$];
   int start_time[$];
+  int track_base[$];
+  bit check_place = 1'b0;
   int stored_skew[READERS];
   int passed = 0;
   int failed = 0;
@@ -177,13 +191,16 @@ module sol_sync_tb;
     foreach (specs[k]) begin
       start_time.push_back(base[k] + max_skew(specs[k]) + PREAMBLE - 128 - specs[k].lead);
     end
+    track_base = base;
 
-    // Read the track through each reader's skew
+    // Read the track through each reader's skew, dropping or repeating bits where a sector slips
     for (int r = 0; r < READERS; r++) begin
       int k = -1;
+      first_at[r].delete();
       for (int t = 0; t < total; t++) begin
         stream_bit_t b;
         int index;
+        int copies;
         while (k + 1 < specs.size() && t >= start_time[k+1]) k++;
         index = (k < 0) ? t : t - specs[k].skew[r];
         b.y = Y_W'($urandom);
@@ -193,16 +210,26 @@ module sol_sync_tb;
         b.start = 1'b0;
         b.fall = 1'b0;
         b.bank = 1'b0;
-        stream[r].push_back(b);
+        b.at = t;
+        copies = 1;
+        // Keep two slips of a sector in different clocks of the paced drive
+        for (int i = 0; k >= 0 && i < 2; i++) begin
+          if (t == start_time[k] + SLIP_AT + LANES * i) begin
+            if (specs[k].slip[r] > i) copies = 0;
+            if (-specs[k].slip[r] > i) copies = 2;
+          end
+        end
+        first_at[r].push_back(stream[r].size());
+        repeat (copies) stream[r].push_back(b);
       end
     end
 
     // Place markers and mark errors
     foreach (specs[k]) begin
       for (int r = 0; r < READERS; r++) begin
-        int mark_time = base[k] + PREAMBLE + specs[k].skew[r];
-        stream[r][start_time[k]].start = 1'b1;
-        stream[r][start_time[k]].bank  = 1'(specs[k].bank);
+        int mark_time = first_at[r][base[k] + PREAMBLE + specs[k].skew[r]];
+        stream[r][first_at[r][start_time[k]]].start = 1'b1;
+        stream[r][first_at[r][start_time[k]]].bank  = 1'(specs[k].bank);
         if (specs[k].errors[r] >= SYNC_W) begin
           // Erase the mark and the bits after it, as a thermal asperity would
           for (int i = 0; i < SYNC_W + ERASED; i++) stream[r][mark_time+i].dec = (i % 4) < 2;
@@ -238,14 +265,17 @@ module sol_sync_tb;
     int threshold = clamp(int'(set_bank[bank].threshold), 0, 2);
     logic [SYNC_W-1:0] pattern = set_bank[bank].pattern;
     int n = int'(sector_bits_bank[bank]);
-    int base = start_time[k] + open;
+    int base[READERS];
     int mark[READERS];
     bit has_mark[READERS];
     bit found[READERS];
     int earliest = -1;
-    int limit;
+    int limit[READERS];
     int fall_time = -1;
+    int first_clock = -1;
+    int offset[READERS];
 
+    for (int r = 0; r < READERS; r++) base[r] = first_at[r][start_time[k]] + open;
     result.bank = 1'(bank);
     result.n = n;
     result.base = base;
@@ -261,7 +291,7 @@ module sol_sync_tb;
       for (int m = SYNC_W; m <= window && !has_mark[r]; m++) begin
         int distance = 0;
         for (int i = 0; i < SYNC_W; i++) begin
-          if (stream[r][base+m-SYNC_W+i].dec != pattern[SYNC_W-1-i]) distance++;
+          if (stream[r][base[r]+m-SYNC_W+i].dec != pattern[SYNC_W-1-i]) distance++;
         end
         if (distance <= threshold) begin
           has_mark[r] = 1'b1;
@@ -269,23 +299,34 @@ module sol_sync_tb;
         end
       end
       if (has_mark[r] && (earliest < 0 || mark[r] < mark[earliest])) earliest = r;
+      if (has_mark[r] && (first_clock < 0 || due[r][base[r]+mark[r]-1] < first_clock))
+        first_clock = due[r][base[r]+mark[r]-1];
     end
+
+    // Count each reader's bits of the sector up to the clock of the first mark
+    for (int r = 0; r < READERS; r++) begin
+      int taken = 0;
+      while (taken < due[r].size() && due[r][taken] <= first_clock) taken++;
+      offset[r] = taken - (base[r] - open);
+      if (offset[r] < 0) offset[r] = 0;
+    end
+    for (int r = READERS - 1; r >= 0; r--) offset[r] = saturate_skew(offset[r] - offset[0]);
 
     // Fall markers that belong to this sector
     case (spec.fall)
-      FALL_EARLY: fall_time = base + 8;
-      FALL_MID: fall_time = base + n / 2 + 200;
+      FALL_EARLY: fall_time = stream[0][base[0]+8].at;
+      FALL_MID: fall_time = stream[0][base[0]+n/2+200].at;
       FALL_EXACT, FALL_SHORT: begin
         for (int r = 0; r < READERS; r++) begin
-          if (base + mark[r] + n + POST_BITS > fall_time)
-            fall_time = base + mark[r] + n + POST_BITS;
+          if (stream[r][base[r]+mark[r]+n+POST_BITS].at > fall_time)
+            fall_time = stream[r][base[r]+mark[r]+n+POST_BITS].at;
         end
         if (spec.fall == FALL_SHORT) fall_time--;
       end
       default: fall_time = -1;
     endcase
     if (fall_time >= 0) begin
-      for (int r = 0; r < READERS; r++) stream[r][fall_time].fall = 1'b1;
+      for (int r = 0; r < READERS; r++) stream[r][first_at[r][fall_time]].fall = 1'b1;
     end
 
     if (spec.fall == FALL_EARLY) begin
@@ -302,26 +343,39 @@ module sol_sync_tb;
     end
 
     // Resolve found and missing readers
-    limit = mark[earliest] + SKEW_LIMIT;
-    if (window < limit) limit = window;
     for (int r = 0; r < READERS; r++) begin
-      found[r] = has_mark[r] && mark[r] <= limit;
+      limit[r] = clamp(mark[earliest] + SKEW_LIMIT + offset[r] - offset[earliest], 0, window);
+      found[r] = has_mark[r] && mark[r] <= limit[r];
+      if (check_place && spec.errors[r] == 0) begin
+        check(found[r], $sformatf("sector %0d: reader %0d finds its intact mark", k, r));
+      end
+    end
+    for (int r = 0; r < READERS; r++) begin
       if (!found[r]) begin
         int predicted;
         int phase_r;
         int phase_e;
-        predicted = mark[earliest] +
+        predicted = mark[earliest] + offset[r] - offset[earliest] +
             clamp(stored_skew[r] - stored_skew[earliest], -SKEW_LIMIT, SKEW_LIMIT);
-        phase_r = preamble_phase(r, base);
-        phase_e = preamble_phase(earliest, base);
+        phase_r = preamble_phase(r, base[r]);
+        phase_e = preamble_phase(earliest, base[earliest]);
         if (phase_r >= 0 && phase_e >= 0) begin
           int residue;
           residue = ((predicted + phase_r - mark[earliest] - phase_e) % 4 + 4) % 4;
           if (residue == 1) predicted--;
           else if (residue == 3) predicted++;
         end
-        mark[r] = clamp(predicted, PRE_BITS, limit);
+        mark[r] = (predicted > limit[r]) ? limit[r] : predicted;
+        if (mark[r] < PRE_BITS) mark[r] = PRE_BITS;
         result.missing[r] = 1'b1;
+
+        // Check the start against the mark that the reader missed, where the drive keeps bit time
+        if (check_place) begin
+          int mark_end = track_base[k] + PREAMBLE + SYNC_W + spec.skew[r];
+          check(mark[r] == first_at[r][mark_end] - base[r], $sformatf(
+                "sector %0d: missing reader %0d placed at %0d, its mark ends at %0d", k, r, mark[r],
+                first_at[r][mark_end] - base[r]));
+        end
       end
       if (spec.errors[r] >= SYNC_W) begin
         check(result.missing[r], $sformatf(
@@ -333,7 +387,7 @@ module sol_sync_tb;
       result.first[r] = mark[r] - PRE_BITS;
     end
     for (int r = 0; r < READERS; r++) begin
-      if (found[r]) stored_skew[r] = saturate_skew(mark[r] - mark[0]);
+      if (found[r]) stored_skew[r] = saturate_skew(mark[r] - mark[0] - offset[r]);
     end
     result.resolved = 1'b1;
     result.words = (n + PRE_BITS + POST_BITS) / LANES;
@@ -344,7 +398,7 @@ module sol_sync_tb;
     // Apply the fall rule per reader
     if (fall_time >= 0) begin
       for (int r = 0; r < READERS; r++) begin
-        if (fall_time - base < mark[r] + n + POST_BITS) result.outcome = OUT_ABORTED;
+        if (first_at[r][fall_time] - base[r] < mark[r] + n + POST_BITS) result.outcome = OUT_ABORTED;
       end
       // These falls come long after word 4, so the sector has already reported found
       if (result.outcome == OUT_ABORTED) result.name = "aborted while delivering";
@@ -352,32 +406,62 @@ module sol_sync_tb;
 
     // Note the lane of each found mark's last bit
     for (int r = 0; r < READERS && r < 4; r++) begin
-      if (found[r]) lane_hits[spec.errors[r]][(base+mark[r]-1)%4]++;
+      if (found[r]) lane_hits[spec.errors[r]][(base[r]+mark[r]-1)%4]++;
     end
     return result;
   endfunction
 
-  // Drive the streams with random bit counts per reader
-  task automatic drive(input bit full);
+  // Give every bit the clock in which it is driven
+  task automatic plan_drive(input drive_e mode);
     int taken[READERS];
     int reference = 0;
-    int length = stream[0].size();
+    int clock = 0;
     bit busy = 1'b1;
-    for (int r = 0; r < READERS; r++) taken[r] = 0;
+    for (int r = 0; r < READERS; r++) begin
+      taken[r] = 0;
+      due[r].delete();
+    end
+    if (mode == DRIVE_PACED) begin
+      // Pace by bit time, so a dropped or repeated bit moves the count but not the clock
+      for (int r = 0; r < READERS; r++) begin
+        foreach (stream[r][i]) due[r].push_back(stream[r][i].at / PACE);
+      end
+      return;
+    end
     while (busy) begin
-      @(posedge clk);
-      reference += full ? LANES : $urandom_range(0, LANES);
+      reference += (mode == DRIVE_FULL) ? LANES : $urandom_range(0, LANES);
       busy = 1'b0;
       for (int r = 0; r < READERS; r++) begin
-        sol_bits_t word;
-        int count = full ? LANES : $urandom_range(0, LANES);
-        if (!full) begin
+        int count = (mode == DRIVE_FULL) ? LANES : $urandom_range(0, LANES);
+        int length = stream[r].size();
+        if (mode == DRIVE_RANDOM) begin
           if (taken[r] + count > reference + DRIFT)
             count = clamp(reference + DRIFT - taken[r], 0, LANES);
           if (taken[r] + count < reference - DRIFT)
             count = clamp(reference - DRIFT - taken[r], 0, LANES);
         end
         if (taken[r] + count > length) count = length - taken[r];
+        repeat (count) due[r].push_back(clock);
+        taken[r] += count;
+        if (taken[r] < length) busy = 1'b1;
+      end
+      clock++;
+    end
+  endtask
+
+  // Drive the streams on the planned clocks
+  task automatic drive();
+    int taken[READERS];
+    int clock = 0;
+    bit busy = 1'b1;
+    for (int r = 0; r < READERS; r++) taken[r] = 0;
+    while (busy) begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int r = 0; r < READERS; r++) begin
+        sol_bits_t word;
+        int count = 0;
+        while (taken[r] + count < due[r].size() && due[r][taken[r]+count] == clock) count++;
         word.count = 3'(count);
         word.bank  = 1'($urandom_range(0, 1));
         for (int i = 0; i < LANES; i++) begin
@@ -399,9 +483,10 @@ module sol_sync_tb;
           end
         end
         taken[r] += count;
-        if (taken[r] < length) busy = 1'b1;
+        if (taken[r] < due[r].size()) busy = 1'b1;
         bits[r] <= word;
       end
+      clock++;
     end
     @(posedge clk);
     for (int r = 0; r < READERS; r++) bits[r] <= '0;
@@ -411,7 +496,7 @@ module sol_sync_tb;
   function automatic bit word_matches(input expect_t exp, input int w);
     for (int r = 0; r < READERS; r++) begin
       for (int i = 0; i < LANES; i++) begin
-        stream_bit_t b = stream[r][exp.base+exp.first[r]+LANES*w+i];
+        stream_bit_t b = stream[r][exp.base[r]+exp.first[r]+LANES*w+i];
         if (out.y[r][i] !== b.y || out.erase[r][i] !== b.erase) return 1'b0;
       end
     end
@@ -488,16 +573,17 @@ module sol_sync_tb;
   end
 
   // Run one list of sectors
-  task automatic run_phase(input string name, input bit full);
+  task automatic run_phase(input string name, input drive_e mode);
     $display("[%0d] phase: %s, %0d sectors", clocks, name, specs.size());
     build_streams();
+    plan_drive(mode);
     expected.delete();
     foreach (specs[k]) expected.push_back(model_sector(k));
     evt_index = 0;
     word_sector = 0;
     word_index = 0;
     checking = 1'b1;
-    drive(full);
+    drive();
     for (int i = 0; i < SETTLE_CLOCKS && evt_index < expected.size(); i++) @(posedge clk);
     skip_silent_sectors();
     check(evt_index == expected.size(), $sformatf(
@@ -515,6 +601,7 @@ module sol_sync_tb;
     for (int r = 0; r < READERS; r++) begin
       spec.skew[r]   = 0;
       spec.errors[r] = 0;
+      spec.slip[r]   = 0;
     end
     return spec;
   endfunction
@@ -552,7 +639,7 @@ module sol_sync_tb;
         specs.push_back(spec);
       end
     end
-    run_phase("mark errors and lane offsets", 1'b1);
+    run_phase("mark errors and lane offsets", DRIVE_FULL);
     for (int e = 0; e < 3; e++) begin
       $display("marks found with %0d errors, by lane of the last bit: %0d %0d %0d %0d", e,
                lane_hits[e][0], lane_hits[e][1], lane_hits[e][2], lane_hits[e][3]);
@@ -602,7 +689,7 @@ module sol_sync_tb;
     specs.push_back(spec);  // no mark anywhere
     spec = plain(0);
     specs.push_back(spec);  // recovers
-    run_phase("skews and missing readers", 1'b0);
+    run_phase("skews and missing readers", DRIVE_RANDOM);
 
     // Missing readers whose stored skew is one or two bits off
     apply_reset();
@@ -615,7 +702,47 @@ module sol_sync_tb;
       spec.errors[1] = 16;
       specs.push_back(spec);  // reader 1 moved by shift bits and misses its mark
     end
-    run_phase("missing readers off their stored skew", 1'b0);
+    run_phase("missing readers off their stored skew", DRIVE_RANDOM);
+
+    // Missing readers after sectors whose acquisition dropped or repeated preamble bits
+    apply_reset();
+    specs.delete();
+    for (int measured = -2; measured <= 2; measured++) begin
+      for (int missed = -2; missed <= 2; missed++) begin
+        if (measured != missed && (measured == 0 || missed == 0 || measured + missed == 0)) begin
+          spec = plain(0);
+          for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+          spec.slip[1] = measured;
+          if (READERS > 2) spec.slip[2] = -measured;
+          specs.push_back(spec);  // measure the skews
+          spec.slip[1] = missed;
+          if (READERS > 2) spec.slip[2] = 0;
+          spec.slip[0] = (missed + 1) % 2;
+          spec.errors[1] = 16;
+          specs.push_back(spec);  // reader 1 misses its mark
+        end
+      end
+    end
+    spec = plain(0);
+    spec.skew[READERS-1] = SKEW_SPREAD;
+    spec.slip[READERS-1] = -2;
+    specs.push_back(spec);  // a reader at the full spread counts two bits more
+    spec = plain(1);
+    spec.skew[0] = SKEW_SPREAD;
+    spec.slip[0] = -2;
+    spec.slip[1] = 2;
+    specs.push_back(spec);  // the same with reader 0 last
+    spec = plain(1);
+    for (int r = 1; r < READERS; r++) spec.skew[r] = SKEW_SPREAD - r;
+    spec.slip[0] = 1;
+    specs.push_back(spec);  // measure the leading reader
+    spec.slip[0] = -1;
+    spec.slip[1] = 1;
+    spec.errors[0] = 16;
+    specs.push_back(spec);  // leading reader misses its mark
+    check_place = 1'b1;
+    run_phase("missing readers after bit slips in acquisition", DRIVE_PACED);
+    check_place = 1'b0;
 
     // Gate falls
     specs.delete();
@@ -632,15 +759,16 @@ module sol_sync_tb;
     spec.fall = FALL_NONE;
     spec.bank = 1;
     specs.push_back(spec);
-    run_phase("gate falls", 1'b0);
+    run_phase("gate falls", DRIVE_RANDOM);
 
     // Reset in mid-delivery, then a sector that starts in the first clock after it
     specs.delete();
     spec = plain(0);
     specs.push_back(spec);
     build_streams();
+    plan_drive(DRIVE_RANDOM);
     fork
-      drive(1'b0);
+      drive();
       begin
         repeat (150) @(posedge clk);
       end
@@ -653,7 +781,7 @@ module sol_sync_tb;
     specs.push_back(spec);
     spec.bank = 0;
     specs.push_back(spec);
-    run_phase("after a reset in mid-delivery", 1'b0);
+    run_phase("after a reset in mid-delivery", DRIVE_RANDOM);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
