@@ -69,6 +69,7 @@ DEFAULT_SUITE = [
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
     test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
+    test("ta_sync_offset", "ta_sync_offset.yaml", seed=170),
     test("acq_050_minus", "acq_050_minus.yaml", seed=33),
     test("acq_050_plus", "acq_050_plus.yaml", seed=34),
     test("acq_094_minus", "acq_094_minus.yaml", seed=35),
@@ -98,6 +99,7 @@ DEFAULT_SUITE = [
     test("random_09", "random_09.yaml", seed=109),
     test("random_10", "random_10.yaml", seed=110),
     test("random_41", "random_41.yaml", seed=141),
+    test("random_70", "random_70.yaml", seed=170),
 ]
 
 # Back-to-back full sectors at 1.5 Gb/s that measure throughput and latency
