@@ -154,8 +154,8 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. Only F7 is fixed. The others stand as open faults and
-are listed with the known issues in the README.
+was cleared in reset. F4 and F7 are fixed. The others stand as open faults
+and are listed with the known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -199,9 +199,22 @@ are listed with the known issues in the README.
        opposite sides of a bit, and the missing-reader correction of at most
        one bit moves it to the wrong side.
      - medium
-     - Open. Carry the acquisition's bit offset with the bits and store skews
-       net of it.
-     - Not covered.
+     - The sync unit measures the acquisition's bit offset itself. It takes
+       every reader's bit count in the clock of the sector's first mark,
+       stores each skew net of the reader's count offset to reader 0, and
+       shifts each reader's search limit by the same offset. The preamble
+       phase removes the one bit that remains. The deskew rings keep their
+       160 bits.
+     - ``unit-sync`` (missing readers after sectors that dropped or repeated
+       up to two preamble bits, which the earlier rule placed two or four
+       bits off, and a reader at the full spread that counts two bits more),
+       the sync model self-tests, ``random_70``, the drawn case in which the
+       fault was seen, and ``ta_sync_offset``. In the model ``random_70``'s
+       reader 2 measures raw skews of 62 to 65 bits over five sectors, and its
+       stored skew stays at 64. ``ta_sync_offset`` adds an asperity over
+       reader 2's mark in the third sector. The earlier rule placed the reader
+       four bits early there and gave 1,873 bit errors on track 2, and the
+       fixed design decodes it without error.
    * - F5
      - With the gain frozen and the baseline free, the preamble estimate
        computes the baseline at the estimated gain but applies it at the

@@ -26,7 +26,8 @@ You run the unit testbenches with ``make test-units`` (or ``make unit-NAME`` and
 Test                    Where                           What it drives
 ======================  ==============================  =============================================
 ``unit sync``           ``dv/unit/sync``                mark errors at every lane offset, skews up
-                                                        to 66 bits, missing readers, sync
+                                                        to 66 bits, missing readers, preamble bits
+                                                        dropped or repeated in acquisition, sync
                                                         failures, resets
 ``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
                                                         at both rate ends, offsets and 16 phases
@@ -96,6 +97,9 @@ Test                    Where                           What it drives
                                                         sector that measured the skew
 ``ta_sync_lead``        top                             the leading reader misses its mark at the
                                                         64-bit skew limit
+``ta_sync_offset``      top                             ``random_70`` with an asperity over reader
+                                                        2's mark in a sector whose count offsets
+                                                        differ from the measuring sector's
 ``skew_limit_slack``    top                             reader 0 trails by 64 bits at rate 0.83,
                                                         and the first sector measures 65
 ``asperity_hangover``   top                             200-bit asperity with a hangover that covers
@@ -139,8 +143,10 @@ Random cases
 
 ``dv/tests/make_random.py`` draws top-level cases from a seed and writes them
 as ``random_NN.yaml``, with seed ``100 + NN`` for case ``NN``. The cases
-``random_01`` to ``random_10`` and ``random_41`` are in the default suite. You
-draw further cases into a folder of your own and run them with the ``--case``
+``random_01`` to ``random_10``, ``random_41`` and ``random_70`` are in the
+default suite. ``random_70`` was written by
+``python3 dv/tests/make_random.py --first 70 --count 1 --out dv/tests/cases``.
+You draw further cases into a folder of your own and run them with the ``--case``
 option of the runner, which takes the seed from the case file::
 
    python3 dv/tests/make_random.py --first 11 --count 10 --out build/random

@@ -87,17 +87,17 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The default-build synthesis has the current
-RTL, and the layout and its proofs precede the last changes of the row,
-column, sync and timing-recovery units.
+revisions in `syn/README.rst`. The default-build synthesis precedes the sync
+unit's count offsets, and the layout and its proofs precede the last changes
+of the row, column, sync and timing-recovery units.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 54 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`) |
+| `make test-units` | sync 29,720 checks (29,720 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
+| `make test-model` | 13 detection and 56 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`); the suite has since gained `random_70` and `ta_sync_offset`, which pass when run alone with `--only` |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
@@ -134,12 +134,13 @@ release.
   tells you to set the hangover to cover such a tail.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
-- The third review of the latest plan changes found seven open faults
+- The third review of the latest plan changes found six open faults
   (`doc/design_review.rst`): the slicer state above, an asperity over a
-  preamble window, undefined collisions at the end of acquisition, a stored
-  skew two bits off (also seen in one drawn random case outside the suite), the
+  preamble window, undefined collisions at the end of acquisition, the
   baseline estimate with the gain frozen, a missing rule in the absorbed-stall
-  figure and the value of an APB read across reset.
+  figure and the value of an APB read across reset. Its stored-skew fault is
+  fixed, and the drawn case that showed it (`random_70`) and the same case with
+  an asperity over a mark (`ta_sync_offset`) are in the suite.
 - Proofs. Tag order and progress are proved only to a bounded depth that does
   not cover the longest path through the handoff, and at depth 42 the progress
   bound of 32 clocks fails for a sector with four sectors ahead of it
