@@ -274,6 +274,7 @@ module sol_sync_tb;
     int fall_time = -1;
     int first_clock = -1;
     int offset[READERS];
+    int intact_min = -1;
 
     for (int r = 0; r < READERS; r++) base[r] = first_at[r][start_time[k]] + open;
     result.bank = 1'(bank);
@@ -346,8 +347,16 @@ module sol_sync_tb;
     for (int r = 0; r < READERS; r++) begin
       limit[r] = clamp(mark[earliest] + SKEW_LIMIT + offset[r] - offset[earliest], 0, window);
       found[r] = has_mark[r] && mark[r] <= limit[r];
+      if (spec.errors[r] == 0 && (intact_min < 0 || spec.skew[r] < intact_min))
+        intact_min = spec.skew[r];
+    end
+
+    // Where the drive keeps bit time, an intact mark is found exactly within the spread limit
+    for (int r = 0; r < READERS; r++) begin
       if (check_place && spec.errors[r] == 0) begin
-        check(found[r], $sformatf("sector %0d: reader %0d finds its intact mark", k, r));
+        check(found[r] == (spec.skew[r] - intact_min <= SKEW_LIMIT), $sformatf(
+              "sector %0d: reader %0d %0d bits behind the earliest intact mark, found %0d", k, r,
+              spec.skew[r] - intact_min, found[r]));
       end
     end
     for (int r = 0; r < READERS; r++) begin
@@ -370,7 +379,7 @@ module sol_sync_tb;
         result.missing[r] = 1'b1;
 
         // Check the start against the mark that the reader missed, where the drive keeps bit time
-        if (check_place) begin
+        if (check_place && spec.errors[r] >= SYNC_W) begin
           int mark_end = track_base[k] + PREAMBLE + SYNC_W + spec.skew[r];
           check(mark[r] == first_at[r][mark_end] - base[r], $sformatf(
                 "sector %0d: missing reader %0d placed at %0d, its mark ends at %0d", k, r, mark[r],
@@ -666,14 +675,14 @@ module sol_sync_tb;
     specs.push_back(spec);  // -64
     spec = plain(0);
     spec.skew[1] = SKEW_LIMIT;
-    specs.push_back(spec);  // +65, a 64-bit spread measured one bit long
+    specs.push_back(spec);  // +65
     spec = plain(1);
     spec.skew[0] = SKEW_LIMIT;
     if (READERS > 2) spec.skew[2] = 1;
     specs.push_back(spec);  // -65
     spec = plain(0);
     spec.skew[1] = SKEW_LIMIT + 1;
-    specs.push_back(spec);  // +66, past the limit
+    specs.push_back(spec);  // +66
     spec = plain(0);
     for (int r = 0; r < READERS; r++) spec.skew[r] = (r == 0) ? 0 : 40 - 20 * (r % 2);
     specs.push_back(spec);  // measure skews
@@ -723,6 +732,11 @@ module sol_sync_tb;
         end
       end
     end
+    spec = plain(0);
+    spec.skew[1] = SKEW_LIMIT;
+    specs.push_back(spec);  // +65 is found
+    spec.skew[1] = SKEW_LIMIT + 1;
+    specs.push_back(spec);  // +66 is missing
     spec = plain(0);
     spec.skew[READERS-1] = SKEW_SPREAD;
     spec.slip[READERS-1] = -2;
