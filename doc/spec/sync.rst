@@ -112,7 +112,9 @@ of a sector is the clock in which the first of its marks is found. At the end
 of that clock, ``c_r`` is the number of bits of the sector that reader ``r``
 has received, counting the bit with the start marker, or 0 if the reader has
 not seen the start marker. The count offset of reader ``r`` is
-``a_r = sat(c_r - c_0, SKEW_W)``.
+``a_r = sat(c_r - c_0, SKEW_W)``. Under the formatter timing the first mark
+clock comes after every reader's acquisition, so the counts include any bit
+that the kick dropped or repeated.
 
 Every reader's bits reach the unit in the clock of their sampling instant, so
 ``m_r - c_r`` counts the bits between the end of the first mark clock and the
