@@ -70,6 +70,7 @@ DEFAULT_SUITE = [
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
     test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
+    test("ta_sync_offset", "ta_sync_offset.yaml", seed=170),
     test("acq_050_minus", "acq_050_minus.yaml", seed=33),
     test("acq_050_plus", "acq_050_plus.yaml", seed=34),
     test("acq_094_minus", "acq_094_minus.yaml", seed=35),
@@ -101,6 +102,7 @@ DEFAULT_SUITE = [
     test("random_41", "random_41.yaml", seed=141),
     test("random_52", "random_52.yaml", seed=152),
     test("random_54", "random_54.yaml", seed=154),
+    test("random_70", "random_70.yaml", seed=170),
     # Open faults of the third review
     test("slicer_110", "slicer_110.yaml", seed=40),
     test("ta_window_2", "ta_window_2.yaml", seed=5),
