@@ -681,6 +681,22 @@ def test_path_tentative_decisions_follow_data():
         assert errors < 0.01, f"track {t} tentative error rate {errors:.3f}"
 
 
+def test_path_periodic_data_keeps_lock():
+    # Data of period six gives the timing detector 2.3 times the gain of random data
+    c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=0.9375, phase=0.3)
+    data = np.resize(np.array([1, 1, 1, 0, 0, 0], dtype=np.int8), (3, 2048))
+    stimulus = chan.generate(c, [chan.Sector(n=2048, data=data)], seed=3)
+    cfg = sample_path.make_cfg()
+    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+    settings["det"] = dict(sector_bits=2048)
+    records = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
+    record = records[0]
+    assert record["kind"] == "ok"
+    for t in range(3):
+        errors = int(np.sum(record["decisions"][t][8:-8] != data[t][8:-8]))
+        assert errors == 0, f"track {t}: {errors} wrong tentative decisions on 111000 data"
+
+
 def test_path_front_end_loop_delays():
     # Rebuild the front end from the traced loop errors with the stated delays
     c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=0.9375, phase=0.3)
