@@ -172,12 +172,21 @@ are listed with the known issues in the README.
        ``h1``, so the decisions follow the data one bit late for as long as
        the pattern lasts.
      - medium
-     - Open. Weighting the next sample twice removes the held state for this
-       target, but in a trial it made every reader of the -3 dB sector of
-       ``fe_loops`` lose lock, so it was not adopted. A limit of
-       ``h1 > 2*|h2|`` on the nominal target is the other choice.
-     - Not covered. ``freeze_periodic`` shows many errors on 111000 data, but
-       its cause is not isolated.
+     - Open. The margin lost to a wrong second symbol is set by the channel's
+       own response, so a limit of ``h1 > 2*|h2|`` on the nominal target
+       leaves it at zero (or below) on a channel shaped like (16, 32, 16), and
+       the specification now says so. Weighting the next sample more than the
+       pending one (2 to 1 or 3 to 2) restores a margin, but with either
+       weighting reader 1 of the -3 dB sector of ``fe_loops`` loses lock in
+       the bit-exact model, also with the loop gains of 5 and 4, so neither
+       was adopted.
+     - Not covered. In runs of the model outside the suites, 110 and
+       100-periodic sectors at 20 to 22 dB show bursts of wrong tentative
+       decisions, but at 22 and 24 dB they decode without a bit error, so no
+       top-level case shows the fault. The errors of
+       ``freeze_periodic`` had another cause, the loop gains, which the
+       specification now rules on and ``test_path_periodic_data_keeps_lock``
+       covers.
    * - F2
      - An asperity over preamble window 2 gives a constant window, so the
        phase estimate is arbitrary. The kick is half a bit, the frequency

@@ -120,9 +120,14 @@ after it. Once the two symbols before it are known, the two samples without
 their known parts are ``h0*a[n-1]`` and ``h0*a[n] + h1*a[n-1]``, and their sum
 ``(h0 + h1)*a[n-1] + h0*a[n]`` has the sign of ``a[n-1]`` whatever ``a[n]``
 is, with a margin of ``h1``. Every nominal target in use has ``h1 > 0``. A
-wrong symbol in the history makes the next decision wrong only where the two
-symbols before that bit differ, so the slicer cannot hold a state one bit off
-on the preamble or on data.
+wrong ``s1`` makes the next decision wrong only where the two symbols before
+that bit differ, so an error burst ends at the first repeated symbol. A wrong
+``s2`` takes ``2*h2`` from the margin. For a channel shaped like (16, 32, 16)
+nothing is left, so on 110 or 100-periodic data the noise decides each bit
+after a wrong ``s2`` and the decisions can run one bit late for a stretch. A
+nominal target with ``h1 > 2*|h2|`` does not help on such a channel, because
+the part of the channel's response that the target leaves out takes the rest
+of the margin.
 
 The slicer handles the bits in lane order across blocks and keeps this state:
 
