@@ -125,6 +125,10 @@ release.
   (third review, F1). The loop gains must suit the data with the largest
   detector gain (see the timing-recovery specification), and the register
   reset values (`kp_shift` 4, `ki_shift` 3) do not at the reset rate of 0.94.
+  With the gains of 5 and 4 that the tests now use, `random_02` loses a sector
+  whose drawn pulse comes 6 bits before the latest reader's preamble, against
+  the formatter rule, because the loop no longer pulls in the bad acquisition
+  that follows.
 - The accuracy target is missed by more than 2 dB, and at the SNRs where the
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
