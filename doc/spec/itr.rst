@@ -201,8 +201,7 @@ When a block ``c0`` carries a start marker and its bank has ``acq_enable``
 set, acquisition starts. At the end of clock ``c0`` the unit clears ``F`` and
 ``K`` and enters the acquisition state, in which the loop filter does not
 update and no bit is tracked. The bits of blocks ``c0`` to ``J - 1`` are
-therefore sent with ``loop_err.valid`` clear. A start marker with ``acq_enable`` clear only
-switches the bank.
+therefore sent with ``loop_err.valid`` clear.
 
 Bits are numbered from 0 at the first bit of block ``c0``, and the number
 saturates at 255. The preamble ``1100`` repeated gives a pure tone at a
@@ -241,8 +240,22 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
-``step`` in these formulas is that of the bank of block ``c0``. A new start
-marker during acquisition restarts it.
+``step`` in these formulas and the target whose angle gives ``thR`` are those
+of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
+restarts acquisition, and this holds in block ``J`` too. The new acquisition
+then wins, so block ``J`` takes ``step`` alone, with no kick, no preset and no
+aided bit, and becomes block ``c0`` of the new acquisition.
+
+A start marker whose bank has ``acq_enable`` clear only switches the bank,
+also during an acquisition. The acquisition goes on with the step and target
+of its own block ``c0``, while the NCO step of every block, block ``J``
+included, and the slicer take the new bank's fields.
+
+In clock ``c0 + J`` the preset and the acquisition kick take the place of the
+loop filter's update, whatever ``loop_freeze`` is. The first update in the
+tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
+``J - 8``, which holds no tracked bit, so ``F`` keeps the preset until the
+``Z`` of block ``J`` arrives in clock ``c0 + J + 9``.
 
 The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
 of the bits from block ``J`` on follow from the estimate. The angle function

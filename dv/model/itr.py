@@ -140,7 +140,7 @@ class TimingRecovery:
             self.tracking = False
             self.aiding = False
             self.number = 0
-            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step)
+            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step, nominal=nominal)
 
         # Advance the NCO, letting only the acquisition kick skip a bit
         q = self.phase + kick
@@ -217,7 +217,7 @@ class TimingRecovery:
                     acq["b46"] = block - acq["c0"]
                     acq["p46"] = position
                 if number == ACQ_BIT_B:
-                    self._resolve_acquisition(block - acq["c0"], h0, h1, h2)
+                    self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
         self.ted_sums[block] = ted

@@ -201,6 +201,69 @@ def test_acquisition_drift_and_wrap():
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
 
+def preamble_run(banks, starts, blocks=48, step=0x11111):
+    """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
+    period = 4.0 * step / 65536.0
+    timer = TimingRecovery()
+    trace = []
+    for c in range(blocks):
+        times = np.arange(4 * c - 1, 4 * c + 6)
+        window = [int(v) for v in np.round(40.0 * np.cos(2.0 * np.pi * times / period + 0.4))]
+        settings = banks[c] if isinstance(banks, list) else banks
+        bits, _ = timer.block(c, window, [False] * 7, c in starts, False, dict(settings, step=step))
+        acq = dict(timer.acq) if timer.acq is not None else None
+        trace.append(dict(bits=bits, acq=acq, freq=timer.freq, tracking=timer.tracking, aiding=timer.aiding))
+    return trace
+
+
+ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, acq_enable=1)
+
+
+def block_j(trace):
+    acq = next(entry["acq"] for entry in trace if entry["acq"] is not None and "J" in entry["acq"])
+    return acq["c0"] + acq["J"], acq
+
+
+def test_acquisition_restart_in_block_j():
+    # A start marker in block J wins over the correction
+    first = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(first)
+    assert first[j]["tracking"] and any(b["valid"] for b in first[j]["bits"])
+    trace = preamble_run(ACQ_SET, {2, j})
+    entry = trace[j]
+    assert entry["acq"] is not None and entry["acq"]["c0"] == j
+    assert not entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
+    assert not any(b["valid"] or b["slipped"] for b in entry["bits"])
+    instants = [b["nco_instant"] for b in entry["bits"]]
+    assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
+
+
+def test_acquisition_keeps_its_bank_across_a_plain_marker():
+    # A marker with acquisition disabled switches the bank, but the target angle stays that of block c0
+    other = dict(ACQ_SET, nominal=[8, 32, 24], acq_enable=0)
+    banks = [ACQ_SET] * 6 + [other] * 42
+    trace = preamble_run(banks, {2, 6})
+    j, acq = block_j(trace)
+    assert acq["c0"] == 2
+    assert acq["th_ref"] == angle(16 - 16, -32)[0] != angle(8 - 24, -32)[0]
+    assert trace[j]["tracking"] and trace[j]["aiding"]
+    plain = preamble_run(ACQ_SET, {2})
+    assert block_j(plain)[1]["F"] == acq["F"] and block_j(plain)[1]["C"] == acq["C"]
+
+
+def test_acquisition_preset_replaces_the_loop_update():
+    # The preset lands in clock c0 + J even with the loop frozen, and the update of J + 1 leaves it
+    frozen = dict(ACQ_SET, loop_freeze=1)
+    first = preamble_run(ACQ_SET, {2})
+    j, acq = block_j(first)
+    assert acq["F"] != 0
+    banks = [ACQ_SET] * j + [frozen] + [ACQ_SET] * (48 - j - 1)
+    trace = preamble_run(banks, {2})
+    assert trace[j]["freq"] == acq["F"]
+    assert trace[j + 1]["freq"] == acq["F"]
+    assert trace[j + 9]["freq"] != acq["F"]
+
+
 # Front end
 def test_fe_unity_gain():
     front = FrontEnd()
