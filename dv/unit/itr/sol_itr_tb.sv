@@ -427,6 +427,113 @@ module sol_itr_tb;
     end
   endtask
 
+  // Acquisition at 0.94 with a second sector pulse at second_at, if any
+  // Bank 1 acquires with the nominal target. Bank 0 has another target, a frozen loop and
+  // acquisition disabled, and a second pulse selects it unless second_acq is set.
+  task automatic collide(int second_at, bit second_acq, output int begin_at, output int solve_at,
+                         output bit solve_restarted, output logic [9:0] theta,
+                         output logic signed [23:0] preset, output logic signed [19:0] jump,
+                         output logic signed [23:0] freq_after, output logic signed [19:0] kick_after,
+                         output bit acquiring_after, output int preset_held);
+    bit epoch_at_solve;
+    configure(0.94, 5, 4);
+    itr_set[0].nominal[0] = 8'(OTHER_H0);
+    itr_set[0].nominal[2] = 8'(OTHER_H2);
+    bit_period = (1.0 / 0.94) * 1.005;
+    symbols.delete();
+    jitters.delete();
+    first_centre = -40.0 * bit_period;
+    data_from = int'((4.0 * PULSE_CLOCK - first_centre) / bit_period) + PREAMBLE_AFTER;
+    sector_pulse = 1'b0;
+    read_gate = 1'b0;
+    start_bank = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    read_gate = 1'b1;
+
+    begin_at = -1;
+    solve_at = -1;
+    solve_restarted = 1'b0;
+    preset_held = 0;
+    epoch_at_solve = 1'b0;
+    for (int c = 0; c < PULSE_CLOCK + 160; c++) begin
+      @(negedge clk);
+      sector_pulse = cycle == PULSE_CLOCK || cycle == second_at;
+      start_bank   = cycle == PULSE_CLOCK || (second_acq && cycle == second_at);
+
+      // Take the solution in block J's clock, and the loop state after its edge
+      if (begin_at < 0 && u_itr.acq_begin) begin_at = cycle;
+      if (solve_at >= 0 && cycle == solve_at + 1) begin
+        freq_after = u_itr.freq;
+        kick_after = u_itr.kick;
+        acquiring_after = u_itr.acquiring;
+        solve_restarted = solve_restarted && u_itr.epoch != epoch_at_solve;
+      end
+      if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
+        preset_held++;
+      if (solve_at < 0 && u_itr.acquiring && u_itr.solve_valid) begin
+        solve_at = cycle;
+        solve_restarted = u_itr.acq_begin;
+        epoch_at_solve = u_itr.epoch;
+        theta = u_itr.theta_target;
+        preset = u_itr.freq_preset;
+        jump = u_itr.jump_kick;
+      end
+    end
+  endtask
+
+  // Collisions at the end of an acquisition
+  task automatic collision_runs();
+    int begin_ref;
+    int solve_ref;
+    int begin_at;
+    int solve_at;
+    int held;
+    int delay;
+    bit restarted;
+    bit acquiring_after;
+    logic [9:0] theta_ref;
+    logic [9:0] theta;
+    logic signed [23:0] preset_ref;
+    logic signed [23:0] preset;
+    logic signed [23:0] freq_after;
+    logic signed [19:0] jump;
+    logic signed [19:0] kick_after;
+
+    // Reference: the preset holds until the Z of block J arrives
+    collide(0, 1'b0, begin_ref, solve_ref, restarted, theta_ref, preset_ref, jump, freq_after,
+            kick_after, acquiring_after, held);
+    delay = begin_ref - PULSE_CLOCK;
+    $display("collisions: block J in clock %0d, marker delay %0d clocks", solve_ref, delay);
+    check(solve_ref > 0 && freq_after == preset_ref && kick_after == jump && !acquiring_after,
+          "collisions: block J did not take the preset and kick");
+    check(held == 9, $sformatf("collisions: preset held for %0d of 9 clocks", held));
+
+    // A start marker in block J restarts acquisition with no kick and no preset
+    collide(solve_ref - delay, 1'b1, begin_at, solve_at, restarted, theta, preset, jump,
+            freq_after, kick_after, acquiring_after, held);
+    check(solve_at == solve_ref && restarted, "collisions: the start marker missed block J");
+    check(freq_after == '0 && kick_after == '0 && acquiring_after, $sformatf(
+          "collisions: restart in block J left frequency %0d, kick %0d, acquiring %0b",
+          freq_after, kick_after, acquiring_after));
+
+    // A marker without acquisition keeps the target of block c0's bank
+    collide(PULSE_CLOCK + 10, 1'b0, begin_at, solve_at, restarted, theta, preset, jump,
+            freq_after, kick_after, acquiring_after, held);
+    check(solve_at > 0 && theta == theta_ref && !acquiring_after, $sformatf(
+          "collisions: plain marker during acquisition gave target angle %0d, expected %0d",
+          $signed(theta), $signed(theta_ref)));
+
+    // A plain marker into block J selects a frozen loop, but the preset and kick still load
+    collide(solve_ref - delay, 1'b0, begin_at, solve_at, restarted, theta, preset, jump,
+            freq_after, kick_after, acquiring_after, held);
+    check(solve_at == solve_ref && u_itr.set_bank[0].loop_freeze, "collisions: no frozen bank");
+    check(freq_after == preset && kick_after == jump && !acquiring_after, $sformatf(
+          "collisions: frozen bank in block J left frequency %0d against preset %0d",
+          freq_after, preset));
+  endtask
+
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
@@ -492,6 +599,9 @@ module sol_itr_tb;
                wrong);
       check(rms < RMS_LIMIT, $sformatf("restart: steady-state rms %0.4f bit", rms));
     end
+
+    // Run the collisions last, so that their draws leave the stimulus of the runs above alone
+    collision_runs();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
