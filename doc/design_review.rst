@@ -154,8 +154,8 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. Only F7 is fixed. The others stand as open faults and
-are listed with the known issues in the README.
+was cleared in reset. F3 and F7 are fixed. The others stand as open faults
+and are listed with the known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -201,8 +201,18 @@ are listed with the known issues in the README.
        acquisition disabled during one, and the frequency preset meeting the
        first loop update at the same edge each have two readings.
      - medium
-     - Open. The specification must state which rule wins in each case.
-     - Not covered.
+     - Fixed. The specification now gives the rules (Acquisition). A start
+       marker with acquisition enabled in block J restarts acquisition, and
+       block J takes no kick, no preset and no aided bit. A marker with
+       acquisition disabled only switches the bank, and the acquisition keeps
+       the step and target of block c0's bank. In clock c0 + J the preset and
+       the kick replace the loop update, whatever ``loop_freeze`` is. The RTL
+       already followed these rules. The model took the target of the bank of
+       bit 53's block and now takes that of block c0.
+     - ``test_acquisition_restart_in_block_j``,
+       ``test_acquisition_keeps_its_bank_across_a_plain_marker`` and
+       ``test_acquisition_preset_replaces_the_loop_update`` in
+       ``make test-model``, and the collision runs of ``unit-itr``.
    * - F4
      - A stored skew can be two bits off when the two sectors acquire on
        opposite sides of a bit, and the missing-reader correction of at most

@@ -141,11 +141,11 @@ release.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
 - The third review of the latest plan changes found seven open faults
-  (`doc/design_review.rst`): the slicer state above, an asperity over a
-  preamble window, undefined collisions at the end of acquisition, a stored
-  skew two bits off (also seen in one drawn random case outside the suite), the
-  baseline estimate with the gain frozen, a missing rule in the absorbed-stall
-  figure and the value of an APB read across reset.
+  (`doc/design_review.rst`), of which six remain: the slicer state above, an
+  asperity over a preamble window, a stored skew two bits off (also seen in
+  one drawn random case outside the suite), the baseline estimate with the
+  gain frozen, a missing rule in the absorbed-stall figure and the value of an
+  APB read across reset.
 - Proofs. Tag order and progress are proved only to a bounded depth that does
   not cover the longest path through the handoff, and at depth 42 the progress
   bound of 32 clocks fails for a sector with four sectors ahead of it
