@@ -140,6 +140,7 @@ module sol_itr #(
   logic        [       1:0] jump_shift;
   logic        [       1:0] preamble_turn;
   logic                     aided_run;
+  logic                     aid_enable;
 
   assign acquiring_done = acquiring_q && !acquiring;
   logic signed [F_W-1:0] freq_step;
@@ -223,7 +224,7 @@ module sol_itr #(
     nco_base_bit = nco_first ? '0 : bit_count;
     nco_block = nco_first ? '0 : block_count;
     nco_turn = acquiring_done ? seed_turn + 2'(nco_slip) : preamble_turn;
-    nco_aided = !acquiring && (acquiring_done || aided_run);
+    nco_aided = !acquiring && aid_enable && (acquiring_done || aided_run);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -490,27 +491,32 @@ module sol_itr #(
   logic                    done1;
   logic                    done2;
   logic                    done_epoch;
+  logic                    window_erased;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_i      <= '{default: '0};
-      acc_q      <= '{default: '0};
-      done1      <= 1'b0;
-      done2      <= 1'b0;
-      done_epoch <= 1'b0;
+      acc_i         <= '{default: '0};
+      acc_q         <= '{default: '0};
+      done1         <= 1'b0;
+      done2         <= 1'b0;
+      done_epoch    <= 1'b0;
+      window_erased <= 1'b0;
     end else begin
       logic signed [ACC_W-1:0] sum_i  [2];
       logic signed [ACC_W-1:0] sum_q  [2];
       logic                    live;
       logic                    second;
+      logic                    erased;
       live = side5.epoch == epoch;
       for (int w = 0; w < 2; w++) begin
         sum_i[w] = side5.first ? '0 : acc_i[w];
         sum_q[w] = side5.first ? '0 : acc_q[w];
       end
+      erased = side5.first ? 1'b0 : window_erased;
       for (int i = 0; i < LANES; i++) begin
         second = side5.win2[i];
         if (live && (side5.win1[i] || side5.win2[i])) begin
+          if (side5.erase[i]) erased = 1'b1;
           case (side5.quarter[i])
             2'd0: sum_i[second] = sum_i[second] + ACC_W'(y5[i]);
             2'd1: sum_q[second] = sum_q[second] - ACC_W'(y5[i]);
@@ -521,6 +527,7 @@ module sol_itr #(
       end
       acc_i <= sum_i;
       acc_q <= sum_q;
+      window_erased <= erased;
       done1 <= live && side5.end1;
       done2 <= live && side5.end2;
       done_epoch <= side5.epoch;
@@ -601,6 +608,7 @@ module sol_itr #(
   logic signed [        STEP_W:0] step_negated;
   logic signed [      DIST_W-1:0] jump_dist;
   logic        [      STEP_W-1:0] acq_step;
+  logic                           skip_estimate;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -615,6 +623,7 @@ module sol_itr #(
       step_negated <= '0;
       jump_dist    <= '0;
       acq_step     <= '0;
+      skip_estimate <= 1'b0;
     end else begin
       logic signed [   IDX_W+1:0] blocks;
       phase_t                     phase_error;
@@ -653,6 +662,10 @@ module sol_itr #(
           if (preset > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(F_LIMIT);
           else if (preset < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(-F_LIMIT);
           else freq_preset <= F_W'(preset);
+
+          // Drop the estimate of a window that holds an erased bit
+          skip_estimate <= window_erased;
+          if (window_erased) freq_preset <= '0;
           data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
         end
       end
@@ -693,6 +706,7 @@ module sol_itr #(
       acquiring   <= 1'b0;
       acquiring_q <= 1'b0;
       seed_turn   <= '0;
+      aid_enable  <= 1'b0;
     end else begin
       logic signed [ZSUM_W+ZGAIN:0] scaled;
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
@@ -708,10 +722,11 @@ module sol_itr #(
       end else if (acquiring) begin
         kick <= '0;
         if (solve_valid) begin
-          freq      <= freq_preset;
-          kick      <= jump_kick;
-          seed_turn <= data_turn + jump_shift;
-          acquiring <= 1'b0;
+          freq       <= freq_preset;
+          kick       <= skip_estimate ? '0 : jump_kick;
+          seed_turn  <= data_turn + jump_shift;
+          aid_enable <= !skip_estimate;
+          acquiring  <= 1'b0;
         end
       end else if (!set_loop.loop_freeze) begin
         if (kick_next > (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(KICK_LIMIT);

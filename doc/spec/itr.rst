@@ -240,6 +240,12 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
+An erased bit makes the phase of its window meaningless. If any bit of
+window 1 or window 2 carries an erasure flag, block ``J`` takes ``F = 0`` and
+``K = 0``, no bit of the acquisition is aided, and the loop has to pull in the
+phase from block ``J`` on. The unit does not mark such a sector on its
+outputs.
+
 ``step`` in these formulas and the target whose angle gives ``thR`` are those
 of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
 restarts acquisition, and this holds in block ``J`` too. The new acquisition
@@ -270,13 +276,13 @@ The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
 the next acquisition.
 
 A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
-same acquisition and ``n < 128``. The slicer then takes the preamble symbols
-instead of its own decisions (see Slicer and loop error), so the loop tracks
-with an exact reference while the samples are still preamble. Bit 128 lies at
-least 14 bits before the earliest reader's sync mark under the formatter
-timing rules, even when the acquisition kick has moved the instants by a bit.
-After reset, and in the blocks of an acquisition before ``J``, no bit is
-aided.
+same acquisition, ``n < 128`` and the estimate was not dropped. The slicer
+then takes the preamble symbols instead of its own decisions (see Slicer and
+loop error), so the loop tracks with an exact reference while the samples are
+still preamble. Bit 128 lies at least 14 bits before the earliest reader's
+sync mark under the formatter timing rules, even when the acquisition kick has
+moved the instants by a bit. After reset, and in the blocks of an acquisition
+before ``J``, no bit is aided.
 
 Angle function
 --------------

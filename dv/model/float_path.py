@@ -154,7 +154,7 @@ class FloatTimingRecovery:
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
-                return -acq["C"], acq["k"]
+                return -acq["C"], None if acq.get("erased") else acq["k"]
             return 0.0, None
         if not self.tracking or settings["loop_freeze"]:
             return 0.0, None
@@ -180,7 +180,7 @@ class FloatTimingRecovery:
             self.tracking = False
             self.aiding = False
             self.number = 0
-            self.acq = dict(c0=block, I=[0.0, 0.0], Q=[0.0, 0.0], step=step, nominal=(h0, h1, h2))
+            self.acq = dict(c0=block, I=[0.0, 0.0], Q=[0.0, 0.0], step=step, nominal=(h0, h1, h2), erased=False)
 
         # Advance the NCO
         q = self.phase + kick
@@ -238,6 +238,7 @@ class FloatTimingRecovery:
                 elif WINDOW_2[0] <= number <= WINDOW_2[1]:
                     half = 1
                 if half is not None:
+                    acq["erased"] |= erased
                     r = number % 4
                     if r == 0:
                         acq["I"][half] += y
@@ -287,6 +288,10 @@ class FloatTimingRecovery:
         acq["C"] = min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT)
         upper = 1 if th2 - th_ref >= 0 else 0
         acq["k"] = (turn2 - turn_ref + upper + shift) % 4
+
+        # Drop the estimate of a window that holds an erased bit
+        if acq.get("erased"):
+            acq.update(F=0.0, C=0.0)
 
 
 class FloatEqualizer:

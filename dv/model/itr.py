@@ -107,7 +107,7 @@ class TimingRecovery:
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
-                return -acq["C"], acq["k"]
+                return -acq["C"], None if acq.get("erased") else acq["k"]
             return 0, None
         if not self.tracking or settings["loop_freeze"]:
             return 0, None
@@ -140,7 +140,7 @@ class TimingRecovery:
             self.tracking = False
             self.aiding = False
             self.number = 0
-            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step, nominal=nominal)
+            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step, nominal=nominal, erased=False)
 
         # Advance the NCO, letting only the acquisition kick skip a bit
         q = self.phase + kick
@@ -204,6 +204,7 @@ class TimingRecovery:
                 elif WINDOW_2[0] <= number <= WINDOW_2[1]:
                     half = 1
                 if half is not None:
+                    acq["erased"] |= erased
                     r = number % 4
                     if r == 0:
                         acq["I"][half] += y
@@ -257,3 +258,7 @@ class TimingRecovery:
         upper = 1 if th2 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
         acq["k"] = (turn2 - turn_ref + upper + shift) % 4
         acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)
+
+        # Drop the estimate of a window that holds an erased bit
+        if acq.get("erased"):
+            acq.update(F=0, C=0)

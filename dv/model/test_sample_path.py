@@ -201,7 +201,7 @@ def test_acquisition_drift_and_wrap():
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
 
-def preamble_run(banks, starts, blocks=48, step=0x11111):
+def preamble_run(banks, starts, blocks=48, step=0x11111, erased=()):
     """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
     period = 4.0 * step / 65536.0
     timer = TimingRecovery()
@@ -210,7 +210,8 @@ def preamble_run(banks, starts, blocks=48, step=0x11111):
         times = np.arange(4 * c - 1, 4 * c + 6)
         window = [int(v) for v in np.round(40.0 * np.cos(2.0 * np.pi * times / period + 0.4))]
         settings = banks[c] if isinstance(banks, list) else banks
-        bits, _ = timer.block(c, window, [False] * 7, c in starts, False, dict(settings, step=step))
+        erase = [bool(t // 4 in erased) for t in times]
+        bits, _ = timer.block(c, window, erase, c in starts, False, dict(settings, step=step))
         acq = dict(timer.acq) if timer.acq is not None else None
         trace.append(dict(bits=bits, acq=acq, freq=timer.freq, tracking=timer.tracking, aiding=timer.aiding))
     return trace
@@ -222,6 +223,21 @@ ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, acq_enable
 def block_j(trace):
     acq = next(entry["acq"] for entry in trace if entry["acq"] is not None and "J" in entry["acq"])
     return acq["c0"] + acq["J"], acq
+
+
+def test_acquisition_skips_an_erased_window():
+    # An erased block inside window 2 leaves block J with no kick, no preset and no aided bit
+    plain = preamble_run(ACQ_SET, {2})
+    j, acq = block_j(plain)
+    assert not acq["erased"] and plain[j]["aiding"]
+    trace = preamble_run(ACQ_SET, {2}, erased={13})
+    j_erased, acq = block_j(trace)
+    assert j_erased == j and acq["erased"] and acq["F"] == 0 and acq["C"] == 0
+    entry = trace[j]
+    assert entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
+    assert not any(b["slipped"] for b in entry["bits"])
+    instants = [b["nco_instant"] for b in entry["bits"]]
+    assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
 
 
 def test_acquisition_restart_in_block_j():
