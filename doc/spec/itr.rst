@@ -346,7 +346,7 @@ reaches the unit in the clock in which window 1 of the first acquisition
 completes. The restarted acquisition must use the new bank's target, and its
 RMS phase error and decisions must meet the limits above.
 
-The test ends with four short runs at 0.94 and +0.5 % that check the rules at
+The test ends with five short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
 preset and the kick in its clock and the preset unchanged for the nine clocks
 after it. A second sector pulse then brings a start marker into block ``J``,
@@ -354,7 +354,9 @@ which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
 with ``loop_freeze`` set into block ``J`` must still load the preset and the
-kick.
+kick. A last run drives the ADC to full scale for eight samples over window 2,
+with a threshold that flags them, and block ``J`` must then take no kick and
+no preset and no bit may be aided.
 
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500

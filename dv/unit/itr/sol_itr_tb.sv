@@ -54,6 +54,8 @@ module sol_itr_tb;
   int unsigned                          acq_limit;
   int                                   cycle;
   bit                                   zero_input;
+  int                                   asperity_from;
+  int                                   aided_clocks;
 
   // Stimulus state of the current run
   real                                  bit_period;
@@ -181,7 +183,9 @@ module sol_itr_tb;
   // Drive the ADC lanes for one clock
   always @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
-      adc[k] <= zero_input ? '0 : quantize(channel(4.0 * cycle + k));
+      adc[k] <= zero_input ? '0 :
+          asperity_from > 0 && cycle >= asperity_from && cycle < asperity_from + 2 ? ADC_W'(31) :
+          quantize(channel(4.0 * cycle + k));
     end
     cycle <= rst_n ? cycle + 1 : 0;
   end
@@ -437,6 +441,10 @@ module sol_itr_tb;
                          output bit acquiring_after, output int preset_held);
     bit epoch_at_solve;
     configure(0.94, 5, 4);
+    if (asperity_from > 0) begin
+      fe_set[0].ta_threshold = 10'd150;
+      fe_set[1].ta_threshold = 10'd150;
+    end
     itr_set[0].nominal[0] = 8'(OTHER_H0);
     itr_set[0].nominal[2] = 8'(OTHER_H2);
     bit_period = (1.0 / 0.94) * 1.005;
@@ -456,6 +464,7 @@ module sol_itr_tb;
     solve_at = -1;
     solve_restarted = 1'b0;
     preset_held = 0;
+    aided_clocks = 0;
     epoch_at_solve = 1'b0;
     for (int c = 0; c < PULSE_CLOCK + 160; c++) begin
       @(negedge clk);
@@ -472,6 +481,7 @@ module sol_itr_tb;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
         preset_held++;
+      if (solve_at >= 0 && u_itr.side1.aided != '0) aided_clocks++;
       if (solve_at < 0 && u_itr.acquiring && u_itr.solve_valid) begin
         solve_at = cycle;
         solve_restarted = u_itr.acq_begin;
@@ -509,6 +519,7 @@ module sol_itr_tb;
     check(solve_ref > 0 && freq_after == preset_ref && kick_after == jump && !acquiring_after,
           "collisions: block J did not take the preset and kick");
     check(held == 9, $sformatf("collisions: preset held for %0d of 9 clocks", held));
+    check(aided_clocks > 0 && !u_itr.window_erased, "collisions: reference run not aided");
 
     // A start marker in block J restarts acquisition with no kick and no preset
     collide(solve_ref - delay, 1'b1, begin_at, solve_at, restarted, theta, preset, jump,
@@ -532,6 +543,16 @@ module sol_itr_tb;
     check(freq_after == preset && kick_after == jump && !acquiring_after, $sformatf(
           "collisions: frozen bank in block J left frequency %0d against preset %0d",
           freq_after, preset));
+
+    // An asperity over window 2 drops the kick, the preset and the aiding
+    asperity_from = PULSE_CLOCK + 11;
+    collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
+            acquiring_after, held);
+    asperity_from = 0;
+    check(u_itr.window_erased && solve_at == solve_ref, "asperity: window 2 not erased");
+    check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0,
+          $sformatf("asperity: frequency %0d, kick %0d, %0d aided clocks after block J",
+                    freq_after, kick_after, aided_clocks));
   endtask
 
   initial begin
