@@ -154,8 +154,9 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. F3 and F7 are fixed. The others stand as open faults
-and are listed with the known issues in the README.
+was cleared in reset. F3 and F7 are fixed and F2 is fixed in part. The
+others stand as open faults and are listed with the known issues in the
+README.
 
 .. list-table::
    :header-rows: 1
@@ -193,9 +194,13 @@ and are listed with the known issues in the README.
        preset is 0.92% on a channel with no offset, and the aided symbols use
        a wrong preamble offset.
      - medium
-     - Open. Skip the kick, the preset and the aiding when a window holds an
-       erased bit, and flag the sector.
-     - Not covered.
+     - Fixed in part. When a bit of either window carries an erasure flag,
+       block J takes no kick and no preset (``F`` stays 0) and no bit is
+       aided, in the RTL and both models, as the specification now states.
+       The sector is not flagged, because that needs a field in the bit
+       stream or the sector record, which other units own.
+     - ``test_acquisition_skips_an_erased_window`` in ``make test-model``,
+       and the asperity run of ``unit-itr``.
    * - F3
      - A start marker in block J of an acquisition, a start marker with
        acquisition disabled during one, and the frequency preset meeting the

@@ -95,8 +95,8 @@ column, sync and timing-recovery units.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 55 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 597 passed and 11 failed on the acquisition target (known issue) |
+| `make test-model` | 13 detection and 59 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
 | `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
@@ -141,11 +141,11 @@ release.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
 - The third review of the latest plan changes found seven open faults
-  (`doc/design_review.rst`), of which six remain: the slicer state above, an
-  asperity over a preamble window, a stored skew two bits off (also seen in
-  one drawn random case outside the suite), the baseline estimate with the
-  gain frozen, a missing rule in the absorbed-stall figure and the value of an
-  APB read across reset.
+  (`doc/design_review.rst`), of which six remain: the slicer state above, no
+  flag for a sector whose preamble window held an asperity, a stored skew two
+  bits off (also seen in one drawn random case outside the suite), the
+  baseline estimate with the gain frozen, a missing rule in the absorbed-stall
+  figure and the value of an APB read across reset.
 - Proofs. Tag order and progress are proved only to a bounded depth that does
   not cover the longest path through the handoff, and at depth 42 the progress
   bound of 32 clocks fails for a sector with four sectors ahead of it
