@@ -165,6 +165,27 @@ def test_slicer_decides_from_two_samples():
     assert decided[2:] == symbols[3:3 + len(decided) - 2]
 
 
+def test_slicer_recovers_on_110_data():
+    # A wrong second history symbol on 110-periodic data must not cost more than eight decisions
+    settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16], loop_freeze=1)
+    bursts = []
+    for seed in range(20):
+        rng = np.random.default_rng(seed)
+        symbols = np.resize([1, 1, -1], 600)
+        ideal = [int(round(16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] + rng.normal(0.0, 0.5)))
+                 for n in range(2, len(symbols))]
+        samples = [0] + ideal + [0, 0]
+        timer = TimingRecovery()
+        decided = []
+        for c in range(len(ideal) // 4):
+            if c == 50:
+                timer.s2 = -timer.s2
+            bits, _ = timer.block(c, samples[4 * c:4 * c + 7], [False] * 7, False, False, settings)
+            decided += [2 * b["dec"] - 1 for b in bits]
+        bursts.append(int(sum(d != a for d, a in zip(decided[2:], symbols[3:]))))
+    assert max(bursts) <= 8, f"wrong decisions per run after the shift: {bursts}"
+
+
 def test_nco_kick_clamp():
     result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: -100000})
     assert result[9][0][0] == result[8][1] + (1 << 15)
