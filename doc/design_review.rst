@@ -181,10 +181,12 @@ README.
        weighting reader 1 of the -3 dB sector of ``fe_loops`` loses lock in
        the bit-exact model, also with the loop gains of 5 and 4, so neither
        was adopted.
-     - Not covered. In runs of the model outside the suites, 110 and
-       100-periodic sectors at 20 to 22 dB show bursts of wrong tentative
-       decisions, but at 22 and 24 dB they decode without a bit error, so no
-       top-level case shows the fault. The errors of
+     - ``test_slicer_recovers_on_110_data`` in ``make test-model`` fails as
+       a known issue (bursts of up to 15 wrong decisions against 8), and
+       passes with either weighting. In runs of the model outside the suites,
+       110 and 100-periodic sectors at 20 to 22 dB show bursts of wrong
+       tentative decisions, but at 22 and 24 dB they decode without a bit
+       error, so no top-level case shows the fault. The errors of
        ``freeze_periodic`` had another cause, the loop gains, which the
        specification now rules on and ``test_path_periodic_data_keeps_lock``
        covers.

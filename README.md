@@ -96,7 +96,7 @@ column, sync and timing-recovery units.
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 754, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 597 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 59 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-model` | 13 detection and 59 sample-path model self-tests pass; the timing-target and 110-data slicer self-tests fail as known issues |
 | `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
@@ -121,14 +121,14 @@ release.
   (`readers_4`, `tracks_2`), and with two readers over tracks 0 and 2 no
   reader reads track 1 (`readers_2`). For a channel shaped like the target
   (16, 32, 16) one wrong second history symbol leaves the slicer no margin on
-  110 or 100-periodic data, so its decisions can run one bit late for a stretch
-  (third review, F1). The loop gains must suit the data with the largest
-  detector gain (see the timing-recovery specification), and the register
-  reset values (`kp_shift` 4, `ki_shift` 3) do not at the reset rate of 0.94.
-  With the gains of 5 and 4 that the tests now use, `random_02` loses a sector
-  whose drawn pulse comes 6 bits before the latest reader's preamble, against
-  the formatter rule, because the loop no longer pulls in the bad acquisition
-  that follows.
+  110 or 100-periodic data, so its decisions can run one bit late for a
+  stretch (third review, F1, `test_slicer_recovers_on_110_data`). The loop
+  gains must suit the data with the largest detector gain (see the
+  timing-recovery specification), and the register reset values (`kp_shift` 4,
+  `ki_shift` 3) do not at the reset rate of 0.94. With the gains of 5 and 4
+  that the tests now use, `random_02` loses a sector whose drawn pulse comes 6
+  bits before the latest reader's preamble, against the formatter rule,
+  because the loop no longer pulls in the bad acquisition that follows.
 - The accuracy target is missed by more than 2 dB, and at the SNRs where the
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
