@@ -29,7 +29,9 @@ Test                    Where                           What it drives
                                                         to 66 bits, missing readers, sync
                                                         failures, resets
 ``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
-                                                        at both rate ends, offsets and 16 phases
+                                                        at both rate ends, offsets and 16 phases,
+                                                        markers at the end of acquisition and an
+                                                        asperity over preamble window 2
 ``unit row``            ``dv/unit/row``                 row lanes against the model's vectors, six
                                                         build corners, random initial state
 ``unit col``            ``dv/unit/col``                 canceller and column stage, tap adaptation
