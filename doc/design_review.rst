@@ -179,8 +179,10 @@ README.
        the specification now says so. Weighting the next sample more than the
        pending one (2 to 1 or 3 to 2) restores a margin, but with either
        weighting reader 1 of the -3 dB sector of ``fe_loops`` loses lock in
-       the bit-exact model, also with the loop gains of 5 and 4, so neither
-       was adopted.
+       the bit-exact model, also with the loop gains of 5 and 4. Over the
+       default suite in the model, 2 to 1 aborts that sector, and both
+       weightings abort the sector of ``readers_4`` and one more sector of
+       ``random_02``, so neither was adopted.
      - ``test_slicer_recovers_on_110_data`` in ``make test-model`` fails as
        a known issue (bursts of up to 15 wrong decisions against 8), and
        passes with either weighting. In runs of the model outside the suites,
