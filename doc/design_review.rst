@@ -154,9 +154,9 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. F4, F5 and F7 are fixed, and F6 and F8 are fixed in
-the specification. The others stand as open faults and are listed with the
-known issues in the README.
+was cleared in reset. F3, F4, F5 and F7 are fixed, F2 is fixed in part, and
+F6 and F8 are fixed in the specification. The others stand as open faults and
+are listed with the known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -173,28 +173,55 @@ known issues in the README.
        ``h1``, so the decisions follow the data one bit late for as long as
        the pattern lasts.
      - medium
-     - Open. Weighting the next sample twice removes the held state for this
-       target, but in a trial it made every reader of the -3 dB sector of
-       ``fe_loops`` lose lock, so it was not adopted. A limit of
-       ``h1 > 2*|h2|`` on the nominal target is the other choice.
-     - Not covered. ``freeze_periodic`` shows many errors on 111000 data, but
-       its cause is not isolated.
+     - Open. The margin lost to a wrong second symbol is set by the channel's
+       own response, so a limit of ``h1 > 2*|h2|`` on the nominal target
+       leaves it at zero (or below) on a channel shaped like (16, 32, 16), and
+       the specification now says so. Weighting the next sample more than the
+       pending one (2 to 1 or 3 to 2) restores a margin, but with either
+       weighting reader 1 of the -3 dB sector of ``fe_loops`` loses lock in
+       the bit-exact model, also with the loop gains of 5 and 4. Over the
+       default suite in the model, 2 to 1 aborts that sector, and both
+       weightings abort the sector of ``readers_4`` and one more sector of
+       ``random_02``, so neither was adopted.
+     - ``test_slicer_recovers_on_110_data`` in ``make test-model`` fails as
+       a known issue (bursts of up to 15 wrong decisions against 8), and
+       passes with either weighting. In runs of the model outside the suites,
+       110 and 100-periodic sectors at 20 to 22 dB show bursts of wrong
+       tentative decisions, but at 22 and 24 dB they decode without a bit
+       error, so no top-level case shows the fault. The errors of
+       ``freeze_periodic`` had another cause, the loop gains, which the
+       specification now rules on and ``test_path_periodic_data_keeps_lock``
+       covers.
    * - F2
      - An asperity over preamble window 2 gives a constant window, so the
        phase estimate is arbitrary. The kick is half a bit, the frequency
        preset is 0.92% on a channel with no offset, and the aided symbols use
        a wrong preamble offset.
      - medium
-     - Open. Skip the kick, the preset and the aiding when a window holds an
-       erased bit, and flag the sector.
-     - Not covered.
+     - Fixed in part. When a bit of either window carries an erasure flag,
+       block J takes no kick and no preset (``F`` stays 0) and no bit is
+       aided, in the RTL and both models, as the specification now states.
+       The sector is not flagged, because that needs a field in the bit
+       stream or the sector record, which other units own.
+     - ``test_acquisition_skips_an_erased_window`` in ``make test-model``,
+       and the asperity run of ``unit-itr``.
    * - F3
      - A start marker in block J of an acquisition, a start marker with
        acquisition disabled during one, and the frequency preset meeting the
        first loop update at the same edge each have two readings.
      - medium
-     - Open. The specification must state which rule wins in each case.
-     - Not covered.
+     - Fixed. The specification now gives the rules (Acquisition). A start
+       marker with acquisition enabled in block J restarts acquisition, and
+       block J takes no kick, no preset and no aided bit. A marker with
+       acquisition disabled only switches the bank, and the acquisition keeps
+       the step and target of block c0's bank. In clock c0 + J the preset and
+       the kick replace the loop update, whatever ``loop_freeze`` is. The RTL
+       already followed these rules. The model took the target of the bank of
+       bit 53's block and now takes that of block c0.
+     - ``test_acquisition_restart_in_block_j``,
+       ``test_acquisition_keeps_its_bank_across_a_plain_marker`` and
+       ``test_acquisition_preset_replaces_the_loop_update`` in
+       ``make test-model``, and the collision runs of ``unit-itr``.
    * - F4
      - A stored skew can be two bits off when the two sectors acquire on
        opposite sides of a bit, and the missing-reader correction of at most

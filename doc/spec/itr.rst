@@ -120,9 +120,14 @@ after it. Once the two symbols before it are known, the two samples without
 their known parts are ``h0*a[n-1]`` and ``h0*a[n] + h1*a[n-1]``, and their sum
 ``(h0 + h1)*a[n-1] + h0*a[n]`` has the sign of ``a[n-1]`` whatever ``a[n]``
 is, with a margin of ``h1``. Every nominal target in use has ``h1 > 0``. A
-wrong symbol in the history makes the next decision wrong only where the two
-symbols before that bit differ, so the slicer cannot hold a state one bit off
-on the preamble or on data.
+wrong ``s1`` makes the next decision wrong only where the two symbols before
+that bit differ, so an error burst ends at the first repeated symbol. A wrong
+``s2`` takes ``2*h2`` from the margin. For a channel shaped like (16, 32, 16)
+nothing is left, so on 110 or 100-periodic data the noise decides each bit
+after a wrong ``s2`` and the decisions can run one bit late for a stretch. A
+nominal target with ``h1 > 2*|h2|`` does not help on such a channel, because
+the part of the channel's response that the target leaves out takes the rest
+of the margin.
 
 The slicer handles the bits in lane order across blocks and keeps this state:
 
@@ -179,6 +184,16 @@ becomes 0 and ``F`` holds. The kick from block ``c`` therefore acts on block
 ``c + 9`` and the frequency on block ``c + 10`` (loop latency 9 clocks).
 After reset ``K`` and ``F`` are 0 and the unit tracks.
 
+The gain of the detector depends on the data. With the (16, 32, 16) target and
+a pulse of PW50 2 bits, data of period six (111000) gives the detector more
+than twice the gain of random data, the most of any short periodic pattern.
+You must choose ``kp_shift`` and ``ki_shift`` so that the loop stays stable at
+that gain with its latency of nine clocks. At a rate of 0.94 bits per sample
+this takes ``kp_shift`` 5 and ``ki_shift`` 4. With ``kp_shift`` 4 and
+``ki_shift`` 3 the phase on 111000 data swings with a growing amplitude until
+the NCO slips bits, and every tentative decision from then on is unreliable.
+At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
+
 Acquisition
 -----------
 
@@ -186,8 +201,7 @@ When a block ``c0`` carries a start marker and its bank has ``acq_enable``
 set, acquisition starts. At the end of clock ``c0`` the unit clears ``F`` and
 ``K`` and enters the acquisition state, in which the loop filter does not
 update and no bit is tracked. The bits of blocks ``c0`` to ``J - 1`` are
-therefore sent with ``loop_err.valid`` clear. A start marker with ``acq_enable`` clear only
-switches the bank.
+therefore sent with ``loop_err.valid`` clear.
 
 Bits are numbered from 0 at the first bit of block ``c0``, and the number
 saturates at 255. The preamble ``1100`` repeated gives a pure tone at a
@@ -226,8 +240,28 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
-``step`` in these formulas is that of the bank of block ``c0``. A new start
-marker during acquisition restarts it.
+An erased bit makes the phase of its window meaningless. If any bit of
+window 1 or window 2 carries an erasure flag, block ``J`` takes ``F = 0`` and
+``K = 0``, no bit of the acquisition is aided, and the loop has to pull in the
+phase from block ``J`` on. The unit does not mark such a sector on its
+outputs.
+
+``step`` in these formulas and the target whose angle gives ``thR`` are those
+of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
+restarts acquisition, and this holds in block ``J`` too. The new acquisition
+then wins, so block ``J`` takes ``step`` alone, with no kick, no preset and no
+aided bit, and becomes block ``c0`` of the new acquisition.
+
+A start marker whose bank has ``acq_enable`` clear only switches the bank,
+also during an acquisition. The acquisition goes on with the step and target
+of its own block ``c0``, while the NCO step of every block, block ``J``
+included, and the slicer take the new bank's fields.
+
+In clock ``c0 + J`` the preset and the acquisition kick take the place of the
+loop filter's update, whatever ``loop_freeze`` is. The first update in the
+tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
+``J - 8``, which holds no tracked bit, so ``F`` keeps the preset until the
+``Z`` of block ``J`` arrives in clock ``c0 + J + 9``.
 
 The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
 of the bits from block ``J`` on follow from the estimate. The angle function
@@ -242,13 +276,13 @@ The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
 the next acquisition.
 
 A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
-same acquisition and ``n < 128``. The slicer then takes the preamble symbols
-instead of its own decisions (see Slicer and loop error), so the loop tracks
-with an exact reference while the samples are still preamble. Bit 128 lies at
-least 14 bits before the earliest reader's sync mark under the formatter
-timing rules, even when the acquisition kick has moved the instants by a bit.
-After reset, and in the blocks of an acquisition before ``J``, no bit is
-aided.
+same acquisition, ``n < 128`` and the estimate was not dropped. The slicer
+then takes the preamble symbols instead of its own decisions (see Slicer and
+loop error), so the loop tracks with an exact reference while the samples are
+still preamble. Bit 128 lies at least 14 bits before the earliest reader's
+sync mark under the formatter timing rules, even when the acquisition kick has
+moved the instants by a bit. After reset, and in the blocks of an acquisition
+before ``J``, no bit is aided.
 
 Angle function
 --------------
@@ -311,6 +345,18 @@ and restarts on a second sector pulse timed so that the new start marker
 reaches the unit in the clock in which window 1 of the first acquisition
 completes. The restarted acquisition must use the new bank's target, and its
 RMS phase error and decisions must meet the limits above.
+
+The test ends with five short runs at 0.94 and +0.5 % that check the rules at
+the end of acquisition. A reference run finds block ``J`` and requires the
+preset and the kick in its clock and the preset unchanged for the nine clocks
+after it. A second sector pulse then brings a start marker into block ``J``,
+which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
+selects a bank with another target and acquisition disabled, ten clocks after
+the first, must leave the target angle as it was. A pulse that brings a bank
+with ``loop_freeze`` set into block ``J`` must still load the preset and the
+kick. A last run drives the ADC to full scale for eight samples over window 2,
+with a threshold that flags them, and block ``J`` must then take no kick and
+no preset and no bit may be aided.
 
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500

@@ -165,6 +165,27 @@ def test_slicer_decides_from_two_samples():
     assert decided[2:] == symbols[3:3 + len(decided) - 2]
 
 
+def test_slicer_recovers_on_110_data():
+    # A wrong second history symbol on 110-periodic data must not cost more than eight decisions
+    settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16], loop_freeze=1)
+    bursts = []
+    for seed in range(20):
+        rng = np.random.default_rng(seed)
+        symbols = np.resize([1, 1, -1], 600)
+        ideal = [int(round(16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] + rng.normal(0.0, 0.5)))
+                 for n in range(2, len(symbols))]
+        samples = [0] + ideal + [0, 0]
+        timer = TimingRecovery()
+        decided = []
+        for c in range(len(ideal) // 4):
+            if c == 50:
+                timer.s2 = -timer.s2
+            bits, _ = timer.block(c, samples[4 * c:4 * c + 7], [False] * 7, False, False, settings)
+            decided += [2 * b["dec"] - 1 for b in bits]
+        bursts.append(int(sum(d != a for d, a in zip(decided[2:], symbols[3:]))))
+    assert max(bursts) <= 8, f"wrong decisions per run after the shift: {bursts}"
+
+
 def test_nco_kick_clamp():
     result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: -100000})
     assert result[9][0][0] == result[8][1] + (1 << 15)
@@ -199,6 +220,85 @@ def test_acquisition_drift_and_wrap():
     dist = 4 * (24 - 10) * 65536 + 0x11111 - 0x8000
     raw = ((acq["m2"] * 0x11111 + 512) >> 10) + ((dm * dist + 16384) >> 15)
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
+
+
+def preamble_run(banks, starts, blocks=48, step=0x11111, erased=()):
+    """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
+    period = 4.0 * step / 65536.0
+    timer = TimingRecovery()
+    trace = []
+    for c in range(blocks):
+        times = np.arange(4 * c - 1, 4 * c + 6)
+        window = [int(v) for v in np.round(40.0 * np.cos(2.0 * np.pi * times / period + 0.4))]
+        settings = banks[c] if isinstance(banks, list) else banks
+        erase = [bool(t // 4 in erased) for t in times]
+        bits, _ = timer.block(c, window, erase, c in starts, False, dict(settings, step=step))
+        acq = dict(timer.acq) if timer.acq is not None else None
+        trace.append(dict(bits=bits, acq=acq, freq=timer.freq, tracking=timer.tracking, aiding=timer.aiding))
+    return trace
+
+
+ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, acq_enable=1)
+
+
+def block_j(trace):
+    acq = next(entry["acq"] for entry in trace if entry["acq"] is not None and "J" in entry["acq"])
+    return acq["c0"] + acq["J"], acq
+
+
+def test_acquisition_skips_an_erased_window():
+    # An erased block inside window 2 leaves block J with no kick, no preset and no aided bit
+    plain = preamble_run(ACQ_SET, {2})
+    j, acq = block_j(plain)
+    assert not acq["erased"] and plain[j]["aiding"]
+    trace = preamble_run(ACQ_SET, {2}, erased={13})
+    j_erased, acq = block_j(trace)
+    assert j_erased == j and acq["erased"] and acq["F"] == 0 and acq["C"] == 0
+    entry = trace[j]
+    assert entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
+    assert not any(b["slipped"] for b in entry["bits"])
+    instants = [b["nco_instant"] for b in entry["bits"]]
+    assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
+
+
+def test_acquisition_restart_in_block_j():
+    # A start marker in block J wins over the correction
+    first = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(first)
+    assert first[j]["tracking"] and any(b["valid"] for b in first[j]["bits"])
+    trace = preamble_run(ACQ_SET, {2, j})
+    entry = trace[j]
+    assert entry["acq"] is not None and entry["acq"]["c0"] == j
+    assert not entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
+    assert not any(b["valid"] or b["slipped"] for b in entry["bits"])
+    instants = [b["nco_instant"] for b in entry["bits"]]
+    assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
+
+
+def test_acquisition_keeps_its_bank_across_a_plain_marker():
+    # A marker with acquisition disabled switches the bank, but the target angle stays that of block c0
+    other = dict(ACQ_SET, nominal=[8, 32, 24], acq_enable=0)
+    banks = [ACQ_SET] * 6 + [other] * 42
+    trace = preamble_run(banks, {2, 6})
+    j, acq = block_j(trace)
+    assert acq["c0"] == 2
+    assert acq["th_ref"] == angle(16 - 16, -32)[0] != angle(8 - 24, -32)[0]
+    assert trace[j]["tracking"] and trace[j]["aiding"]
+    plain = preamble_run(ACQ_SET, {2})
+    assert block_j(plain)[1]["F"] == acq["F"] and block_j(plain)[1]["C"] == acq["C"]
+
+
+def test_acquisition_preset_replaces_the_loop_update():
+    # The preset lands in clock c0 + J even with the loop frozen, and the update of J + 1 leaves it
+    frozen = dict(ACQ_SET, loop_freeze=1)
+    first = preamble_run(ACQ_SET, {2})
+    j, acq = block_j(first)
+    assert acq["F"] != 0
+    banks = [ACQ_SET] * j + [frozen] + [ACQ_SET] * (48 - j - 1)
+    trace = preamble_run(banks, {2})
+    assert trace[j]["freq"] == acq["F"]
+    assert trace[j + 1]["freq"] == acq["F"]
+    assert trace[j + 9]["freq"] != acq["F"]
 
 
 # Front end
@@ -745,6 +845,22 @@ def test_path_tentative_decisions_follow_data():
     for t in range(3):
         errors = np.mean(record["decisions"][t][8:-8] != truth[t][8:-8])
         assert errors < 0.01, f"track {t} tentative error rate {errors:.3f}"
+
+
+def test_path_periodic_data_keeps_lock():
+    # Data of period six gives the timing detector 2.3 times the gain of random data
+    c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=0.9375, phase=0.3)
+    data = np.resize(np.array([1, 1, 1, 0, 0, 0], dtype=np.int8), (3, 2048))
+    stimulus = chan.generate(c, [chan.Sector(n=2048, data=data)], seed=3)
+    cfg = sample_path.make_cfg()
+    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
+    settings["det"] = dict(sector_bits=2048)
+    records = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
+    record = records[0]
+    assert record["kind"] == "ok"
+    for t in range(3):
+        errors = int(np.sum(record["decisions"][t][8:-8] != data[t][8:-8]))
+        assert errors == 0, f"track {t}: {errors} wrong tentative decisions on 111000 data"
 
 
 def test_path_front_end_loop_delays():

@@ -95,8 +95,8 @@ of the row, column, sync and timing-recovery units.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 30,421 checks (30,416 under Verilator), row 3,212, itc 968, col 189,063, regs 783, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 56 sample-path model self-tests pass on 827ec6e; the timing-target self-test fails as a known issue |
+| `make test-units` | sync 30,421 checks (30,416 under Verilator), row 3,212, itc 968, col 189,063, regs 783, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 597 passed and 11 failed on the acquisition target (known issue) |
+| `make test-model` | 13 detection and 59 sample-path model self-tests pass; the timing-target and 110-data slicer self-tests fail as known issues |
 | `make test-top` | 65 of 71 top-level tests pass on revision 9364428 (run in parts with `--only`), from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 71 include twelve drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing, and back to back with a 400-clock stall exactly the three sectors that the pass deadline predicts are cut |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
@@ -119,10 +119,16 @@ release.
 - Timing recovery. Acquisition within 100 bit times is missed in 11 of 64 unit
   runs. A reader whose signal carries two tracks loses timing lock in data
   (`readers_4`, `tracks_2`), and with two readers over tracks 0 and 2 no
-  reader reads track 1 (`readers_2`). Data of period six (111000) decodes with
-  a quarter of its bits wrong, because the tentative decisions already miss the
-  pattern (`freeze_periodic`). For the target (16, 32, 16) the slicer can hold
-  a state one bit off on 110-periodic data (third review, F1).
+  reader reads track 1 (`readers_2`). For a channel shaped like the target
+  (16, 32, 16) one wrong second history symbol leaves the slicer no margin on
+  110 or 100-periodic data, so its decisions can run one bit late for a
+  stretch (third review, F1, `test_slicer_recovers_on_110_data`). The loop
+  gains must suit the data with the largest detector gain (see the
+  timing-recovery specification), and the register reset values (`kp_shift` 4,
+  `ki_shift` 3) do not at the reset rate of 0.94. With the gains of 5 and 4
+  that the tests now use, `random_02` loses a sector whose drawn pulse comes 6
+  bits before the latest reader's preamble, against the formatter rule,
+  because the loop no longer pulls in the bad acquisition that follows.
 - The accuracy target is missed by more than 2 dB, and at the SNRs where the
   bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
   both models, so the gap cannot be measured as the target defines it.
@@ -136,12 +142,14 @@ release.
   decisions per track where the case allows none.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
-- Three faults that the third review of the latest plan changes found are open
-  (`doc/design_review.rst`): the slicer state above, an asperity over a
-  preamble window and undefined collisions at the end of acquisition. The
-  stored skew two bits off and the baseline estimate with the gain frozen are
-  fixed, and the pass deadline missing from the absorbed-stall rules and the
-  value of an APB read across reset are now specified and tested.
+- Of the faults that the third review of the latest plan changes found, the
+  slicer state above is open, and an asperity over a preamble window now drops
+  the acquisition estimates but does not flag the sector
+  (`doc/design_review.rst`). The collisions at the end of acquisition are
+  specified, the stored skew two bits off and the baseline estimate with the
+  gain frozen are fixed, and the pass deadline missing from the absorbed-stall
+  rules and the value of an APB read across reset are now specified and
+  tested.
 - Proofs. Tag order and progress are proved only to a bounded depth that does
   not cover the longest path through the handoff, and at depth 42 the progress
   bound of 32 clocks fails for a sector with four sectors ahead of it
