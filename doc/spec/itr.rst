@@ -189,7 +189,7 @@ a pulse of PW50 2 bits, data of period six (111000) gives the detector more
 than twice the gain of random data, the most of any short periodic pattern.
 You must choose ``kp_shift`` and ``ki_shift`` so that the loop stays stable at
 that gain with its latency of nine clocks. At a rate of 0.94 bits per sample
-this takes ``kp_shift`` 5 and ``ki_shift`` 4. With ``kp_shift`` 4 and
+this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. With ``kp_shift`` 4 and
 ``ki_shift`` 3 the phase on 111000 data swings with a growing amplitude until
 the NCO slips bits, and every tentative decision from then on is unreliable.
 At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
