@@ -188,7 +188,9 @@ are listed with the known issues in the README.
        passes with either weighting. In runs of the model outside the suites,
        110 and 100-periodic sectors at 20 to 22 dB show bursts of wrong
        tentative decisions, but at 22 and 24 dB they decode without a bit
-       error, so no top-level case shows the fault. The errors of
+       error. ``slicer_110`` entered the one-bit-late state on a noise event at
+       24 dB with the earlier loop gains (1,266 wrong bits on track 0) and
+       decodes without error with the gains of 5 and 4. The errors of
        ``freeze_periodic`` had another cause, the loop gains, which the
        specification now rules on and ``test_path_periodic_data_keeps_lock``
        covers.
@@ -204,7 +206,8 @@ are listed with the known issues in the README.
        The sector is not flagged, because that needs a field in the bit
        stream or the sector record, which other units own.
      - ``test_acquisition_skips_an_erased_window`` in ``make test-model``,
-       and the asperity run of ``unit-itr``.
+       the asperity run of ``unit-itr``, and ``ta_window_2``, which gave 996
+       wrong bits on track 1 before the fix and none after.
    * - F3
      - A start marker in block J of an acquisition, a start marker with
        acquisition disabled during one, and the frequency preset meeting the
@@ -241,8 +244,11 @@ are listed with the known issues in the README.
        reader 2 measures raw skews of 62 to 65 bits over five sectors, and its
        stored skew stays at 64. ``ta_sync_offset`` adds an asperity over
        reader 2's mark in the third sector. The earlier rule placed the reader
-       four bits early there and gave 1,873 bit errors on track 2, and the
-       fixed design decodes it without error.
+       four bits early there and gave 1,873 bit errors on track 2. The fixed
+       design placed it right and decoded it without error before the front
+       end's asperity hold, which now costs it five wrong decisions (a listed
+       known issue). ``skew_two_bits`` gave 1,023 bit errors on track 2
+       before the fix and is within its limit after it.
    * - F5
      - With the gain frozen and the baseline free, the preamble estimate
        computes the baseline at the estimated gain but applies it at the
@@ -250,8 +256,10 @@ are listed with the known issues in the README.
      - medium
      - Fixed. The baseline estimate is taken at the gain that the next block
        uses, which is the bank's start gain when the gain is frozen.
-     - ``unit fe``, whose frozen-gain sectors fail without the fix, and the
-       model self-test ``test_fe_preamble_baseline_at_frozen_gain``.
+     - ``unit-fe``, whose frozen-gain sectors fail without the fix, the
+       model self-test ``test_fe_preamble_baseline_at_frozen_gain``, and
+       ``fe_gain_frozen``, which lost two sectors before the fix and decodes
+       both without error after it.
    * - F6
      - The absorbed-stall rules omit the pass deadline (every slot in SEND
        within 2T of its FILL start). With three passes a round, both stated
