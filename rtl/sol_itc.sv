@@ -681,7 +681,82 @@ module sol_itc
   assert property (@(posedge clk) disable iff (!rst_n) (|wait_retry) |-> any_free)
   else $error("sol_itc: retry round started with no free slot");
 
+  // Check that the writer, the pass and every data message in the ring use a slot in its own state
+  localparam int unsigned RING_DEPTH = 4;
+
+  logic ring_owner_ok;
+
+  always_comb begin
+    ring_owner_ok = 1'b1;
+    for (int i = 0; i < RING_DEPTH; i++) begin
+      if (3'(i) < 3'(u_msg.ring_wr - u_msg.ring_rd) && !u_msg.ring[2'(u_msg.ring_rd + 3'(i))].one_beat &&
+          state[u_msg.ring[2'(u_msg.ring_rd + 3'(i))].slot] != SLOT_SEND) begin
+        ring_owner_ok = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill.valid |-> state[fill.slot] == SLOT_FILL)
+  else $error("sol_itc: writer on slot %0d outside FILL", fill.slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n) eng_busy |-> state[eng_slot] == SLOT_ITER)
+  else $error("sol_itc: pass on slot %0d outside ITER", eng_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n) ring_owner_ok)
+  else $error("sol_itc: message in the ring for a slot outside SEND");
+
+  // Follow the tag that each track must take next, and the round it last took per slot
+  logic [NTRK-1:0][TAG_W-1:0] expect_tag;
+  logic [NTRK-1:0][SLOTS-1:0][TAG_W-1:0] taken_tag;
+  logic [NTRK-1:0][SLOTS-1:0][ROUND_W-1:0] taken_round;
+  logic [NTRK-1:0] take, take_round0;
+  logic [NTRK-1:0][TAG_W-1:0] take_count;
+
+  always_comb begin
+    for (int t = 0; t < NTRK; t++) begin
+      take[t] = send[t].valid && send_ready[t];
+      take_round0[t] = take[t] && (send[t].one_beat || send[t].user.round == '0);
+      take_count[t] = send[t].one_beat ? TAG_W'(send[t].user.count) : TAG_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_tag <= '0;
+      taken_tag <= '0;
+      taken_round <= '0;
+    end else begin
+      for (int t = 0; t < NTRK; t++) begin
+        if (take_round0[t]) begin
+          expect_tag[t] <= expect_tag[t] + take_count[t];
+        end
+        if (take[t] && !send[t].one_beat) begin
+          taken_tag[t][send[t].slot] <= send[t].user.tag;
+          taken_round[t][send[t].slot] <= send[t].user.round;
+        end
+      end
+    end
+  end
+
   for (genvar t = 0; t < CFG.TRACKS; t++) begin : g_track_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        send[t].valid && !send[t].one_beat |-> state[send[t].slot] == SLOT_SEND)
+    else $error("sol_itc: track %0d offered slot %0d outside SEND", t, send[t].slot);
+
+    // Check that round 0 leaves in tag order, so that no tag is skipped or sent twice
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take_round0[t] |-> send[t].user.tag == expect_tag[t] && take_count[t] != '0 &&
+        TAG_W'(u_acq.tag_count - expect_tag[t]) >= take_count[t])
+    else $error("sol_itc: track %0d took tag %0d count %0d, expected tag %0d", t,
+                $sampled(send[t].user.tag), $sampled(take_count[t]), $sampled(expect_tag[t]));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[t] && !send[t].one_beat && send[t].user.round != '0 |->
+        send[t].user.round == taken_round[t][send[t].slot] + 1'b1 &&
+        send[t].user.tag == taken_tag[t][send[t].slot])
+    else $error("sol_itc: track %0d took round %0d of tag %0d out of turn", t,
+                $sampled(send[t].user.round), $sampled(send[t].user.tag));
+
     assert property (@(posedge clk) disable iff (!rst_n)
         wr[t].valid == wr[0].valid && wr[t].first == wr[0].first && wr[t].last == wr[0].last &&
         wr[t].aborted == wr[0].aborted)

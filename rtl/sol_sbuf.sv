@@ -567,6 +567,24 @@ module sol_sbuf
   assert property (@(posedge clk) disable iff (!rst_n) pass_cmd.start |-> !pass_busy)
   else $error("sol_sbuf: pass start while a pass runs");
 
+  // Check that no slot is written while another stage reads it
+  logic back_write;
+
+  assign back_write = pass_busy && (pend_valid != '0) && !write_block;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wr_write && pass_busy && wr_slot_now == pass_slot) &&
+      !(wr_write && out1_valid && wr_slot_now == out1_slot))
+  else $error("sol_sbuf: writer writes slot %0d while it is read", wr_slot_now);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ext_pend && pass_busy && ext_slot == pass_slot))
+  else $error("sol_sbuf: decoder plane write to slot %0d in a pass", ext_slot);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(back_write && out1_valid && pass_slot == out1_slot))
+  else $error("sol_sbuf: write-back to slot %0d while the output port reads it", pass_slot);
+
   for (genvar w = 0; w < NWIN; w++) begin : g_wb_check
     assert property (@(posedge clk) disable iff (!rst_n)
         wb[w].valid |-> pass_busy && (w == NWIN - 1 ?
