@@ -12,13 +12,14 @@ import subprocess
 import sys
 import time
 
-# Proof file, task, and the depth that a bounded pass must exceed to count
+# Proof file, task, and the depth that a bounded pass must exceed to count, longest first
 PROOFS = [
-    ("dv/formal/sol_handoff_sched.sby", "owner", 0),
+    ("dv/formal/sol_handoff_sched.sby", "progress", 40),
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
-    ("dv/formal/sol_handoff_sched.sby", "reach", 0),
-    ("dv/formal/sol_handoff_sched.sby", "progress", 38),
+    ("dv/formal/sol_handoff_sched.sby", "bound", 0),
+    ("dv/formal/sol_handoff_sched.sby", "owner", 0),
     ("dv/formal/sol_handoff_sbuf.sby", "owner", 0),
+    ("dv/formal/sol_handoff_sched.sby", "reach", 0),
 ]
 
 # A proof that runs longer than this counts as failed

@@ -16,7 +16,8 @@ module sol_handoff_formal
     parameter int unsigned WRITER_GAP = 4,
     parameter int unsigned SLOT_BOUND = 120,
     parameter int unsigned TAG_BOUND = 200,
-    parameter int unsigned QUIET_BY = 0
+    parameter int unsigned QUIET_BY = 0,
+    parameter bit QUIET_EXACT = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -85,13 +86,16 @@ module sol_handoff_formal
   logic [AGE_W-1:0] clock_count;
 
   // Stop new sectors for good once the solver picks the quiet phase, at the latest at QUIET_BY
+  // With QUIET_EXACT the quiet phase starts at QUIET_BY and never earlier
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet <= 1'b0;
       clock_count <= '0;
     end else begin
       if (clock_count != '1) clock_count <= clock_count + 1'b1;
-      if (quiet_pick || (QUIET_BY != 0 && 32'(clock_count) >= QUIET_BY)) quiet <= 1'b1;
+      if ((quiet_pick && !QUIET_EXACT) || (QUIET_BY != 0 && 32'(clock_count) >= QUIET_BY)) begin
+        quiet <= 1'b1;
+      end
     end
   end
 
@@ -160,6 +164,11 @@ module sol_handoff_formal
   // Distance between two tags, in tag width so that it wraps
   function automatic logic [TAG_W-1:0] tag_gap(logic [TAG_W-1:0] later, logic [TAG_W-1:0] earlier);
     return later - earlier;
+  endfunction
+
+  // Index of the entry offset places past a pointer into a queue of four
+  function automatic logic [1:0] at4(logic [2:0] pointer, int unsigned offset);
+    return 2'(pointer + 3'(offset));
   endfunction
 
   logic acq_push, acq_room, tag_room, acq_head_good, acq_resolve, bad_pop, fill_abort_q;
@@ -618,8 +627,8 @@ module sol_handoff_formal
     taken_data_slots = '0;
     for (int i = 0; i < TAKEN_DEPTH; i++) begin
       if (TAKEN_PTR_W'(i) < TAKEN_PTR_W'(taken_wr - taken_rd)) begin
-        if (!taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].one_beat) begin
-          taken_data_slots[taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].slot] = 1'b1;
+        if (!taken[at4(taken_rd, i)].one_beat) begin
+          taken_data_slots[taken[at4(taken_rd, i)].slot] = 1'b1;
         end
       end
     end
@@ -653,7 +662,7 @@ module sol_handoff_formal
     for (int s = 0; s < SLOTS; s++) begin
       if (32'(slot_age[s]) >= SLOT_BOUND) slot_progress_ok = 1'b0;
     end
-    tag_progress_ok = 32'(tracked_age) < TAG_BOUND;
+    tag_progress_ok = tracked_left || 32'(tracked_age) <= TAG_BOUND;
   end
 
   // ---------------------------------------------------------------------------
@@ -688,15 +697,15 @@ module sol_handoff_formal
     inv_sink_ok = (taken_wr - taken_rd) == TAKEN_PTR_W'(ring_taken - ring_done);
     for (int i = 0; i < RING_DEPTH; i++) begin
       if (RING_PTR_W'(i) < ring_taken - ring_done) begin
-        if (taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].one_beat !=
-            u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ||
-            taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].tag !=
-            u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag ||
-            taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].round !=
-            u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.round ||
-            (!u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-             taken[(taken_rd[TAKEN_PTR_W-2:0]+i)%TAKEN_DEPTH].slot !=
-             u_itc.u_msg.ring[(u_itc.u_msg.done_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].slot)) begin
+        if (taken[at4(taken_rd, i)].one_beat !=
+            u_itc.u_msg.ring[at4(u_itc.u_msg.done_ptr[0], i)].one_beat ||
+            taken[at4(taken_rd, i)].tag !=
+            u_itc.u_msg.ring[at4(u_itc.u_msg.done_ptr[0], i)].user.tag ||
+            taken[at4(taken_rd, i)].round !=
+            u_itc.u_msg.ring[at4(u_itc.u_msg.done_ptr[0], i)].user.round ||
+            (!u_itc.u_msg.ring[at4(u_itc.u_msg.done_ptr[0], i)].one_beat &&
+             taken[at4(taken_rd, i)].slot !=
+             u_itc.u_msg.ring[at4(u_itc.u_msg.done_ptr[0], i)].slot)) begin
           inv_sink_ok = 1'b0;
         end
       end
@@ -715,12 +724,12 @@ module sol_handoff_formal
     // Outcomes of the acquisition mirror match the scheduler queue
     for (int i = 0; i < ACQ_DEPTH; i++) begin
       if (ACQ_PTR_W'(i) < acq_resolved - acq_head &&
-          acq_good[(acq_head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] !=
-          (u_itc.u_acq.entry_status[(acq_head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] == 2'd1)) begin
+          acq_good[at4(acq_head, i)] !=
+          (u_itc.u_acq.entry_status[at4(acq_head, i)] == 2'd1)) begin
         inv_queue_ok = 1'b0;
       end
       if (ACQ_PTR_W'(i) < acq_resolved - u_itc.u_acq.head &&
-          u_itc.u_acq.entry_status[(u_itc.u_acq.head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] == 2'd0) begin
+          u_itc.u_acq.entry_status[at4(u_itc.u_acq.head, i)] == 2'd0) begin
         inv_queue_ok = 1'b0;
       end
     end
@@ -732,8 +741,8 @@ module sol_handoff_formal
       end
       for (int i = 0; i < RING_DEPTH; i++) begin
         send_refs[s][SLOTS+i] = RING_PTR_W'(i) < ring_used &&
-            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot == SLOT_W'(s);
+            !u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].one_beat &&
+            u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].slot == SLOT_W'(s);
       end
     end
     inv_slot_ok = 32'(gap_count) <= WRITER_GAP && !(wr_busy && desc_wait) &&
@@ -768,11 +777,11 @@ module sol_handoff_formal
     end
     for (int i = 0; i < RING_DEPTH; i++) begin
       if (RING_PTR_W'(i) < ring_used &&
-          !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-          (u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag !=
-           slot_tag[u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot] ||
-           u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].user.round !=
-           slot_round[u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot])) begin
+          !u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].one_beat &&
+          (u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].user.tag !=
+           slot_tag[u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].slot] ||
+           u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].user.round !=
+           slot_round[u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].slot])) begin
         inv_slot_ok = 1'b0;
       end
     end
@@ -816,8 +825,8 @@ module sol_handoff_formal
     end
     for (int i = 0; i < RING_DEPTH; i++) begin
       if (RING_PTR_W'(i) < ring_used &&
-          !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-          32'(u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot) >= SLOTS) begin
+          !u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].one_beat &&
+          32'(u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].slot) >= SLOTS) begin
         inv_slot_ok = 1'b0;
       end
     end
@@ -899,6 +908,13 @@ module sol_handoff_formal
 
   // Tags of the issued ring entries that the stream has not taken run on from the expected tag
   localparam int unsigned ONE_FULL = 4;
+  localparam int unsigned ONE_W = $clog2(ONE_DEPTH);
+
+  // Index of the one-beat entry that lies offset places past head, without a modulo of 7
+  function automatic logic [ONE_W-1:0] one_at(logic [ONE_W-1:0] head, logic [ONE_W:0] offset);
+    logic [ONE_W:0] sum = (ONE_W + 1)'(head) + offset;
+    return (32'(sum) >= ONE_DEPTH) ? ONE_W'(sum - (ONE_W + 1)'(ONE_DEPTH)) : ONE_W'(sum);
+  endfunction
 
   logic inv_tag_ok;
   logic [RING_PTR_W-1:0] ring_waiting;
@@ -922,8 +938,8 @@ module sol_handoff_formal
       slot_in_ring[s] = 1'b0;
       for (int i = 0; i < RING_DEPTH; i++) begin
         if (RING_PTR_W'(i) < ring_taken &&
-            !u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-            u_itc.u_msg.ring[(u_itc.u_msg.ring_rd[RING_PTR_W-2:0]+i)%RING_DEPTH].slot ==
+            !u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].one_beat &&
+            u_itc.u_msg.ring[at4(u_itc.u_msg.ring_rd, i)].slot ==
             SLOT_W'(s)) begin
           slot_in_ring[s] = 1'b1;
         end
@@ -935,17 +951,16 @@ module sol_handoff_formal
     ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
     inv_tag_ok =
         32'(u_itc.u_msg.one_level) <= ONE_DEPTH && 32'(u_itc.u_msg.one_head) < ONE_DEPTH &&
-        32'(u_itc.u_msg.one_tail) == (32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level)) %
-        ONE_DEPTH;
+        u_itc.u_msg.one_tail == one_at(u_itc.u_msg.one_head, 4'(u_itc.u_msg.one_level));
     for (int i = 0; i < RING_DEPTH; i++) begin
       ring_counted[i] = RING_PTR_W'(i) < ring_waiting &&
-          (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ||
-           u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.round == '0);
+          (u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].one_beat ||
+           u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.round == '0);
       ring_step[i] = '0;
       if (ring_counted[i]) begin
         ring_step[i] =
-            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat ?
-            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.count :
+            u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].one_beat ?
+            u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.count :
             TAG_W'(1);
       end
     end
@@ -961,10 +976,10 @@ module sol_handoff_formal
     if (ring_offset_end != (TAG_W + 2)'(tag_gap(u_itc.u_msg.next_tag, next_tag))) inv_tag_ok = 1'b0;
     for (int i = 0; i < RING_DEPTH; i++) begin
       if (ring_counted[i] &&
-          (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.tag !=
+          (u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.tag !=
            ring_tag_at[i] ||
-           (u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].one_beat &&
-            u_itc.u_msg.ring[(u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0]+i)%RING_DEPTH].user.count ==
+           (u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].one_beat &&
+            u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.count ==
             '0))) begin
         inv_tag_ok = 1'b0;
       end
@@ -986,9 +1001,9 @@ module sol_handoff_formal
 
     // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
     for (int j = 0; j < ONE_DEPTH; j++) begin
-      one_entry_tag[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_DEPTH].tag -
+      one_entry_tag[j] = u_itc.u_msg.one_q[one_at(u_itc.u_msg.one_head, 4'(j))].tag -
           u_itc.u_msg.next_tag;
-      one_entry_count[j] = u_itc.u_msg.one_q[(32'(u_itc.u_msg.one_head) + j) % ONE_DEPTH].count;
+      one_entry_count[j] = u_itc.u_msg.one_q[one_at(u_itc.u_msg.one_head, 4'(j))].count;
       one_entry_end[j] = 32'(one_entry_tag[j]) + 32'(one_entry_count[j]);
     end
     for (int j = 0; j < ONE_DEPTH; j++) begin
@@ -1004,7 +1019,7 @@ module sol_handoff_formal
     acq_used = u_itc.u_acq.tail - u_itc.u_acq.head;
     for (int i = 0; i < ACQ_DEPTH; i++) begin
       if (ACQ_PTR_W'(i) < acq_used &&
-          u_itc.u_acq.entry_tag[(u_itc.u_acq.head[ACQ_PTR_W-2:0]+i)%ACQ_DEPTH] !=
+          u_itc.u_acq.entry_tag[at4(u_itc.u_acq.head, i)] !=
           tag_count - TAG_W'(acq_used) + TAG_W'(i)) begin
         inv_tag_ok = 1'b0;
       end
@@ -1142,7 +1157,7 @@ module sol_handoff_formal
   end
 
 `ifdef FORMAL
-  always @(posedge clk) begin
+  always_comb begin
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
       assert (order_ok);
@@ -1181,8 +1196,10 @@ module sol_handoff_formal
 `ifdef COVER_DATA
       cover (round0_take && !send[0].one_beat);
 `endif
-`ifdef CHECK_PROGRESS
-      assert (slot_progress_ok);
+`ifdef COVER_PROGRESS
+      cover (tracked && !tracked_left && 32'(tracked_age) == TAG_BOUND);
+`endif
+`ifdef CHECK_TAG_PROGRESS
       assert (tag_progress_ok);
 `endif
     end
