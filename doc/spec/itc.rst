@@ -323,6 +323,44 @@ The assertion at every pass start of a retry round checks that the round's
 count is below ``min(R, Bt - u)``, with ``u`` the passes used when the round
 began, and that passes used is below ``Bt``.
 
+Progress bound
+--------------
+
+Once sector pulses stop, every sector that the scheduler holds leaves it
+within a bound set by the queues ahead of it. A sector leaves when its
+round-0 message, data or one-beat, is taken by the stream. The bound counts
+from the first clock in which the units around the scheduler answer at once,
+as follows.
+
+* No sector pulse arrives, and ``sol_sync`` reports every outstanding
+  outcome at once.
+* The writer starts the oldest good sector as soon as the 4-clock gap after
+  the previous ``wr.last`` allows, and gives it ``F`` valid clocks in a row.
+  ``eq_desc`` follows ``wr.last`` within 3 clocks.
+* Every pass ends ``P`` clocks or less after ``pass_cmd.start``, and no retry
+  round starts.
+* The stream takes every command in the clock it is offered, and the ring has
+  room when the sector's message is issued.
+
+A sector waits for at most four others at the writer: the sector at the
+writer and the three older entries of the four-entry acquisition queue. Each
+of them holds the writer for ``W = F + 4`` clocks, ``F`` clocks of data and
+the gap, and the one at the writer has at most ``F - 1`` valid clocks left
+when the bound starts. The sector therefore gets ``wr.first`` at most
+``4W - 1`` clocks after the start. It becomes ``READY`` ``F + 3`` clocks later. Each of
+its ``B`` passes takes ``P + 2`` clocks, from the clock in which the engine
+starts it to the clock after its last ``done``, so the slot reaches ``SEND``
+and its message is issued ``B(P + 2)`` clocks after ``READY``. The stream
+takes the message one clock later. A sector leaves therefore within
+
+``L = 4W + F + B(P + 2) + 3``
+
+clocks. This holds when ``B(P + 2) <= W``, so that the pass engine has
+finished the older sectors when the sector becomes ``READY``. The bound also
+holds for a sector that overruns, fails or aborts, because its one-beat
+message is issued right after the older tags. With the proof build of the
+handoff (``F`` 2, ``P`` 2, ``B`` 1) ``L`` is 33 clocks.
+
 Reset
 -----
 
