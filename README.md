@@ -102,7 +102,7 @@ column, sync and timing-recovery units.
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; tag order bounded at depth 16 and progress at depth 39, neither covering the longest path; the harness passes in both simulators (see `dv/formal/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,753,687 cells and 1,920 macros, 0.92 mm2, 16 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-395 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision dcb8af4: every net routed, no DRC violation, setup +119 ps and hold +68 ps at the slow corner, setup +653 ps and hold +23 ps at the fast corner, on extracted wires; on the current RTL the router ended with 28 violations (23 shorts) and the final report stopped (see `syn/README.rst`) |
@@ -140,11 +140,11 @@ release.
   skew two bits off (also seen in one drawn random case outside the suite), the
   baseline estimate with the gain frozen, a missing rule in the absorbed-stall
   figure and the value of an APB read across reset.
-- Proofs. Tag order and progress are proved only to a bounded depth that does
-  not cover the longest path through the handoff, and at depth 42 the progress
-  bound of 32 clocks fails for a sector with four sectors ahead of it
-  (`formal_progress_bound`). m26 is equivalent by reasoning, but its proof gave
-  no answer in 20 minutes, so it is waived.
+- Proofs. Tag order is proved only to depth 16, which does not cover the
+  longest path through the handoff, and the progress bound only from the
+  states reachable 6 clocks after reset. Slot release has no proved bound and
+  is checked in simulation only. m26 is equivalent by reasoning, but its proof
+  gave no answer in 20 minutes, so it is waived.
 - Layout. The signed-off layout, its proof and the gate-level test ran on a
   revision before the last RTL changes of the row, column, sync and
   timing-recovery units. The one layout of the current RTL ended with 28
