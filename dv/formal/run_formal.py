@@ -14,8 +14,8 @@ import time
 
 # Proof file, task, and the depth that a bounded pass must exceed to count, longest first
 PROOFS = [
-    ("dv/formal/sol_handoff_sched.sby", "progress", 40),
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
+    ("dv/formal/sol_handoff_sched.sby", "progress", 40),
     ("dv/formal/sol_handoff_sched.sby", "bound", 0),
     ("dv/formal/sol_handoff_sched.sby", "owner", 0),
     ("dv/formal/sol_handoff_sbuf.sby", "owner", 0),
