@@ -26,6 +26,10 @@ CONFIDENCE_MAX = 31
 WRONG_CONFIDENCE_MAX = 6
 WRONG_SCALE_MIN = 8
 
+# Draw no preamble below 216 bits. The sector pulse needs a whole clock in which the latest reader is
+# inside the preamble and 208 bits before its mark, which can take seven sample periods beyond 208 bits.
+PREAMBLES = (216, 256, 256, 320)
+
 # Margins of the slot schedule, in clocks
 PASS_EXTRA = 200
 PASS_BASE = 150
@@ -192,7 +196,7 @@ def draw_case(seed):
     n = None
     pattern = draw.pick(PATTERNS)
     has_sync_fail = False
-    preamble = draw.pick([208, 256, 256, 320])
+    preamble = draw.pick(PREAMBLES)
     postamble = max(GATE_TAIL + 64, draw.pick([80, 96, 96, 128]))
     for index in range(count):
         entry = dict(n=None, settings=None)
@@ -209,7 +213,7 @@ def draw_case(seed):
         entry["det"] = armed["det"]
         entry["sync"] = pattern
         if profile == "relaxed":
-            preamble = draw.pick([208, 256, 256, 320])
+            preamble = draw.pick(PREAMBLES)
             postamble = max(GATE_TAIL + 64, draw.pick([80, 96, 96, 128]))
         entry["preamble"] = preamble
         entry["postamble"] = postamble
