@@ -244,8 +244,14 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     rise = None
     for i, (sector, mark) in enumerate(zip(sectors, marks)):
         slip = mark["slip"]
+
+        # Place the pulse in the last clock that the latest reader spends pulse_lead bits before its mark
         pulse_clock = last_clock_before(mark["sync"] + slip - chan.pulse_lead)
         if sector.pulse:
+            # Refuse a preamble that leaves no such clock inside it, because the acquisition would start in the gap
+            if pulse_clock < clock_at(mark["preamble"] + slip):
+                raise ValueError(f"sector {i}: a preamble of {sector.preamble} bits leaves no clock in which the "
+                                 f"latest reader is inside it and {chan.pulse_lead} bits before the mark")
             pulse[pulse_clock] = True
         if rise is None:
             rise = max(0, pulse_clock - chan.gate_lead)

@@ -758,12 +758,29 @@ def test_chan_formatter_timing():
         latest = c.phase + (4 * clock + 3) * bps - 64
         assert sync_start - latest >= c.pulse_lead
         assert sync_start - latest >= 208
+        assert c.phase + 4 * clock * bps - 64 >= sync_start - truth["preamble"]
         assert result["gate"][clock]
     fall = result["sectors"][1]["fall_clock"]
     last_bit = result["sectors"][1]["data_start"] + 1023
     assert c.phase + 4 * fall * bps - 64 >= last_bit + 16
     assert not result["gate"][fall]
     assert result["gate"][pulses[2] - 1]
+
+
+def test_chan_refuses_preamble_without_pulse_clock():
+    c = chan.Channel(skew=[0, 30, 64], rate=0.9375, phase=0.4)
+    try:
+        chan.generate(c, [chan.Sector(n=1024, preamble=208)], seed=2)
+    except ValueError as error:
+        assert "leaves no clock" in str(error)
+    else:
+        assert False, "a 208-bit preamble was accepted"
+
+    # Check that the shortest drawn preamble leaves a clock at every write phase
+    for phase in np.linspace(0.0, 1.0, 9):
+        c = chan.Channel(rate=0.94, offset=0.0025, phase=phase)
+        result = chan.generate(c, [chan.Sector(n=1024, preamble=216)], seed=2)
+        assert result["pulse"].sum() == 1
 
 
 def test_chan_bit_times():
