@@ -193,7 +193,7 @@ Sync mark           one of 0x069D, 0x0B3D and 0x1E2D, and at 30 dB and above at
                     most one sector with an unmatched mark (threshold 0)
 Channel             SNR 26 to 32 dB, rate 0.5 to 0.94 with an offset within
                     0.25%, any write phase, reader skews spread over 0 to 64 bits
-Formatter           preamble 208 to 320 bits, postamble 80 to 128 bits, gate
+Formatter           preamble 216 to 320 bits, postamble 80 to 128 bits, gate
                     lead 0 to 48 clocks
 Gate                after every sector but the last the gate stays high, falls
                     between sectors, falls 16 to 64 bits after the last data bit,
@@ -236,6 +236,46 @@ given an unmatched mark must deliver decisions.
 The random cases run in the default build only. They draw no reset, overrun,
 asperity, rate change between sectors or new front-end, timing or equalizer
 tap values.
+
+The generator places the sector pulse in the last clock that the latest reader
+spends at least 208 bits before its mark, and it refuses a sector whose
+preamble leaves that clock outside the preamble at the latest reader. A clock
+spans almost four bits and the samples fall at any phase, so a preamble must
+be longer than 208 bits by up to seven sample periods. A 208-bit preamble is
+always refused, and 216 bits is the shortest preamble that the generator
+draws.
+
+Earlier draws took 208-bit preambles, whose pulse could come a clock or two
+before the latest reader reached the preamble. That stimulus broke the
+formatter rule of the specification (Sector format and formatter timing). In
+``random_02`` the pulse of tag 2 came 3.6 to 6.1 bits before the preamble of
+reader 1, the latest reader, so window 1 of its acquisition took samples of
+the gap, whose 2T phase jumps at the preamble start, and the sector aborted.
+The cases ``random_01``, ``random_02``, ``random_07``, ``random_09``,
+``random_10``, ``random_41``, ``random_54`` and ``random_70`` were drawn
+again from their seeds with the corrected generator. Each 208-bit preamble is
+now 216 bits, and where the generator derives the gap before such a sector
+from its preamble, that gap is 8 bits shorter, so the sector pitch is kept.
+Sector lengths, settings, gates, sink and limits are unchanged. This does not
+weaken the tests, because the block is specified only for a pulse inside the
+preamble, and the pulse still comes with the least lead that the rule allows.
+For the same reason ``ta_sync_offset`` and the ``throughput*`` cases have
+216-bit preambles, so a back-to-back sector period is 9,914 clocks, and
+``throughput_stall_3pass`` has 8 bits less gap to keep its period of 15,501
+clocks.
+
+The bit-exact model was run on every case of the default and throughput
+suites before and after the change (revisions 7440cc6 and dbcbfb4). The
+stimulus and every expected file are unchanged in all cases but the ones
+named above. Of those, only ``random_02`` and the ``throughput*`` cases other
+than ``throughput_3pass_cut`` changed outcome. Tag 2 of ``random_02`` is now
+delivered, and the throughput cases keep every sector but have different bit
+errors. In the simulator at revision dbcbfb4 (``make test-top`` and ``make
+test-throughput`` with ``--only``) the eight random cases pass,
+``ta_sync_offset`` fails as before with the same wrong decisions,
+``throughput``, ``throughput_ready``, ``throughput_stall`` and
+``throughput_snr28`` pass, and ``throughput_stall_3pass`` and
+``throughput_3pass_cut`` fail as listed in ``dv/known_issues.txt``.
 
 Features
 --------
