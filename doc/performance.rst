@@ -13,9 +13,10 @@ Throughput and latency
 The throughput group (``make test-throughput``, run by ``make test``) drives
 six back-to-back 36,864-bit sectors on three tracks at a rate ratio of 0.9375,
 which is 1.5 Gb/s at 1.6 GS/s. The sectors are separated by the formatter's
-minimum gap of the specification (a 208-bit preamble and an 80-bit postamble),
-so one sector period is 9,912 clocks, of which the sector itself takes
-T = 9,830 clocks. In the first four tests every sector gets two passes on the
+shortest gap that the pulse rule of the specification allows at this rate (a
+216-bit preamble and an 80-bit postamble), so one sector period is 9,914
+clocks, of which the sector itself takes T = 9,830 clocks. Figures measured
+before this gap was set ran with a 208-bit preamble and a 9,912-clock period. In the first four tests every sector gets two passes on the
 fly, and the ITI canceller adapts from zero taps. Two more tests run three
 passes a round (see below).
 

@@ -109,7 +109,9 @@ the whole head, as follows.
   mark. The earliest reader is then at most 64 bits further on, so its mark
   comes at least 144 bits after the pulse, which is after acquisition and after
   the sync search opens (128 bits by default). The default preamble is 256
-  bits.
+  bits. Because the pulse is a whole clock, the preamble must be long enough
+  that a clock falls inside it at least 208 bits before the mark. At a rate
+  ratio up to 0.94 a 216-bit preamble always leaves one.
 * The read gate rises before or with the sector pulse. It must not fall before
   the latest reader has passed the last data bit by 16 bits, so the postamble
   is at least 80 bits when measured at the earliest reader.

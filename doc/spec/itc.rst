@@ -228,8 +228,8 @@ ready in the other periods, is bounded by the last rule alone. Size ``D`` for
 the full budget, because early stop cannot be relied on to shorten a round.
 
 The table gives the rules at 1.5 Gb/s (3.75 bits per clock) for
-``N`` = 36,864 and ``WINDOWS`` 8. With the formatter's minimum gap (a 208-bit
-preamble, the 16-bit mark and an 80-bit postamble) ``T`` is 9,912 clocks,
+``N`` = 36,864 and ``WINDOWS`` 8. With a gap of a 208-bit preamble, the
+16-bit mark and an 80-bit postamble ``T`` is 9,912 clocks,
 ``F`` is about 9,835 and ``P`` about 4,820.
 
 =====  =========  =========  ===============  ========================
