@@ -31,6 +31,9 @@ module sol_eq2d #(
   localparam int unsigned TAP_ACC_W = EQ_COEF_W + TAP_FRAC;
   localparam int unsigned TARGET_FRAC = 10;
   localparam int unsigned TARGET_ACC_W = GPR_COEF_W + TARGET_FRAC;
+  // Load the fractions at one half, so that the truncated taps in use round the accumulators
+  localparam logic [TAP_FRAC-1:0] TAP_HALF = {1'b1, (TAP_FRAC - 1)'(0)};
+  localparam logic [TARGET_FRAC-1:0] TARGET_HALF = {1'b1, (TARGET_FRAC - 1)'(0)};
   localparam int unsigned PRODUCT_W = Y_W + EQ_COEF_W;
   localparam int unsigned READER_SUM_W = PRODUCT_W + $clog2(EQ_TAPS);
   localparam int unsigned FIR_W = READER_SUM_W + 2;
@@ -39,6 +42,8 @@ module sol_eq2d #(
   localparam int unsigned DIFF_W = 12;
   localparam int unsigned LEVEL = 32;  // leading target tap 1.0 in Q2.5
   localparam int unsigned GRAD_W = DIFF_W + 2;
+  // Room for the rounding constant of a shift of up to 15
+  localparam int unsigned GRAD_ROUND_W = 16;
   localparam int unsigned SQUARE_W = 2 * DIFF_W;
   localparam int unsigned SQUARE_SUM_W = SQUARE_W + 2;
   localparam int unsigned DRAIN_STEPS = 12;
@@ -52,6 +57,7 @@ module sol_eq2d #(
   typedef logic signed [ISI_W-1:0] isi_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
+  typedef logic signed [GRAD_ROUND_W-1:0] round_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
   typedef logic signed [TARGET_ACC_W-1:0] target_acc_t;
@@ -104,6 +110,8 @@ module sol_eq2d #(
   logic signed [GPR_COEF_W-1:0] target_now[ORDER];
   logic [3:0] tap_shift;
   logic [3:0] target_shift;
+  round_t tap_round;
+  round_t target_round;
   logic tap_freeze;
   logic target_freeze;
 
@@ -158,6 +166,10 @@ module sol_eq2d #(
   assign target_shift = set_bank[cur_bank].target_shift;
   assign tap_freeze = set_bank[cur_bank].tap_freeze;
   assign target_freeze = set_bank[cur_bank].target_freeze;
+
+  // Round the updates, because a plain shift floors every small negative gradient to -1 and drifts the taps
+  assign tap_round = round_t'((17'(1) << tap_shift) >> 1);
+  assign target_round = round_t'((17'(1) << target_shift) >> 1);
   assign arrival = in.valid;
   assign step = in.valid || in.aborted || drain != '0;
 
@@ -256,18 +268,19 @@ module sol_eq2d #(
     if (arrival && in.first && (!loaded || in.bank != cur_bank)) begin
       for (int r = 0; r < READERS; r++) begin
         for (int k = 0; k < EQ_TAPS; k++) begin
-          tap_acc[r][k] <= {set_bank[in.bank].taps[r][k], TAP_FRAC'(0)};
+          tap_acc[r][k] <= {set_bank[in.bank].taps[r][k], TAP_HALF};
         end
       end
       for (int i = 0; i < ORDER; i++)
-      target_acc[i] <= {set_bank[in.bank].target[i], TARGET_FRAC'(0)};
+      target_acc[i] <= {set_bank[in.bank].target[i], TARGET_HALF};
     end else if (step && tag7.valid && tag7.data) begin
       // Apply the word's gradients
       if (!tap_freeze) begin
         for (int r = 0; r < READERS; r++) begin
           for (int k = 0; k < EQ_TAPS; k++) begin
             logic signed [TAP_ACC_W:0] sum;
-            sum = (TAP_ACC_W + 1)'(tap_acc[r][k]) - (TAP_ACC_W + 1)'(tap_grad7[r][k] >>> tap_shift);
+            sum = (TAP_ACC_W + 1)'(tap_acc[r][k]) - (TAP_ACC_W + 1)'(
+                round_t'(round_t'(tap_grad7[r][k]) + tap_round) >>> tap_shift);
             if (sum[TAP_ACC_W] != sum[TAP_ACC_W-1])
               tap_acc[r][k] <= sum[TAP_ACC_W] ?
                 {1'b1, (TAP_ACC_W - 1)'(0)} : {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
@@ -279,7 +292,7 @@ module sol_eq2d #(
         for (int i = 0; i < ORDER; i++) begin
           logic signed [TARGET_ACC_W:0] sum;
           sum = (TARGET_ACC_W + 1)'(target_acc[i]) +
-              (TARGET_ACC_W + 1)'(target_grad7[i] >>> target_shift);
+              (TARGET_ACC_W + 1)'(round_t'(round_t'(target_grad7[i]) + target_round) >>> target_shift);
           if (sum[TARGET_ACC_W] != sum[TARGET_ACC_W-1])
             target_acc[i] <= sum[TARGET_ACC_W] ?
               {1'b1, (TARGET_ACC_W - 1)'(0)} : {1'b0, {(TARGET_ACC_W - 1) {1'b1}}};

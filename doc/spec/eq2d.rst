@@ -107,10 +107,19 @@ affect the energies or the erasure count, so a sector in which the slicer held
 a wrong state still reports its large error energy. After word ``v`` the
 accumulators are updated, unless the freeze bit of the current bank is set::
 
-   A[r][k] = sat(A[r][k] - (U[r][k] >> tap_shift), 20)
-   B[i]    = sat(B[i]    + (G[i]    >> target_shift), 18)
+   A[r][k] = sat(A[r][k] - rnd(U[r][k], tap_shift), 20)
+   B[i]    = sat(B[i]    + rnd(G[i], target_shift), 18)
 
+where ``rnd(x, s) = (x + 2^(s-1)) >> s`` for ``s > 0`` and ``rnd(x, 0) = x``.
 The taps in use are ``c[r][k] = A[r][k] >> 10`` and ``g_i = B[i] >> 10``.
+
+The updates must be rounded. The gradient of one word is usually far smaller
+than ``2^tap_shift``, and a plain shift turns every small negative gradient
+into -1, so the taps and the target drift by half an LSB of the accumulator
+per word. At the default shifts of 8 this moved every target coefficient by
+3 or 4 LSBs over a full sector and cost about ten times the bit errors of the
+double-precision model at 20.5 dB (Performance, section Accuracy).
+
 Freeze the target on periodic data. In the top-level test ``freeze_periodic``
 (``make test-top``), 2,048 bits of ``111000``-periodic data moved a target of
 (48, 24, 0, 0) by one LSB on every coefficient, and all-ones data did not move
@@ -127,7 +136,9 @@ Banks and sector start
 The equalizer follows the bank of the aligned stream (``in.bank`` on the word
 with ``first``). When a sector's first word arrives with a bank different
 from the current one, or for the first sector after reset, the accumulators
-are loaded from that bank's ``taps`` and ``target`` with zero fractions.
+are loaded from that bank's ``taps`` and ``target`` with the fraction set to
+one half (512), so that ``c`` and ``g`` are the accumulators rounded to the
+nearest LSB.
 Otherwise they continue from the previous sector, including every update of
 that sector, even if it was aborted. ``tap_shift``, ``target_shift`` and the
 freeze bits are always read from the current bank.

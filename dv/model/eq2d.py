@@ -18,6 +18,7 @@ ENERGY_MAX = (1 << 32) - 1
 TAP_DELAY = 8
 TARGET_DELAY = 6
 LEAD = 8
+HALF = 1 << (ACC_FRACTION - 1)
 
 
 class Equalizer:
@@ -45,8 +46,9 @@ class Equalizer:
         for t in range(self.tracks):
             taps = np.asarray(settings[t]["taps"], dtype=np.int64).reshape(self.readers, EQ_TAPS)
             target = np.asarray(settings[t]["target"], dtype=np.int64).reshape(self.mem)
-            self.taps[t] = signed(taps, EQ_COEF_W) << ACC_FRACTION
-            self.target[t] = signed(target, GPR_COEF_W) << ACC_FRACTION
+            # Start the fractions at one half, so that the truncated taps in use round the accumulators
+            self.taps[t] = (signed(taps, EQ_COEF_W) << ACC_FRACTION) + HALF
+            self.target[t] = (signed(target, GPR_COEF_W) << ACC_FRACTION) + HALF
 
     def sector(self, y, erase, n_bits, bank, settings, words_seen=None):
         """Equalize one sector from its aligned words.
@@ -75,6 +77,8 @@ class Equalizer:
         target_freeze = np.array([bool(settings[t]["target_freeze"]) for t in range(tracks)])
         tap_shift = np.array(tap_shift, dtype=np.int64)[:, None, None]
         target_shift = np.array(target_shift, dtype=np.int64)[:, None]
+        tap_round = (1 << tap_shift) >> 1
+        target_round = (1 << target_shift) >> 1
 
         z_out = np.zeros((tracks, n_bits), dtype=np.int64)
         decisions = np.zeros((tracks, 4 * total_words), dtype=np.int64)
@@ -136,11 +140,12 @@ class Equalizer:
             fresh = (word != before).any(axis=1)
             errors = errors * fresh[:, None]
 
-            # Apply the word's updates unless frozen
+            # Apply the word's rounded updates unless frozen
+            # A plain shift would floor every small negative gradient to -1 and drift the taps and target.
             grad_taps = np.einsum("tl,lrk->trk", errors, signs[lanes])
             grad_target = np.einsum("tl,tli->ti", errors, past)
-            new_taps = sat(self.taps - (grad_taps >> tap_shift), TAP_ACC_W)
-            new_target = sat(self.target + (grad_target >> target_shift), TARGET_ACC_W)
+            new_taps = sat(self.taps - ((grad_taps + tap_round) >> tap_shift), TAP_ACC_W)
+            new_target = sat(self.target + ((grad_target + target_round) >> target_shift), TARGET_ACC_W)
             self.taps = np.where(tap_freeze[:, None, None], self.taps, new_taps)
             self.target = np.where(target_freeze[:, None], self.target, new_target)
             tap_history.append(self.taps)

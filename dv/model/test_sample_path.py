@@ -488,8 +488,8 @@ def test_eq_slicer_uses_target():
 def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
     """Straight per-position equalizer for one track and one reader."""
     mem = len(target)
-    acc_taps = [t << 10 for t in taps]
-    acc_target = [g << 10 for g in target]
+    acc_taps = [(t << 10) + 512 for t in taps]
+    acc_target = [(g << 10) + 512 for g in target]
     states = [(list(acc_taps), list(acc_target))]
     bits = []
     z_out = []
@@ -519,8 +519,11 @@ def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
         if bits[-4:] == (bits[-8:-4] if len(bits) >= 8 else [0] * 4):
             grad_taps = [0] * 10
             grad_target = [0] * mem
-        acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - (g >> tap_shift))) for a, g in zip(acc_taps, grad_taps)]
-        acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + (g >> target_shift)))
+        tap_half = (1 << tap_shift) >> 1
+        target_half = (1 << target_shift) >> 1
+        acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - ((g + tap_half) >> tap_shift)))
+                    for a, g in zip(acc_taps, grad_taps)]
+        acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + ((g + target_half) >> target_shift)))
                       for b, g in zip(acc_target, grad_target)]
         states.append((list(acc_taps), list(acc_target)))
     return z_out, [b >> 10 for b in acc_target]
@@ -551,13 +554,27 @@ def test_eq_repeated_words_do_not_adapt():
     settings = eq_settings(2, 2, target=[8, 0], shift=0)
     periodic = Equalizer(1, 2, 2)
     periodic.sector(y, erase, n_bits, 0, settings)
-    assert (periodic.taps[0] == np.asarray(settings[0]["taps"]) << 10).all()
-    assert (periodic.target[0] == np.array([8, 0]) << 10).all()
+    assert (periodic.taps[0] == (np.asarray(settings[0]["taps"]) << 10) + 512).all()
+    assert (periodic.target[0] == (np.array([8, 0]) << 10) + 512).all()
     bits[100:104] = [1, 0, 1, 0]
     y, erase, n_bits = eq_words(2 * bits - 1, 24)
     changed = Equalizer(1, 2, 2)
     changed.sector(y, erase, n_bits, 0, settings)
-    assert (changed.target[0] != np.array([8, 0]) << 10).any()
+    assert (changed.target[0] != (np.array([8, 0]) << 10) + 512).any()
+
+
+def test_eq_noise_does_not_drift():
+    # Zero-mean noise with slow steps must leave the taps and target in use where they were loaded
+    rng = np.random.default_rng(9)
+    bits = rng.integers(0, 2, 4096 + 16)
+    a = 2 * bits - 1
+    signal = 32 * a + 16 * np.r_[-1, a[:-1]] + rng.integers(-6, 7, len(a))
+    y, erase, n_bits = eq_words(signal, 1)
+    settings = eq_settings(2, 2, target=[16, 0])
+    equalizer = Equalizer(1, 2, 2)
+    result = equalizer.sector(y, erase, n_bits, 0, settings)
+    assert list(result["target"][0]) == [16, 0]
+    assert ((equalizer.taps[0] >> 10) == np.asarray(settings[0]["taps"])).all()
 
 
 def test_eq_erasure_or_and_mask():

@@ -175,6 +175,11 @@ module sol_eq2d_tb;
       check(written == first_run, "equalized samples depend on gaps in the aligned stream");
       check(last_desc.err_energy == first_desc.err_energy && last_desc.target == first_desc.target,
             "sector results depend on gaps in the aligned stream");
+
+      // Check that zero-mean noise leaves the target where it was loaded
+      check($signed(first_desc.target[0]) == FIRST_TAP && $signed(first_desc.target[1]) == SECOND_TAP,
+            $sformatf("target moved from %0d %0d to %0d %0d under noise", FIRST_TAP, SECOND_TAP,
+                      $signed(first_desc.target[0]), $signed(first_desc.target[1])));
     end
 
     $display("%0d passed, %0d failed", passed, failed);
