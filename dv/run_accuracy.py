@@ -23,7 +23,7 @@ from dv.model import detect, float_detect, float_path, run_case, sample_path  # 
 TARGET_BER = 1e-3
 TARGET_GAP_DB = 0.3
 MIN_BITS = 2_000_000
-SNR_POINTS = (23.0, 24.0, 25.0, 26.0)
+SNR_POINTS = (18.0, 19.0, 20.0)
 SECTOR_BITS = 36864
 SEED_BASE = 1000
 LOCK_LOST = 0.1
@@ -40,7 +40,7 @@ def sector_case(snr, index):
         channel=dict(rate=0.9375, snr_db=snr),
         sector=dict(n=SECTOR_BITS),
         sectors=[{}],
-        settings=dict(itr=dict(kp_shift=6, ki_shift=7), det=dict(otf_passes=2, llr_scale=8)),
+        settings=dict(itr=dict(kp_shift=5, ki_shift=4), det=dict(otf_passes=2, llr_scale=8)),
     )
 
 
