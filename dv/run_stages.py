@@ -60,6 +60,19 @@ CHOICES = dict(
 )
 
 
+def bit_offset(decided, data, window=1024, reach=6):
+    """Bit offset of a lost track's decisions over its second half, and the first window already at it."""
+    def best(low, high):
+        rates = [np.mean(decided[low:high] != data[low + shift:high + shift]) for shift in range(-reach, reach + 1)]
+        return int(np.argmin(rates)) - reach, float(min(rates))
+
+    half = len(data) // 2
+    offset, rate = best(half, len(data) - reach)
+    first = next((low for low in range(reach, len(data) - window - reach, window)
+                  if best(low, low + window)[0] == offset), None)
+    return dict(offset=offset, rate=round(rate, 4), from_bit=first)
+
+
 def run(job):
     snr, index, stages, gains = job
     chosen = dict(zip(STAGES, stages.split("-")))
@@ -90,6 +103,8 @@ def run(job):
         out = float_detect.detect_sector(cfg, run_accuracy.detector_input(cfg, record))
     decided = (np.asarray(out["l_out"]) > 0).astype(np.int64)
     result["errors"] = [int(x) for x in (decided != data).sum(axis=1)]
+    result["offsets"] = [bit_offset(decided[t], data[t]) if result["errors"][t] >= LOCK_LOST * len(data[t]) else None
+                         for t in range(len(data))]
     result["target"] = np.asarray(record["target"]).tolist()
     result["seconds"] = round(time.time() - started, 1)
     return result
@@ -116,6 +131,7 @@ def main():
     parser = argparse.ArgumentParser(description="Swap sample path stages between the two models")
     parser.add_argument("--snr", type=float, action="append", required=True)
     parser.add_argument("--sectors", type=int, default=4)
+    parser.add_argument("--first", type=int, default=0, help="index of the first sector")
     parser.add_argument("--stages", action="append", required=True,
                         help="front end, timing, equalizer and detector joined by '-', each fixed or float "
                              "(timing also lagrange), for example fixed-fixed-float-fixed")
@@ -124,7 +140,8 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "stages.json"))
     args = parser.parse_args()
     gains = tuple(int(x) for x in args.gains.split(",")) if args.gains else None
-    jobs = [(snr, index, stages, gains) for stages in args.stages for snr in args.snr for index in range(args.sectors)]
+    jobs = [(snr, index, stages, gains) for stages in args.stages for snr in args.snr
+            for index in range(args.first, args.first + args.sectors)]
     log(f"{len(jobs)} sectors, {args.jobs} jobs")
 
     # Run every sector with every stage choice
@@ -132,8 +149,9 @@ def main():
     with multiprocessing.Pool(args.jobs) as pool:
         for number, result in enumerate(pool.imap_unordered(run, jobs), 1):
             results.append(result)
+            lost = [(t, o) for t, o in enumerate(result.get("offsets", [])) if o]
             log(f"[{number}/{len(jobs)}] {result['stages']} {result['snr']} dB sector {result['index']}: "
-                f"{result.get('errors', result['kind'])}")
+                f"{result.get('errors', result['kind'])}" + (f", lost {lost}" if lost else ""))
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:
         json.dump(results, handle, indent=1)
