@@ -115,16 +115,16 @@ The taps in use are ``c[r][k] = A[r][k] >> 10`` and ``g_i = B[i] >> 10``.
 
 The updates must be rounded. The gradient of one word is usually far smaller
 than ``2^tap_shift``, and a plain shift turns every small negative gradient
-into -1, so the taps and the target drift by half an LSB of the accumulator
-per word. At the default shifts of 8 this moved every target coefficient by
-3 or 4 LSBs over a full sector and cost about ten times the bit errors of the
-double-precision model at 20.5 dB (Performance, section Accuracy).
+into -1, so the taps and the target would drift by half an LSB of the
+accumulator per word (Performance, section Accuracy).
 
-Freeze the target on periodic data. In the top-level test ``freeze_periodic``
-(``make test-top``), 2,048 bits of ``111000``-periodic data moved a target of
-(48, 24, 0, 0) by one LSB on every coefficient, and all-ones data did not move
-it further. The FIR taps are not visible at the ports, so their drift was not
-measured.
+Freeze the target on periodic data, because such data do not excite every
+coefficient. In the model of the top-level test ``freeze_periodic``, whose
+messages the design matches (``make test-top``), 2,048 bits of
+``111000``-periodic data at 30 dB left a target of (48, 24, 0, 0) unchanged,
+and so did the all-ones sector after them. The FIR taps are not visible at
+the ports, so their drift was not measured.
+
 Because the updates are pipelined, word ``v`` is equalized with the FIR taps
 after the updates of words up to ``v - 8`` and sliced with the target after
 the updates of words up to ``v - 6``. These delays count words of the
