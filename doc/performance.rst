@@ -138,47 +138,116 @@ of that model's BER. A point counts toward the gap only if each model
 delivered at least two million bits there, and the gap is interpolated on
 log10 BER between the two points around 1e-3.
 
-The run below (``make accuracy`` at 19, 20.5 and 22 dB) was made on the
-current revision, with the two-sample slicer of timing recovery. The models
-took 17 minutes on three processes.
+The run below (``make accuracy`` on revision 32e3db5, at 18, 19 and 20 dB)
+used the loop gains of the timing-recovery specification for this ratio
+(``kp_shift`` 5, ``ki_shift`` 4). The models took 11.7 minutes on two
+processes.
 
 =======  ================================  ================================
 SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
 =======  ================================  ================================
-19.0     8.69e-02 (5)                      8.97e-02 (6)
-20.5     5.31e-02 (3)                      6.19e-02 (3)
-22.0     4.41e-02 (0)                      3.49e-02 (0)
+18.0     2.99e-02 (1)                      2.05e-02 (1)
+19.0     6.27e-04 (1)                      9.74e-03 (1)
+20.0     1.25e-04 (0)                      9.19e-05 (0)
 =======  ================================  ================================
 
-The target is not met, and the gap cannot be measured as the target defines
-it. At every point some sectors abort, and in others a track loses timing
-lock part of the way through and about half of its later decisions are wrong.
-These tracks set the BER in both models, so neither curve reaches 1e-3 and
-no point below 22 dB has two million delivered bits.
-
-Leaving out every track with more than 10% of its bits wrong, which is not
-the target's measure, gives the following BER. The fixed-point curve reaches
-1e-3 at 21.1 dB, and the double-precision curve is already below it at 19 dB,
-so the gap there is more than 2 dB.
+The target is still not met as it is defined, because one sector aborts at
+18 and at 19 dB in both models, so these points fall short of two million
+bits, and some tracks that are delivered lose their bit alignment. These
+tracks set the BER at 18 dB in both models and at 19 dB in the
+double-precision model. Over the tracks that keep it, the two chains are
+within the target. The fixed-point chain reaches 1e-3 at 18.63 dB and the
+double-precision chain at 18.55 dB, a gap of 0.08 dB.
 
 =======  ================================  ================================
 SNR dB   Fixed-point BER (bits)            Double-precision BER (bits)
 =======  ================================  ================================
-19.0     5.64e-03 (1,290,240)              6.58e-04 (1,179,648)
-20.5     1.46e-03 (1,585,152)              5.75e-05 (1,548,288)
-22.0     5.53e-04 (1,916,928)              1.43e-05 (1,953,792)
+18.0     2.23e-03 (1,880,064)              2.06e-03 (1,916,928)
+19.0     6.27e-04 (1,990,656)              5.54e-04 (1,953,792)
+20.0     1.25e-04 (2,101,248)              9.19e-05 (2,101,248)
 =======  ================================  ================================
 
-The loss appears to lie in the sample path rather than in detection. In a
-separate trial of one sector at 20.5 dB, outside ``make accuracy``, the
-fixed-point chain made 155 errors, the double-precision detector on the
-fixed-point equalized samples 153, and the double-precision chain 18.
+The RTL matched the bit-exact model on the first sector of each point,
+including each track's bit errors (78, 84 and 106 at 18 dB).
 
-On earlier revisions of timing recovery the loops lost lock at every point
-from 26 dB down, and the gap could not be measured at all (``make accuracy``
-at 23 to 26 dB with 19 sectors each). On the revision before the
-delayed-decision slicer the RTL matched the model on all 19 sectors at 23 dB
-and on the first sector at 24, 25 and 26 dB. On the current revision the RTL
-matched the model on the first sector at 19, 20.5 and 22 dB, including each
-track's bit errors (for example 185, 91 and 189 at 19 dB). The other sectors
-were not replayed.
+Equalizer adaptation
+~~~~~~~~~~~~~~~~~~~~
+
+Up to revision 7cf863e the fixed-point chain needed more than 2 dB above the
+double-precision chain. ``dv/run_stages.py`` (revision 2264fcc) runs the
+sample path with each stage taken from either model and detects with either
+detector. The table below was measured with it on the models of revision
+7cf863e, over four sectors at each point with loop gains of 6 and 7, and gives
+the BER over the tracks that kept lock. One sector at 20.5 dB aborted in every
+run. A second run of the rows none and equalizer on two sectors gave the same
+bit errors on every track.
+
+=====================================  ==========  ==========
+Stage in double precision              20.5 dB     22 dB
+=====================================  ==========  ==========
+none                                   1.74e-03    6.99e-04
+front end                              1.66e-03    6.44e-04
+timing recovery                        1.99e-03    6.08e-04
+exact Lagrange interpolator only       1.74e-03    6.99e-04
+equalizer                              1.45e-04    5.20e-05
+detector                               1.68e-03    6.10e-04
+every stage                            1.05e-04    3.62e-05
+=====================================  ==========  ==========
+
+The loss lay in the equalizer. Its tap and target updates shifted the gradient
+right without rounding. The gradient of one word is mostly far below
+``2^8``, so every small negative gradient became -1 and the accumulators
+drifted by half an LSB per word. Over a full sector every target coefficient
+fell by 3 or 4 LSBs, from (48, 24, 0, 0) to (45, 21, -3, -4), on every track
+and sector. Revision e5255e1 rounds the updates and loads the accumulators at
+half an LSB (equalizer specification, section Adaptation). On the same
+sectors the bit-exact chain then made the bit errors of the chain with the
+double-precision equalizer on every track but one (4 errors instead of 3).
+
+``make accuracy`` on revision e5255e1, still with the loop gains of 6 and 7,
+gave the following BER over the tracks that kept lock. Both chains were
+below 1e-3 at every point and within 40% of each other, but 3 to 6 sectors per
+point aborted at 19 and 20.5 dB and 4 to 7 delivered tracks per point lost
+lock in each model.
+
+=======  ================================  ================================
+SNR dB   Fixed-point BER (bits)            Double-precision BER (bits)
+=======  ================================  ================================
+19.0     7.33e-04 (1,290,240)              6.58e-04 (1,179,648)
+20.5     7.70e-05 (1,585,152)              5.68e-05 (1,548,288)
+22.0     1.57e-05 (1,916,928)              1.43e-05 (1,953,792)
+=======  ================================  ================================
+
+Timing lock
+~~~~~~~~~~~
+
+The lost tracks come from the timing loop's gains and from the bit alignment
+of a reader at the sync mark, and both models show them alike. The figures
+below come from ``dv/run_lock.py`` on revision aec3a41, which runs the sample
+path of both models on the sectors of ``make accuracy`` with other loop gains
+and finds the bit offset of every lost track against the written data.
+
+With ``kp_shift`` 6 and ``ki_shift`` 7 the loop slips bits after
+acquisition. Of the sectors 2, 4, 8, 9, 10, 13 and 15 at 20.5 dB, the
+bit-exact model lost 4 tracks and did not deliver 3 sectors, and the
+double-precision model lost 5 tracks and did not deliver 2. Every lost track
+moved by 1 to 6 bits against the data over its first 1,000 to 4,000 bits and
+then held its offset with fewer than 1% of its bits wrong. With 5 and 4 all
+seven sectors were delivered with every track locked in both models.
+
+With 4 and 3 no track was lost in sectors 0 to 3 at 20.5 dB, but the
+equalizer's slicer made more errors than with 5 and 4 (5.61e-03 against
+4.26e-03 in the bit-exact model, 5.24e-03 against 4.10e-03 in the
+double-precision model).
+
+With 5 and 4 the tracks that are still lost are late by a fixed number of
+bits from data bit 0 to the end of the sector, with no slip in the data. Of
+the six lost tracks of ``make accuracy`` at 18 and 19 dB, five are one bit
+late and one (sector 13 at 18 dB, bit-exact model) three bits. In sector 2 at
+19 dB the
+double-precision model set reader 1's start one bit earlier than the
+bit-exact model did (skews 0, 0, 1 against 0, 1, 1), and its track 1 came
+out one bit late. The cause, a slip between the mark and the data or a mark
+found one bit off, was not found. The sync pattern differs from its one-bit
+shifts in at least 7 of its 16 bits, so a mark found one bit off needs 5 or
+more wrong decisions.

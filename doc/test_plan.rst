@@ -347,8 +347,10 @@ are these:
   keeps one rate for a whole case.
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
   described with their results in ``doc/performance.rst``. The accuracy run
-  (COVER_BER) misses its target, and the loss of timing lock at the SNRs where
-  the BER reaches 1e-3 keeps it from measuring the gap as defined.
+  (COVER_BER) misses its target as defined, because aborted sectors and
+  tracks that lose their bit alignment at the SNRs where the BER reaches 1e-3
+  keep it from measuring the gap over two million bits. Over the tracks that
+  keep their alignment the gap is 0.08 dB.
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does

@@ -100,7 +100,7 @@ column, sync and timing-recovery units.
 | `make test-top` | 63 of 69 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error or delivery check; the 69 include eleven drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing, and back to back with a 400-clock stall exactly the three sectors that the pass deadline predicts are cut |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
-| `make accuracy` | target missed: at BER 1e-3 the fixed-point chain needs about 21.1 dB on the tracks that keep timing lock, and the double-precision chain is below 1e-3 at 19 dB, so the gap exceeds 2 dB against 0.3 dB (see `doc/performance.rst`) |
+| `make accuracy` | target not met as defined: one sector aborts at 18 and at 19 dB in both models, so only 20 dB has two million delivered bits, and some delivered tracks lose their bit alignment; over the tracks that keep it the fixed-point chain reaches BER 1e-3 at 18.63 dB and the double-precision chain at 18.55 dB, a gap of 0.08 dB against 0.3 dB (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; tag order bounded at depth 16 and progress at depth 39, neither covering the longest path; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
@@ -123,9 +123,10 @@ release.
   a quarter of its bits wrong, because the tentative decisions already miss the
   pattern (`freeze_periodic`). For the target (16, 32, 16) the slicer can hold
   a state one bit off on 110-periodic data (third review, F1).
-- The accuracy target is missed by more than 2 dB, and at the SNRs where the
-  bit error rate reaches 1e-3 some full sectors abort or lose timing lock in
-  both models, so the gap cannot be measured as the target defines it.
+- At the SNRs where the bit error rate reaches 1e-3 some full sectors abort
+  and some tracks lose their bit alignment in both models, so the accuracy gap
+  cannot be measured as the target defines it. Over the tracks that keep their
+  alignment it is 0.08 dB.
   `throughput_snr28` has 11 bit errors on one track against a limit of 10.
 - With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
   slowly leaves 21 wrong decisions outside the erased span (`asperity`). In
