@@ -231,8 +231,8 @@ With ``kp_shift`` 6 and ``ki_shift`` 7 the loop slips bits after
 acquisition. Of the sectors 2, 4, 8, 9, 10, 13 and 15 at 20.5 dB, the
 bit-exact model lost 4 tracks and did not deliver 3 sectors, and the
 double-precision model lost 5 tracks and did not deliver 2. Every lost track
-moved by 1 to 6 bits against the data over its first 1,000 to 4,000 bits and
-then held its offset with fewer than 1% of its bits wrong. With 5 and 4 all
+moved by 1 to 6 bits against the data within its first 1,000 to 4,000 bits
+and then held its offset with fewer than 1% of its bits wrong. With 5 and 4 all
 seven sectors were delivered with every track locked in both models.
 
 With 4 and 3 no track was lost in sectors 0 to 3 at 20.5 dB, but the
@@ -242,12 +242,11 @@ double-precision model).
 
 With 5 and 4 the tracks that are still lost are late by a fixed number of
 bits from data bit 0 to the end of the sector, with no slip in the data. Of
-the six lost tracks of ``make accuracy`` at 18 and 19 dB, five are one bit
+the six tracks that ``make accuracy`` lost at 18 and 19 dB, five are one bit
 late and one (sector 13 at 18 dB, bit-exact model) three bits. In sector 2 at
-19 dB the
-double-precision model set reader 1's start one bit earlier than the
-bit-exact model did (skews 0, 0, 1 against 0, 1, 1), and its track 1 came
-out one bit late. The cause, a slip between the mark and the data or a mark
+19 dB the double-precision model set reader 1's start one bit earlier than the
+bit-exact model did (skews 0, 0, 1 against 0, 1, 1), and its track 1 came out
+one bit late. The cause, a slip between the mark and the data or a mark
 found one bit off, was not found. The sync pattern differs from its one-bit
 shifts in at least 7 of its 16 bits, so a mark found one bit off needs 5 or
 more wrong decisions.
