@@ -115,7 +115,8 @@ Test                    Where                           What it drives
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
-                                                        gaps in the input stream
+                                                        gaps in the input stream, no target drift
+                                                        under zero-mean noise
 ``make test-model``     ``dv/model``                    self-tests of the bit-exact and
                                                         double-precision models
 ``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
