@@ -42,7 +42,7 @@ Test                  Sink                                Result  Worst latency 
 ``throughput_ready``  always ready                        pass    14,276 (1.452 T)     14,276 (1.452 T)
 ``throughput_stall``  stalled 4,915 of every 9,912        pass    19,009 (1.934 T)     19,008 (1.934 T)
                       clocks, otherwise ready
-``throughput_snr28``  as ``throughput``, at 28 dB         fail    14,783 (1.504 T)     14,767 (1.502 T)
+``throughput_snr28``  as ``throughput``, at 28 dB         pass    14,783 (1.504 T)     14,767 (1.502 T)
 ====================  ==================================  ======  ===================  ===================
 
 Latencies are in clocks. The first three tests run at an SNR of 34 dB, where
@@ -53,10 +53,11 @@ limit. A trial with a stall of 6,500 clocks per period instead made the first
 three sectors miss the limit (worst 35,985 clocks, 3.66 T) and the fourth
 overrun, so the test fails when the stall is not absorbed.
 
-``throughput_snr28`` delivers every sector and matches the model, but track 2
-has 11 bit errors over the six sectors, one above the case limit, and it is
-listed in ``dv/known_issues.txt``. On earlier revisions of timing recovery the
-loops lost lock at 28 dB in the second and later sectors, which then aborted.
+``throughput_snr28`` delivers every sector, matches the model and has no bit
+error on revision d9bc41a. Before the equalizer's updates were rounded, track 2
+had 11 bit errors over the six sectors, one above the case limit. On earlier
+revisions of timing recovery the loops lost lock at 28 dB in the second and
+later sectors, which then aborted.
 
 Three passes take about 14,460 clocks, more than the sector period of 9,912
 clocks, so back-to-back sectors miss the pass deadline of the absorbed-stall
@@ -86,6 +87,16 @@ each 7,750-clock stall. Track 1 had 9 bit errors over the six
 sectors, caused by the wrong taps, and the other tracks none. In
 ``throughput_3pass_cut`` sector 1 was cut after three passes and sectors 2
 and 3 after two, and no track had a bit error.
+
+On revision d9bc41a, with the rounded equalizer updates, the first five tests
+passed with the latencies given above and no bit error on any track.
+``throughput_3pass_cut`` failed and is listed in ``dv/known_issues.txt``. The
+model's early stop now ends every sector of that case after two passes, which
+fit in the sector period, so the design cuts nothing, while the case still
+expects sectors 1, 2 and 3 to be cut. Every failed check is the missing cut
+(the flag in the messages and statistics records of those sectors, the cut
+status and its interrupt), and the message data that the log shows match the
+model.
 
 The group took 6.5 minutes for three tests on a lightly loaded machine. On the
 machine of these runs, loaded well beyond its cores, each test took 2 to 5

@@ -98,7 +98,7 @@ column, sync and timing-recovery units.
 | `make test-units` | sync 19,008 checks (18,998 under Verilator), row 3,212, itc 968, col 189,063, regs 783, fe 3,682, eq2d 115, all passing in the simulator and Verilator; itr 587 passed and 11 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 54 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
 | `make test-top` | 65 of 75 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 10 fail as listed known issues, on the bit-error or delivery check; the 75 include thirteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing, and back to back with a 400-clock stall exactly the three sectors that the pass deadline predicts are cut |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB with no bit error; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing, and back to back with a 400-clock stall the case that expects three cut sectors fails as a known issue, because every sector now stops after two passes |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target not met as defined: one sector aborts at 18 and at 19 dB in both models, so only 20 dB has two million delivered bits, and some delivered tracks lose their bit alignment; over the tracks that keep it the fixed-point chain reaches BER 1e-3 at 18.63 dB and the double-precision chain at 18.55 dB, a gap of 0.08 dB against 0.3 dB (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
@@ -127,7 +127,6 @@ release.
   and some tracks lose their bit alignment in both models, so the accuracy gap
   cannot be measured as the target defines it. Over the tracks that keep their
   alignment it is 0.08 dB.
-  `throughput_snr28` has 11 bit errors on one track against a limit of 10.
 - With the reset hangover of 16 samples, a 200-bit asperity whose tail decays
   slowly leaves 20 wrong decisions outside the erased span (`asperity`). In
   `stat_missing` the asperity over reader 2's mark reaches 10 bits into the
