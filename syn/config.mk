@@ -33,6 +33,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Rows with short pieces beside macros cut away
+export TAPCELL_TCL = $(dir $(DESIGN_CONFIG))tapcell.tcl
+
 # The row lane state-metric banks are flop arrays of up to 13,312 bits
 export SYNTH_MEMORY_MAX_BITS = 16384
 
