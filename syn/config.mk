@@ -36,6 +36,11 @@ export MACRO_PLACE_HALO = 2 2
 # Rows with short pieces beside macros cut away
 export TAPCELL_TCL = $(dir $(DESIGN_CONFIG))tapcell.tcl
 
+# Route signals up to metal 8. The macros block metal 2 and 4, so metal 6 was
+# the only horizontal layer over them, and the wires from a row of macros at
+# the die edge to its logic past the next macro overflowed it.
+export MAX_ROUTING_LAYER = M8
+
 # The row lane state-metric banks are flop arrays of up to 13,312 bits
 export SYNTH_MEMORY_MAX_BITS = 16384
 
