@@ -87,9 +87,10 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The default-build synthesis, the layout
-and the gate-level test have the current RTL. The last layout that signed off
-precedes the last changes of the row, column, sync and timing-recovery units.
+revisions in `syn/README.rst`. The layout and the gate-level test ran on
+ea714da, and the default-build synthesis on ae60bd3, which has the same RTL.
+The last layout that signed off precedes the last changes of the row, column,
+sync and timing-recovery units.
 
 | Target | Result |
 |---|---|
