@@ -107,7 +107,7 @@ sync and timing-recovery units.
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,753,687 cells and 1,920 macros, 0.92 mm2, 16 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-395 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision ea714da: every net routed with no short, but the router ended with 2 minimum-step violations on metal 8 in one net; on extracted wires (`make pnr-slack`) setup +134 ps at the slow corner and +742 ps at the fast corner, hold +1.3 ps at the fast corner and -37.3 ps at the slow corner (68 endpoints behind input ports), so the layout does not sign off; the last clean layout is on dcb8af4 (see `syn/README.rst`) |
-| `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 856 s; every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
+| `make equiv` | the routed netlist of the reduced build proved equal to its RTL on ea714da in 1,306 s (and on dcb8af4, the last signed-off layout); every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
 | `make gate-sim` | the synthesized reduced build of ea714da passes `single` from x, with 5 checks, no bit error and every control output known out of reset |
 | `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
 
@@ -146,12 +146,13 @@ release.
   bound of 32 clocks fails for a sector with four sectors ahead of it
   (`formal_progress_bound`). m26 is equivalent by reasoning, but its proof gave
   no answer in 20 minutes, so it is waived.
-- Layout. The layout of the current RTL (ea714da) routes every net with no
-  short, but the router leaves 2 minimum-step violations on metal 8 in one
-  net, and 68 input-port paths miss hold at the slow corner by up to 37.3 ps,
-  because the port clock has one latency at both corners. The last layout that
-  signed off ran on dcb8af4, before the last RTL changes of the row, column,
-  sync and timing-recovery units.
+- Layout. The layout of ea714da routes every net with no short, and its
+  routed netlist is proved equal to the RTL, but the router leaves 2
+  minimum-step violations on metal 8 in one net, and 68 input-port paths miss
+  hold at the slow corner by up to 37.3 ps, because the port clock has one
+  latency at both corners. The last layout that signed off ran on dcb8af4,
+  before the last RTL changes of the row, column, sync and timing-recovery
+  units.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in CI,
   because each build takes several minutes.
