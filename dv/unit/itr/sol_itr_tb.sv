@@ -198,6 +198,17 @@ module sol_itr_tb;
     end
   endtask
 
+  // Reset the unit and open the read gate
+  task automatic reset_with_gate();
+    sector_pulse = 1'b0;
+    read_gate = 1'b0;
+    start_bank = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    read_gate = 1'b1;
+  endtask
+
   task automatic configure(real ratio, int kp, int ki);
     for (int b = 0; b < 2; b++) begin
       fe_set[b] = '0;
@@ -304,13 +315,7 @@ module sol_itr_tb;
     window_end = -1;
     begin_delay = -1;
     collided = 1'b0;
-    sector_pulse = 1'b0;
-    read_gate = 1'b0;
-    start_bank = 1'b0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.1 rst_n = 1'b1;
-    read_gate = 1'b1;
+    reset_with_gate();
 
     bit_number = 0;
     markers = 0;
@@ -452,13 +457,7 @@ module sol_itr_tb;
     jitters.delete();
     first_centre = -40.0 * bit_period;
     data_from = int'((4.0 * PULSE_CLOCK - first_centre) / bit_period) + PREAMBLE_AFTER;
-    sector_pulse = 1'b0;
-    read_gate = 1'b0;
-    start_bank = 1'b0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    #0.1 rst_n = 1'b1;
-    read_gate = 1'b1;
+    reset_with_gate();
 
     begin_at = -1;
     solve_at = -1;
