@@ -14,6 +14,7 @@ module sol_eq2d_tb;
   localparam int SPIKE = 90;
   localparam int GAP_CLOCKS = 40;
   localparam int DESC_LIMIT = 200;
+  localparam int DRAIN_CLOCKS = 12;
   localparam int DRIFT_LIMIT = 1;
 
   typedef enum int {
@@ -115,6 +116,8 @@ module sol_eq2d_tb;
       clocks++;
     end
     check(desc.valid, "no descriptor after the sector");
+    check(clocks <= DRAIN_CLOCKS, $sformatf(
+          "descriptor %0d clocks after the final word, past the %0d drain clocks", clocks, DRAIN_CLOCKS));
     check(written.size() == N / LANES, $sformatf(
           "%0d equalized words for %0d data words", written.size(), N / LANES));
     begin
