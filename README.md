@@ -87,10 +87,10 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The layout, its proof and the gate-level test
-ran on ea714da, and the default-build synthesis on ae60bd3, which has the same
-RTL. The front end, timing recovery, sync, equalizer and register reset values
-changed after both.
+revisions in `syn/README.rst`. The default-build synthesis ran on the current
+RTL (b6dce42). The layout, its proof and the gate-level test ran on ea714da,
+before the last changes of the front end, timing recovery, sync, equalizer and
+register reset values.
 
 | Target | Result |
 |---|---|
@@ -105,7 +105,7 @@ changed after both.
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build: 1,753,687 cells and 1,920 macros, 0.92 mm2, 16 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-395 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
+| `make synth` | default build on b6dce42: 1,769,343 cells and 1,920 macros, 0.92 mm2, 36 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-282 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision ea714da: every net routed with no short, but the router ended with 2 minimum-step violations on metal 8 in one net; on extracted wires (`make pnr-slack`) setup +134 ps at the slow corner and +742 ps at the fast corner, hold +1.3 ps at the fast corner and -37.3 ps at the slow corner (68 endpoints behind input ports), so the layout does not sign off; the last clean layout is on dcb8af4 (see `syn/README.rst`) |
 | `make equiv` | the routed netlist of the reduced build proved equal to its RTL on ea714da in 1,306 s (and on dcb8af4, the last signed-off layout); every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
 | `make gate-sim` | the synthesized reduced build of ea714da passes `single` from x, with 5 checks, no bit error and every control output known out of reset |
