@@ -20,7 +20,8 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
 
 - Per reader: quadratic MR-asymmetry correction, gain and baseline loops with
   a preamble estimate of gain and baseline, and a thermal-asperity detector
-  whose erasure flags travel with the samples.
+  whose erasure flags hold through a decaying tail and travel with the
+  samples.
 - Per reader: interpolated timing recovery with a cubic Farrow interpolator,
   tentative decisions taken one bit late from two samples, preamble-aided
   tracking until the sync search opens, a Mueller-Muller detector, a
@@ -29,8 +30,8 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
   measurement and deskew rings of 160 bits, with a missing reader realigned
   from its last skew and corrected to its preamble phase.
 - Per track: a READERS-input 10-tap FIR adapted by sign-data LMS toward a
-  monic GPR target that adapts too, with updates held on words that repeat
-  the previous word's decisions.
+  monic GPR target that adapts too, with rounded updates held on words that
+  repeat the previous word's decisions.
 - A triple-buffered sector store per track on ASAP7 fakeram macros. Every
   setting a sector uses after its last bit (detector, canceller, target) is
   held in its slot, so retry rounds use the sector's own settings.
