@@ -41,6 +41,9 @@ export TAPCELL_TCL = $(dir $(DESIGN_CONFIG))tapcell.tcl
 # the die edge to its logic past the next macro overflowed it.
 export MAX_ROUTING_LAYER = M8
 
+# Reroute the nets that still have markers after the route
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_mend.tcl
+
 # The row lane state-metric banks are flop arrays of up to 13,312 bits
 export SYNTH_MEMORY_MAX_BITS = 16384
 
