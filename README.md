@@ -106,7 +106,7 @@ of the row, column, sync and timing-recovery units.
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,753,687 cells and 1,920 macros, 0.92 mm2, 16 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-395 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision aa55d6c: every net routed, no router DRC or antenna violation; not met: setup -52.5 ps on 2 row-lane endpoints and hold -48.3 ps on 66 registers behind input ports at the slow corner (`make pnr-slack PNR_STAGE=6_final`), while the fast corner meets setup (+736.9 ps) and hold (+15.1 ps); on dcb8af4 every check was met (see `syn/README.rst`) |
-| `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 856 s; every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
+| `make equiv` | the routed netlist of the reduced build of revision aa55d6c proved equal to its RTL in 642 s, all 44,801 compare points; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
 | `make gate-sim` | the synthesized reduced build of revision aa55d6c passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 | `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
 
