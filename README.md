@@ -89,9 +89,9 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
 revisions in `syn/README.rst`. The default-build synthesis ran on the current
-RTL (b6dce42). The layout, its proof and the gate-level test ran on ea714da,
-before the last changes of the front end, timing recovery, sync, equalizer and
-register reset values.
+RTL (b6dce42). The layout, its proof and the gate-level test ran on aa55d6c,
+which has the current RTL except the rounded equalizer updates and the reset
+loop gains.
 
 | Target | Result |
 |---|---|
@@ -107,9 +107,9 @@ register reset values.
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build on b6dce42: 1,769,343 cells and 1,920 macros, 0.92 mm2, 36 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-282 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision ea714da: every net routed with no short, but the router ended with 2 minimum-step violations on metal 8 in one net; on extracted wires (`make pnr-slack`) setup +134 ps at the slow corner and +742 ps at the fast corner, hold +1.3 ps at the fast corner and -37.3 ps at the slow corner (68 endpoints behind input ports), so the layout does not sign off; the last clean layout is on dcb8af4 (see `syn/README.rst`) |
-| `make equiv` | the routed netlist of the reduced build proved equal to its RTL on ea714da in 1,306 s (and on dcb8af4, the last signed-off layout); every unit netlist of the default build proved equal to its RTL (`make equiv EQ_UNIT=...`) |
-| `make gate-sim` | the synthesized reduced build of ea714da passes `single` from x, with 5 checks, no bit error and every control output known out of reset |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision aa55d6c: every net routed, no router DRC or antenna violation; not met: setup -52.5 ps on 2 row-lane endpoints and hold -48.3 ps on 66 registers behind input ports at the slow corner (`make pnr-slack PNR_STAGE=6_final`), while the fast corner meets setup (+736.9 ps) and hold (+15.1 ps); on dcb8af4 every check was met (see `syn/README.rst`) |
+| `make equiv` | the routed netlist of the reduced build of revision aa55d6c proved equal to its RTL in 642 s, all 44,801 compare points, and that of ea714da in 1,306 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
+| `make gate-sim` | the synthesized reduced build of revision aa55d6c passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 | `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
 
 ## Known issues
@@ -154,13 +154,15 @@ release.
   states reachable 6 clocks after reset. Slot release has no proved bound and
   is checked in simulation only. m26 is equivalent by reasoning, but its proof
   gave no answer in 20 minutes, so it is waived.
-- Layout. The layout of ea714da routes every net with no short, and its
-  routed netlist is proved equal to the RTL, but the router leaves 2
-  minimum-step violations on metal 8 in one net, and 68 input-port paths miss
-  hold at the slow corner by up to 37.3 ps, because the port clock has one
-  latency at both corners. The last layout that signed off ran on dcb8af4,
-  before the last RTL changes of the row, column, sync and timing-recovery
-  units.
+- Layout. The layout of aa55d6c routes every net with no router violation,
+  and its routed netlist is proved equal to the RTL, but it does not sign off
+  at the slow corner. Setup misses by 52.5 ps on a path of the row detector
+  from one lane's `write_q` into the next lane's `back_data_q`, which must be
+  shortened in the RTL, and hold misses by up to 48.3 ps on 66 registers behind
+  input ports, because the port clock keeps one latency (420 ps) at both
+  corners while the slow corner's tree reaches those registers up to 180 ps
+  later. The last layout that signed off ran on dcb8af4, before the last RTL
+  changes of the row, column, sync and timing-recovery units.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in CI,
   because each build takes several minutes.
