@@ -90,8 +90,7 @@ Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
 revisions in `syn/README.rst`. The default-build synthesis ran on the current
 RTL (b6dce42). The layout, its proof and the gate-level test ran on aa55d6c,
-which has the current RTL except the rounded equalizer updates and the reset
-loop gains.
+which has the current RTL except the rounded equalizer updates.
 
 | Target | Result |
 |---|---|
