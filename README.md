@@ -137,7 +137,16 @@ release.
   decisions lie outside the erased span, on the rising edge before the first
   window over the threshold. In `stat_missing` the flag of the asperity over
   reader 2's mark covers data bits 0 to 36, which gives 15 to 19 wrong
-  decisions per track where the case allows none.
+  decisions per track where the case allows none, and `ta_sync_offset`, which
+  decoded without error before the hold, now has 1 or 2 wrong decisions per
+  track in its sector with an asperity over a mark.
+- `throughput_3pass_cut` no longer makes its rounds run three passes, because
+  after the rounded equalizer updates early stop ends every sector after two,
+  so the cuts that it expects do not happen. Its stimulus and cut list must be
+  derived again.
+- Accuracy. An accuracy-run track that is delivered one bit late from data bit
+  0 on (in both models at 18 and 19 dB) points at a mark found one bit off or a
+  slip between the mark and the data, and its cause is not found.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
 - Of the faults that the third review of the latest plan changes found, the
