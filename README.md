@@ -130,7 +130,9 @@ release.
 - At the SNRs where the bit error rate reaches 1e-3 some full sectors abort
   and some tracks lose their bit alignment in both models, so the accuracy gap
   cannot be measured as the target defines it. Over the tracks that keep their
-  alignment it is 0.08 dB.
+  alignment it is 0.08 dB. A track that is delivered one bit late from data
+  bit 0 on points at a mark found one bit off or a slip between the mark and
+  the data, and its cause is not found.
 - The asperity detector holds its flag through a decaying tail, so the 200-bit
   asperity of `asperity` erases 174 positions of every track, and their guessed
   decisions exceed the case's limit of 70 (81 to 92 per track). Only 3 wrong
@@ -144,9 +146,6 @@ release.
   after the rounded equalizer updates early stop ends every sector after two,
   so the cuts that it expects do not happen. Its stimulus and cut list must be
   derived again.
-- Accuracy. An accuracy-run track that is delivered one bit late from data bit
-  0 on (in both models at 18 and 19 dB) points at a mark found one bit off or a
-  slip between the mark and the data, and its cause is not found.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
 - Of the faults that the third review of the latest plan changes found, the
