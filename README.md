@@ -99,7 +99,7 @@ which has the current RTL except the rounded equalizer updates.
 | `make test-units` | sync 30,421 checks (30,416 under Verilator), row 3,212, itc 968, col 189,063, regs 783, fe 3,682, eq2d 136, all passing in the simulator and Verilator; itr 597 passed and 11 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 65 sample-path model self-tests pass; the timing-target and 110-data slicer self-tests fail as known issues |
 | `make test-top` | 72 of 78 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error check; the 78 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,783 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,009 (1.93) with a 4,915-clock stall per sector, against 2 sector times; the 28 dB variant fails as a known issue; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing, and back to back with a 400-clock stall exactly the three sectors that the pass deadline predicts are cut |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,782 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing; the three-pass cut case fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | target not met as defined: one sector aborts at 18 and at 19 dB in both models, so only 20 dB has two million delivered bits, and some delivered tracks lose their bit alignment; over the tracks that keep it the fixed-point chain reaches BER 1e-3 at 18.63 dB and the double-precision chain at 18.55 dB, a gap of 0.08 dB against 0.3 dB (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
