@@ -16,8 +16,9 @@ which is 1.5 Gb/s at 1.6 GS/s. The sectors are separated by the formatter's
 shortest gap that the pulse rule of the specification allows at this rate (a
 216-bit preamble and an 80-bit postamble), so one sector period is 9,914
 clocks, of which the sector itself takes T = 9,830 clocks. Figures measured
-before this gap was set ran with a 208-bit preamble and a 9,912-clock period. In the first four tests every sector gets two passes on the
-fly, and the ITI canceller adapts from zero taps. Two more tests run three
+before this gap was set ran with a 208-bit preamble and a 9,912-clock period.
+In the first four tests every sector gets two passes on the fly, and the ITI
+canceller adapts from zero taps. Two more tests run three
 passes a round (see below).
 
 A test passes when every message matches the bit-exact model and leaves once
@@ -39,16 +40,16 @@ spare.
 ====================  ==================================  ======  ===================  ===================
 Test                  Sink                                Result  Worst latency        Mean latency
 ====================  ==================================  ======  ===================  ===================
-``throughput``        ready on a random 90% of cycles     pass    14,783 (1.504 T)     14,767 (1.502 T)
+``throughput``        ready on a random 90% of cycles     pass    14,782 (1.504 T)     14,766 (1.502 T)
 ``throughput_ready``  always ready                        pass    14,276 (1.452 T)     14,276 (1.452 T)
-``throughput_stall``  stalled 4,915 of every 9,912        pass    19,009 (1.934 T)     19,008 (1.934 T)
+``throughput_stall``  stalled 4,915 of every 9,912        pass    19,005 (1.933 T)     19,001 (1.933 T)
                       clocks, otherwise ready
-``throughput_snr28``  as ``throughput``, at 28 dB         pass    14,783 (1.504 T)     14,767 (1.502 T)
+``throughput_snr28``  as ``throughput``, at 28 dB         pass    14,782 (1.504 T)     14,766 (1.502 T)
 ====================  ==================================  ======  ===================  ===================
 
-Latencies are in clocks. The first three tests run at an SNR of 34 dB, where
-each track had at most 3 bit errors over the six sectors against the case
-limit of 10. In every test every sector met the latency limit, and no message
+Latencies are in clocks, measured by ``make test-throughput`` on revision
+b4d1026. The first three tests run at an SNR of 34 dB, where no track had a
+bit error over the six sectors, against the case limit of 10. In every test every sector met the latency limit, and no message
 carried a cut or overrun flag. The stall test comes within 0.07 T of the
 limit. A trial with a stall of 6,500 clocks per period instead made the first
 three sectors miss the limit (worst 35,985 clocks, 3.66 T) and the fourth
