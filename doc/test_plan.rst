@@ -378,11 +378,11 @@ COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``,
                                                                    ``wait_release``
 COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                         covered
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
-COVER_F1     110-periodic data with the target (16, 32, 16), the   ``slicer_110``                       fails
+COVER_F1     110-periodic data with the target (16, 32, 16), the   ``slicer_110``                       missed
              slicer one bit late from the start of the data
-COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      fails
-COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    fails
-COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   fails
+COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      covered
+COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
+COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
              estimate whose gain differs from the frozen one
 ===========  ====================================================  ===================================  =======
 
@@ -407,11 +407,14 @@ are these:
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
   not tie the cut flag of a message to that of its statistics record.
-* The open faults F1, F2, F4 and F5 of the third review each have a test
-  that reaches the fault and fails on it, so these cover points are not
-  reached until the fixes are in. Every one of these tests matches the model
-  message by message and fails only on the written bits, because the model
-  follows the specification that holds the fault. F3 and F8 have no test yet.
+* The faults F1, F2, F4 and F5 of the third review each have a top-level
+  case that failed on the written bits before its fix. ``ta_window_2``,
+  ``skew_two_bits`` and ``fe_gain_frozen`` pass with the fixes. F1 is still
+  open, and with the loop gains of 5 and 4 ``slicer_110`` no longer enters the
+  one-bit-late state, so its cover point is missed at the top level.
+  ``test_slicer_recovers_on_110_data`` in ``make test-model`` reaches the
+  fault and fails on it. F3 is covered by the collision runs of ``unit itr``
+  and three model self-tests, and F8 by ``unit regs``.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.
 * ``freeze_periodic`` checks frozen adaptation through the LLRs and
