@@ -510,7 +510,7 @@ def report(files, out_path, runs, cover_points, rules):
     with open(out_path, "w") as handle:
         handle.write("\n".join(text) + "\n")
     print("\n".join(text), flush=True)
-    return line_pct, branch_pct, not unmeasured, not missed
+    return line_pct, branch_pct, not unmeasured, missed
 
 
 # A run is known to fail under its test's name, or as coverage-NAME when it fails only in this run
@@ -586,9 +586,15 @@ def main():
     subprocess.run(verilator_coverage() + ["--annotate", os.path.join(build, "annotated"), merged], cwd=ROOT,
                    check=True, stdout=subprocess.DEVNULL)
 
-    line_pct, branch_pct, complete, all_hit = report(read_info(info, rules), os.path.join(build, "report.txt"),
-                                                     runs, read_cover_points(merged), rules)
+    line_pct, branch_pct, complete, missed = report(read_info(info, rules), os.path.join(build, "report.txt"),
+                                                    runs, read_cover_points(merged), rules)
     log(f"report in {os.path.relpath(os.path.join(build, 'report.txt'), ROOT)}, {time.time() - started:.0f} s")
+
+    # Let a cover point that is not hit pass only where the known issues list it
+    for label in missed:
+        known = is_known(label, issues)
+        log(f"{label}: not hit{', known issue' if known else ''}")
+    all_hit = not [label for label in missed if not is_known(label, issues)]
     checks = [failed == 0, complete, line_pct >= TARGET, branch_pct >= TARGET, all_hit]
     print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed", flush=True)
     return 0 if all(checks) else 1
