@@ -292,7 +292,7 @@ Sync mark with up to two bit errors      ``unit sync``                       COV
 Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
 Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
 Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          partly
-GPR target adaptation                    top-level tests                     COVER_GPR         partly
+GPR target adaptation                    top-level tests                     COVER_GPR         missed
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
 ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered

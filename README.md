@@ -104,7 +104,7 @@ which has the current RTL except the rounded equalizer updates.
 | `make accuracy` | target not met as defined: one sector aborts at 18 and at 19 dB in both models, so only 20 dB has two million delivered bits, and some delivered tracks lose their bit alignment; over the tracks that keep it the fixed-point chain reaches BER 1e-3 at 18.63 dB and the double-precision chain at 18.55 dB, a gap of 0.08 dB against 0.3 dB (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
-| `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite, all 28 cover points hit (see `dv/coverage/README.rst`) |
+| `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite; 27 of 28 cover points hit, and COVER_GPR (an adapted target that ends away from the loaded one) is not hit since the target update is rounded, a listed known issue (see `dv/coverage/README.rst`) |
 | `make synth` | default build on b6dce42: 1,769,343 cells and 1,920 macros, 0.92 mm2, 36 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-282 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision aa55d6c: every net routed, no router DRC or antenna violation; not met: setup -52.5 ps on 2 row-lane endpoints and hold -48.3 ps on 66 registers behind input ports at the slow corner (`make pnr-slack PNR_STAGE=6_final`), while the fast corner meets setup (+736.9 ps) and hold (+15.1 ps); on dcb8af4 every check was met (see `syn/README.rst`) |
 | `make equiv` | the routed netlist of the reduced build of revision aa55d6c proved equal to its RTL in 642 s, all 44,801 compare points, and that of ea714da in 1,306 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
@@ -146,6 +146,11 @@ release.
   after the rounded equalizer updates early stop ends every sector after two,
   so the cuts that it expects do not happen. Its stimulus and cut list must be
   derived again.
+- The equalizer's rounded target update drops every gradient below half an
+  accumulator LSB, so the target adapts only to a large mismatch, and no
+  coverage run ends a sector with a target other than the one it loaded
+  (COVER_GPR). Accumulating the gradients with more fraction bits would keep
+  the small ones.
 - The deskew rings hold the worst case of the 65-bit search limit with 2 bits
   to spare.
 - Of the faults that the third review of the latest plan changes found, the
