@@ -471,12 +471,8 @@ module sol_sync #(
   // Measure skews and the bits still owed
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t skew;
       calc_t owed;
-      skew = calc_t'(res_mark[r]) - calc_t'(res_mark[0]);
-      if (skew > calc_t'((1 << (SKEW_W - 1)) - 1)) skew = calc_t'((1 << (SKEW_W - 1)) - 1);
-      if (skew < -calc_t'(1 << (SKEW_W - 1))) skew = -calc_t'(1 << (SKEW_W - 1));
-      stage3_skew[r] = SKEW_W'(skew);
+      stage3_skew[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]));
       stage3_net[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]) - calc_t'(a_offset[r]));
       owed = calc_t'(res_end[r]) - calc_t'(scan[r].pos);
       stage3_owed[r] = (owed < 0) ? '0 : OWED_W'(owed);
