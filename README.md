@@ -88,8 +88,9 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The default-build synthesis ran on the current
-RTL (b6dce42). The layout, its proof and the gate-level test ran on aa55d6c,
+revisions in `syn/README.rst`. The default-build synthesis ran on b6dce42, whose
+RTL differs from the current one only in a rewrite of one saturation in
+`sol_sync` that keeps its function. The layout, its proof and the gate-level test ran on aa55d6c,
 which has the current RTL except the rounded equalizer updates.
 
 | Target | Result |
