@@ -126,7 +126,7 @@ module sol_row_lane #(
 
   // Address the line by the age of an entry in clocks
   logic [LINE_AW-1:0] warm_addr;
-  logic [LINE_AW-1:0] back_start_addr;
+  logic [LINE_AW-1:0] back_tap_addr;
   logic [LINE_AW-1:0] back_addr;
   logic [LINE_AW-1:0] fwd_addr;
 
@@ -182,15 +182,35 @@ module sol_row_lane #(
   logic back_void_q;
   logic back_bank_q;
   data_t back_data_q;
+  logic back_start_next;
+  logic [PHASE_W-1:0] back_step_next;
+  logic back_start_q;
+  logic [LINE_AW-1:0] back_addr_q;
 
-  assign back_start = tag_q[back_start_addr].valid
-      && tag_q[back_start_addr].phase == PHASE_W'(LAST_PHASE);
+  assign back_start = back_start_q;
   assign back_step = back_start ? '0 : back_count_q;
+  assign back_addr = back_addr_q;
 
   assign warm_addr = write_q - LINE_AW'(2 * warm_step + 1);
-  assign back_start_addr = write_q - LINE_AW'(BACKWARD_LAG);
-  assign back_addr = write_q - LINE_AW'(BACKWARD_LAG + 2 * back_step);
+  assign back_tap_addr = write_q - LINE_AW'(BACKWARD_LAG - 1);
   assign fwd_addr = write_q - LINE_AW'(FORWARD_LAG);
+
+  // Decide the window start and the read address one clock ahead. The entry
+  // that reaches the tap next is already in the line, and two line reads in
+  // one clock miss timing at the slow corner.
+  assign back_start_next = tag_q[back_tap_addr].valid
+      && tag_q[back_tap_addr].phase == PHASE_W'(LAST_PHASE);
+  assign back_step_next = back_start_next ? '0 : back_step + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_start_q <= 1'b0;
+      back_addr_q  <= LINE_AW'(LINE_DEPTH - BACKWARD_LAG);
+    end else begin
+      back_start_q <= back_start_next;
+      back_addr_q  <= write_q - LINE_AW'(BACKWARD_LAG - 1 + 2 * back_step_next);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,6 +477,12 @@ module sol_row_lane #(
 
   a_bank_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0);
+
+  a_back_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_addr_q == write_q - LINE_AW'(BACKWARD_LAG + 2 * back_step)
+      && back_start_q == (tag_q[write_q-LINE_AW'(BACKWARD_LAG)].valid
+      && tag_q[write_q-LINE_AW'(BACKWARD_LAG)].phase == PHASE_W'(LAST_PHASE)));
 
   a_windows_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) warm_start |-> !warm_active_q);

@@ -227,6 +227,11 @@ recursion writes one bank while the combine reads the other. The metrics of a
 sub-block's first entry are passed straight to the combine and never stored,
 which keeps the handover clock free of a second access.
 
+The backward recursion's start flag and line address are registered. They are
+worked out a clock early from the entry that reaches the backward tap next,
+which is already in the line, so the flag's line read and the data read fall
+in different clocks. The recursion's clocks in the table below are unchanged.
+
 Let ``c0`` be the clock in which the last entry of sub-block ``k`` is on
 ``in``. The recursions that use that sub-block run as follows.
 
