@@ -33,16 +33,15 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Rows with short pieces beside macros cut away
-export TAPCELL_TCL = $(dir $(DESIGN_CONFIG))tapcell.tcl
+# Keep rows 8 um clear of the macros' sides. This empties every channel under
+# 16 um wide between macros, whose cells could reach their pins only above the
+# macros' metal 4 blockage, and such a pocket left the router with shorts.
+export MACRO_ROWS_HALO_X = 8
 
 # Route signals up to metal 8. The macros block metal 2 and 4, so metal 6 was
 # the only horizontal layer over them, and the wires from a row of macros at
 # the die edge to its logic past the next macro overflowed it.
 export MAX_ROUTING_LAYER = M8
-
-# Reroute the nets that still have markers after the route
-export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_mend.tcl
 
 # The row lane state-metric banks are flop arrays of up to 13,312 bits
 export SYNTH_MEMORY_MAX_BITS = 16384

@@ -30,7 +30,7 @@ foreach corner $::env(CORNERS) {
     $corner $setup $setup_tns $hold $hold_tns]
 }
 
-# Report the tree's insertion delay, which the port clock must stay below
+# Report the tree's insertion delay at each corner
 if { [string index $stage 0] >= 4 } {
   foreach corner $::env(CORNERS) {
     puts "corner_slack: $corner clock latency"
