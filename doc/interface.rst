@@ -289,9 +289,12 @@ Bit    Flag             Meaning
 2      ``sync_fail``    no sync mark found
 3      ``overrun``      no free slot
 4      ``missing``      a reader was declared missing
+5      ``skew_fix``     a reader was read from the reference position and its
+                        stored skew, not from its own mark
+6      ``no_estimate``  a reader's acquisition gave no frequency estimate
 =====  ===============  ========================================================
 
-Flag bits 5 to 7 read as 0. Skews are signed, in bits, relative to reader 0,
+Flag bit 7 reads as 0. Skews are signed, in bits, relative to reader 0,
 and the bytes of readers the build does not have read as 0. Passes, erasures
 and energies are those of the scheduler section, where the energies and
 erasures are summed over the tracks. The energies
@@ -320,6 +323,8 @@ Offset       Register             Reset        Fields
                                                ``[23:16]`` NOMINAL2
 ``0x128``    ``ITR_LOOP``         0x01000405   ``[3:0]`` KP_SHIFT, ``[11:8]`` KI_SHIFT,
                                                ``[16]`` LOOP_FREEZE, ``[24]`` ACQ_ENABLE
+``0x12C``    ``ITR_PREAMBLE``     0x00000405   ``[3:0]`` KP_PRE_SHIFT, ``[11:8]`` KI_PRE_SHIFT
+``0x130``    ``ITR_SOURCE``       layout       ``[2r+1:2r]`` SOURCE of reader ``r``
 ``0x140``    ``SYNC_PATTERN``     0x0000069D   ``[15:0]`` PATTERN
 ``0x144``    ``SYNC_THRESHOLD``   0x00000002   ``[1:0]`` THRESHOLD
 ``0x148``    ``SYNC_WINDOW``      0x01000080   ``[9:0]`` OPEN, ``[25:16]`` WINDOW
@@ -341,14 +346,39 @@ Offset                        Register            Reset       Fields
 ``T + 0x100 + 4 m``           ``EQ_TARGET(m)``    see below   ``[7:0]`` target[m]
 ``T + 0x120``                 ``EQ_CTRL``         0x00000808  ``[3:0]`` TAP_SHIFT, ``[11:8]`` TARGET_SHIFT,
                                                               ``[16]`` TAP_FREEZE, ``[17]`` TARGET_FREEZE
+``T + 0x124``                 ``EQ_READERS``      layout      ``[r]`` reader ``r`` carries the track
 ``T + 0x140 + 0x20 n + 4 k``  ``ITI_TAP(n, k)``   0           ``[7:0]`` taps[n][k]
 ``T + 0x180``                 ``ITI_CTRL``        0x00000008  ``[3:0]`` SHIFT, ``[16]`` FREEZE, ``[24]`` LOAD
 ============================  ==================  ==========  =============================================
 
-``EQ_TAP(r, k)`` resets to 0 except the centre tap ``k = 4`` of reader
-``r = min(t, READERS - 1)``, which resets to 0x100 (1.0). ``EQ_TARGET(0)``
+``EQ_TAP(r, k)`` resets to 0 except the centre tap ``k = 4`` of the reader
+nearest the track's centre in the build's reader layout (the lower one on a
+tie), which resets to 0x100 (1.0). ``EQ_TARGET(0)``
 resets to 0x20 (1.0), ``EQ_TARGET(1)`` to 0x10 (0.5) and the others to 0, so
 the default target is ``1 + D + 0.5 D^2``.
+
+The reset values marked "layout" come from the build's reader layout (see
+the specification, Reader layout). ``SOURCE`` of reader ``r`` is ``r`` for a
+reader that runs its own timing loop and the number of the lead reader for a
+follower. Bit ``r`` of ``EQ_READERS`` lets the erasure flags of reader ``r``
+mark the track.
+
+Each track also has read-only registers that show the equalizer's result.
+
+============================  =====================  ======  ==========================================
+Offset                        Register               Reset   Fields
+============================  =====================  ======  ==========================================
+``T + 0x110 + 4 m``           ``EQ_TARGET_LAST(m)``  0       ``[7:0]`` target[m] of the last sector that
+                                                             left the equalizer, as adapted
+============================  =====================  ======  ==========================================
+
+Stored skews
+~~~~~~~~~~~~
+
+Writing 1 to bit 0 of ``SYNC_SKEW_CLEAR`` (offset ``0x14C``, reads as 0)
+clears the valid bits of the stored reader skews at the end of the access.
+Do this after a seek or a zone change, so the next sector measures the skews
+afresh (see the specification of ``sol_sync``).
 
 Setting banks
 ~~~~~~~~~~~~~

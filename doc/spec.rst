@@ -122,6 +122,40 @@ The sector length ``N`` is a register (``det.sector_bits``). It must be a
 multiple of 32 and lie between ``32 * ((WINDOWS - 1)^2 + 1)`` and
 ``MAX_SECTOR_BITS``. Other values are undefined.
 
+Reader layout
+-------------
+
+The head is built for the block's reader count, and the readers sit across
+the tracks as the table below gives. Positions are in track pitches, with
+track ``t`` centred at ``t``. A reader's cross-track sensitivity is a Gaussian
+of the width ``sigma`` given, so a reader at distance ``d`` from a track's
+centre sees that track with the weight ``exp(-d^2 / (2 sigma^2))``. A reader
+carries a track when that weight is at least 0.1, and every detected track is
+carried with a weight of at least 0.3 by one reader. The channel generator
+places its readers this way, and the reset values of ``EQ_TAP``,
+``EQ_READERS`` and ``ITR_SOURCE`` follow from it.
+
+=======  ======  ==========================  =====  ===================  ========================
+Readers  Tracks  Positions                   sigma  Tracks carried       Timing source
+=======  ======  ==========================  =====  ===================  ========================
+2        1       -0.15, 0.15                 0.35   0 by every reader    own loops
+3        1       -0.15, 0, 0.15              0.35   0 by every reader    own loops
+4        1       -0.15, -0.05, 0.05, 0.15    0.35   0 by every reader    own loops
+2        2       0, 1                        0.35   0; 1                 own loops
+3        2       0, 0.5, 1                   0.35   0; 0, 1; 1           reader 1 follows 0
+4        2       0, 1/3, 2/3, 1              0.35   0; 0, 1; 0, 1; 1     1 follows 0, 2 follows 3
+2        3       0.25, 1.75                  0.5    0, 1; 1, 2           own loops
+3        3       0, 1, 2                     0.35   0; 1; 2              own loops
+4        3       0, 2/3, 4/3, 2              0.35   0; 0, 1; 1, 2; 2     1 follows 0, 2 follows 3
+=======  ======  ==========================  =====  ===================  ========================
+
+A reader between two tracks sees both, so its tentative decisions can't be
+trusted to steer its own timing loop. All readers ride on one slider and share
+its frequency and phase drift, so such a reader follows a lead reader that sits
+over a track: it takes the leader's loop corrections on its own NCO from its
+own acquired phase (see the timing recovery). The timing source of every reader
+is a per-sector setting, so firmware can change the layout's defaults.
+
 Markers and setting banks
 -------------------------
 

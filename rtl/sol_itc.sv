@@ -54,6 +54,7 @@ module sol_itc
   logic writer_busy;
   logic wr_first, wr_last, wr_abort;
   logic acq_missing, acq_pop_bad, acq_sync_fail, acq_aborted;
+  logic [1:0] acq_reader_flags;
   // The head status feeds the acquisition queue's own assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic acq_valid, acq_good;
@@ -78,6 +79,7 @@ module sol_itc
       .head_good    (acq_good),
       .head_tag     (acq_tag),
       .head_missing (acq_missing),
+      .head_reader_flags(acq_reader_flags),
       .head_skew    (acq_skew),
       .pop_bad      (acq_pop_bad),
       .pop_sync_fail(acq_sync_fail),
@@ -92,6 +94,7 @@ module sol_itc
   logic [SLOTS-1:0][ROUND_W-1:0] s_round;
   logic [SLOTS-1:0][PASS_W-1:0] s_passes, s_round_passes, s_budget;
   logic [SLOTS-1:0] s_cut, s_missing, s_last_seen, s_iti_valid;
+  logic [SLOTS-1:0][1:0] s_reader_flags;
   logic [SLOTS-1:0][DRAIN_W-1:0] s_drain;
   logic [SLOTS-1:0][NTRK-1:0] s_desc_seen;
   logic [SLOTS-1:0][SEG_W-1:0] s_seg;
@@ -381,6 +384,7 @@ module sol_itc
       s_budget <= '0;
       s_cut <= '0;
       s_missing <= '0;
+      s_reader_flags <= '0;
       s_last_seen <= '0;
       s_iti_valid <= '0;
       s_drain <= '0;
@@ -425,6 +429,7 @@ module sol_itc
           s_round_passes[alloc_slot] <= '0;
           s_cut[alloc_slot] <= 1'b0;
           s_missing[alloc_slot] <= acq_missing;
+          s_reader_flags[alloc_slot] <= acq_reader_flags;
           s_last_seen[alloc_slot] <= 1'b0;
           s_iti_valid[alloc_slot] <= 1'b0;
           s_desc_seen[alloc_slot] <= '0;
@@ -617,7 +622,8 @@ module sol_itc
       stat.flags <= {5'd0, one_flags.overrun, one_flags.sync_fail, one_flags.aborted} << 1;
     end else if (retire && !retire_one_beat) begin
       stat.tag <= s_tag[retire_slot];
-      stat.flags <= {3'd0, s_missing[retire_slot], 3'd0, s_cut[retire_slot]};
+      stat.flags <= {1'b0, s_reader_flags[retire_slot], s_missing[retire_slot], 3'd0,
+                     s_cut[retire_slot]};
       stat.passes <= s_passes[retire_slot];
       stat.erasures <= s_erasures[retire_slot];
       stat.skew <= s_skew[retire_slot];

@@ -15,6 +15,7 @@ module sol_itc_acq
     output logic                                 head_good,
     output logic      [   TAG_W-1:0]             head_tag,
     output logic                                 head_missing,
+    output logic      [         1:0]             head_reader_flags,
     output logic      [NREADERS-1:0][SKEW_W-1:0] head_skew,
     output logic                                 pop_bad,
     output logic                                 pop_sync_fail,
@@ -35,6 +36,7 @@ module sol_itc_acq
   logic [DEPTH-1:0][TAG_W-1:0] entry_tag;
   acq_status_e [DEPTH-1:0] entry_status;
   logic [DEPTH-1:0] entry_missing;
+  logic [DEPTH-1:0][1:0] entry_reader_flags;
   logic [DEPTH-1:0][NREADERS-1:0][SKEW_W-1:0] entry_skew;
   logic [PTR_W:0] head, tail, resolved;
   logic [PTR_W-1:0] head_index;
@@ -46,6 +48,7 @@ module sol_itc_acq
   assign head_good = head_valid && (entry_status[head_index] == ACQ_GOOD);
   assign head_tag = entry_tag[head_index];
   assign head_missing = entry_missing[head_index];
+  assign head_reader_flags = entry_reader_flags[head_index];
   assign head_skew = entry_skew[head_index];
   assign pop_sync_fail = (entry_status[head_index] == ACQ_FAIL);
   assign pop_aborted = (entry_status[head_index] == ACQ_ABORT);
@@ -91,6 +94,7 @@ module sol_itc_acq
     end
     if (sync_evt.valid) begin
       entry_missing[resolved[PTR_W-1:0]] <= |sync_evt.missing;
+      entry_reader_flags[resolved[PTR_W-1:0]] <= {|sync_evt.no_estimate, |sync_evt.skew_fix};
       entry_skew[resolved[PTR_W-1:0]] <= sync_evt.skew;
     end
   end

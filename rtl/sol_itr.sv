@@ -8,12 +8,20 @@ module sol_itr #(
     parameter type in_t = sol_pkg::sol_fe_out_t,
     parameter type set_t = sol_pkg::sol_itr_set_t,
     parameter type bits_t = sol_pkg::sol_bits_t,
-    parameter type err_t = sol_pkg::sol_loop_err_t
+    parameter type err_t = sol_pkg::sol_loop_err_t,
+    parameter type corr_t = sol_pkg::sol_itr_corr_t,
+    // verilator lint_off UNUSEDPARAM
+    parameter int unsigned READER = 0
+    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic  clk,
     input  logic  rst_n,
     input  in_t   in,
     input  set_t  set_bank[2],
+    // verilator lint_off UNUSEDSIGNAL
+    input  corr_t peer    [CFG.READERS],
+    // verilator lint_on UNUSEDSIGNAL
+    output corr_t corr,
     output bits_t out,
     output err_t  loop_err
 );
@@ -787,6 +795,14 @@ module sol_itr #(
       for (int i = 0; i < LANES; i++) total = total + ZSUM_W'(z_term[i]);
       z_sum <= total;
     end
+  end
+
+  // Offer the loop corrections to the other readers
+  always_comb begin
+    corr = '0;
+    corr.tracking = !acquiring;
+    corr.kick = 17'(kick);
+    corr.freq = freq;
   end
 
 `ifndef SYNTHESIS

@@ -144,6 +144,9 @@ package sol_pkg;
     logic [3:0]                                     ki_shift;
     logic                                           loop_freeze;
     logic                                           acq_enable;
+    logic [3:0]                                     kp_pre_shift;
+    logic [3:0]                                     ki_pre_shift;
+    logic [NREADERS-1:0][1:0]                       source;
   } sol_itr_set_t;
 
   typedef struct packed {
@@ -160,6 +163,7 @@ package sol_pkg;
     logic [3:0]                                     target_shift;
     logic                                           tap_freeze;
     logic                                           target_freeze;
+    logic [NREADERS-1:0]                            readers;
   } sol_eq_set_t;
 
   typedef struct packed {
@@ -201,8 +205,17 @@ package sol_pkg;
     logic [LANES-1:0][Y_W-1:0]   level;
   } sol_loop_err_t;
 
+  // Loop corrections that one reader's timing recovery offers the others
+  typedef struct packed {
+    logic                     estimate;
+    logic                     tracking;
+    logic signed [16:0]       kick;
+    logic signed [23:0]       freq;
+  } sol_itr_corr_t;
+
   // Timing recovery to sync, up to four bits, lowest lanes first
   typedef struct packed {
+    logic                      no_estimate;
     logic [2:0]                count;
     logic [LANES-1:0][Y_W-1:0] y;
     logic [LANES-1:0]          dec;
@@ -230,6 +243,8 @@ package sol_pkg;
     logic                              sync_fail;
     logic                              aborted;
     logic [NREADERS-1:0]                missing;
+    logic [NREADERS-1:0]                skew_fix;
+    logic [NREADERS-1:0]                no_estimate;
     logic [NREADERS-1:0][SKEW_W-1:0]    skew;
   } sol_sync_evt_t;
 
@@ -339,5 +354,38 @@ package sol_pkg;
     logic [ENERGY_W-1:0]             err_energy;
     logic [ENERGY_W-1:0]             sig_energy;
   } sol_stat_t;
+
+  // Reader layout of the build, as the specification's reader layout table gives it
+  function automatic logic [NREADERS-1:0] track_readers(int unsigned t);
+    logic [NREADERS-1:0] carry;
+    carry = '0;
+    if (NTRACKS == 1) begin
+      carry = '1;
+    end else if (NREADERS == NTRACKS) begin
+      carry[t] = 1'b1;
+    end else if (NTRACKS == 2 && NREADERS == 3) begin
+      carry = (t == 0) ? NREADERS'(3'b011) : NREADERS'(3'b110);
+    end else if (NTRACKS == 2) begin
+      carry = (t == 0) ? NREADERS'(4'b0111) : NREADERS'(4'b1110);
+    end else if (NREADERS == 2) begin
+      carry = (t == 0) ? NREADERS'(2'b01) : (t == 1) ? NREADERS'(2'b11) : NREADERS'(2'b10);
+    end else begin
+      carry = (t == 0) ? NREADERS'(4'b0011) : (t == 1) ? NREADERS'(4'b0110) : NREADERS'(4'b1100);
+    end
+    return carry;
+  endfunction
+
+  function automatic int unsigned track_centre_reader(int unsigned t);
+    if (NTRACKS == 1) return (NREADERS - 1) / 2;
+    if (NREADERS == NTRACKS) return t;
+    if (NREADERS == 2) return (t == 2) ? 1 : 0;
+    return (t == 0) ? 0 : (t == NTRACKS - 1) ? NREADERS - 1 : 1;
+  endfunction
+
+  function automatic logic [1:0] reader_source(int unsigned r);
+    if (NREADERS > NTRACKS && NTRACKS > 1 && r > 0 && r < NREADERS - 1)
+      return (2 * r < NREADERS) ? 2'd0 : 2'(NREADERS - 1);
+    return 2'(r);
+  endfunction
 
 endpackage

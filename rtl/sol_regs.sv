@@ -33,6 +33,9 @@ module sol_regs
     input  logic                   evt_cut,
     input  logic                   evt_mismatch,
     input  logic  [   NTRACKS-1:0] verdict,
+    input  logic  [   NTRACKS-1:0] eq_target_valid,
+    input  logic  [   NTRACKS-1:0][MEM-1:0][GPR_COEF_W-1:0] eq_target,
+    output logic                   skew_clear,
     output logic                   irq
 );
 
@@ -66,9 +69,12 @@ module sol_regs
   localparam logic [AW-1:0] ITR_STEP = 12'h120;
   localparam logic [AW-1:0] ITR_NOMINAL = 12'h124;
   localparam logic [AW-1:0] ITR_LOOP = 12'h128;
+  localparam logic [AW-1:0] ITR_PREAMBLE = 12'h12C;
+  localparam logic [AW-1:0] ITR_SOURCE = 12'h130;
   localparam logic [AW-1:0] SYNC_PATTERN = 12'h140;
   localparam logic [AW-1:0] SYNC_THRESHOLD = 12'h144;
   localparam logic [AW-1:0] SYNC_WINDOW = 12'h148;
+  localparam logic [AW-1:0] SYNC_SKEW_CLEAR = 12'h14C;
   localparam logic [AW-1:0] DET_SECTOR = 12'h160;
   localparam logic [AW-1:0] DET_LLR = 12'h164;
   localparam logic [AW-1:0] DET_PASSES = 12'h168;
@@ -78,7 +84,9 @@ module sol_regs
   localparam int unsigned TRACK_STRIDE = 'h200;
   localparam int unsigned EQ_TAP_STRIDE = 'h40;
   localparam int unsigned EQ_TARGET_OFFSET = 'h100;
+  localparam int unsigned EQ_LAST_OFFSET = 'h110;
   localparam int unsigned EQ_CTRL_OFFSET = 'h120;
+  localparam int unsigned EQ_READERS_OFFSET = 'h124;
   localparam int unsigned ITI_TAP_OFFSET = 'h140;
   localparam int unsigned ITI_TAP_STRIDE = 'h20;
   localparam int unsigned ITI_CTRL_OFFSET = 'h180;
@@ -141,12 +149,16 @@ module sol_regs
     s.itr.kp_shift = KP_SHIFT_DEFAULT;
     s.itr.ki_shift = KI_SHIFT_DEFAULT;
     s.itr.acq_enable = 1'b1;
+    s.itr.kp_pre_shift = KP_SHIFT_DEFAULT;
+    s.itr.ki_pre_shift = KI_SHIFT_DEFAULT;
+    for (int r = 0; r < NREADERS; r++) s.itr.source[r] = reader_source(r);
     s.sync.pattern = SYNC_PATTERN_DEFAULT;
     s.sync.threshold = SYNC_THRESHOLD_DEFAULT;
     s.sync.open = SYNC_OPEN_DEFAULT;
     s.sync.window = SYNC_WINDOW_DEFAULT;
     for (int t = 0; t < NTRACKS; t++) begin
-      s.eq[t].taps[(t<NREADERS)?t : NREADERS-1][EQ_CENTRE_TAP] = EQ_TAP_UNITY;
+      s.eq[t].taps[track_centre_reader(t)][EQ_CENTRE_TAP] = EQ_TAP_UNITY;
+      s.eq[t].readers = track_readers(t);
       s.eq[t].target[0] = TARGET_G1_DEFAULT;
       s.eq[t].target[1] = TARGET_G2_DEFAULT;
       s.eq[t].tap_shift = EQ_SHIFT_DEFAULT;
@@ -202,6 +214,10 @@ module sol_regs
   logic  [     NTRACKS-1:0][ NREADERS-1:0][ EQ_TAPS-1:0] hit_eq_tap;
   logic  [     NTRACKS-1:0][      MEM-1:0]               hit_eq_target;
   logic  [     NTRACKS-1:0]                              hit_eq_ctrl;
+  logic  [     NTRACKS-1:0]                              hit_eq_readers;
+  logic  [     NTRACKS-1:0][      MEM-1:0]               hit_eq_last;
+  logic  [     NTRACKS-1:0][      MEM-1:0][GPR_COEF_W-1:0] last_target_q;
+  logic                                                  skew_clear_q;
   logic  [     NTRACKS-1:0][NEIGHBORS-1:0][ITI_TAPS-1:0] hit_iti_tap;
   logic  [     NTRACKS-1:0]                              hit_iti_ctrl;
 
@@ -227,6 +243,10 @@ module sol_regs
         hit_eq_target[t][m] = (addr == track_addr(t, EQ_TARGET_OFFSET + WORD_BYTES * m));
       end
       hit_eq_ctrl[t] = (addr == track_addr(t, EQ_CTRL_OFFSET));
+      hit_eq_readers[t] = (addr == track_addr(t, EQ_READERS_OFFSET));
+      for (int m = 0; m < MEM; m++) begin
+        hit_eq_last[t][m] = (addr == track_addr(t, EQ_LAST_OFFSET + WORD_BYTES * m));
+      end
       for (int n = 0; n < NEIGHBORS; n++) begin
         for (int k = 0; k < ITI_TAPS; k++) begin
           hit_iti_tap[t][n][k] = (
@@ -304,6 +324,14 @@ module sol_regs
         read_data[16]   = shadow.itr.loop_freeze;
         read_data[24]   = shadow.itr.acq_enable;
       end
+      ITR_PREAMBLE: begin
+        read_data[3:0]  = shadow.itr.kp_pre_shift;
+        read_data[11:8] = shadow.itr.ki_pre_shift;
+      end
+      ITR_SOURCE: begin
+        for (int r = 0; r < NREADERS; r++) read_data[2*r+:2] = shadow.itr.source[r];
+      end
+      SYNC_SKEW_CLEAR: read_data = '0;
       SYNC_PATTERN: read_data[SYNC_W-1:0] = shadow.sync.pattern;
       SYNC_THRESHOLD: read_data[1:0] = shadow.sync.threshold;
       SYNC_WINDOW: begin
@@ -341,6 +369,16 @@ module sol_regs
             read_data[11:8] = shadow.eq[t].target_shift;
             read_data[16] = shadow.eq[t].tap_freeze;
             read_data[17] = shadow.eq[t].target_freeze;
+          end
+          if (hit_eq_readers[t]) begin
+            hit = 1'b1;
+            read_data[NREADERS-1:0] = shadow.eq[t].readers;
+          end
+          for (int m = 0; m < MEM; m++) begin
+            if (hit_eq_last[t][m]) begin
+              hit = 1'b1;
+              read_data[GPR_COEF_W-1:0] = last_target_q[t][m];
+            end
           end
           for (int n = 0; n < NEIGHBORS; n++) begin
             for (int k = 0; k < ITI_TAPS; k++) begin
@@ -422,6 +460,13 @@ module sol_regs
           shadow.itr.loop_freeze <= merged[16];
           shadow.itr.acq_enable <= merged[24];
         end
+        ITR_PREAMBLE: begin
+          shadow.itr.kp_pre_shift <= merged[3:0];
+          shadow.itr.ki_pre_shift <= merged[11:8];
+        end
+        ITR_SOURCE: begin
+          for (int r = 0; r < NREADERS; r++) shadow.itr.source[r] <= merged[2*r+:2];
+        end
         SYNC_PATTERN: shadow.sync.pattern <= merged[SYNC_W-1:0];
         SYNC_THRESHOLD: shadow.sync.threshold <= merged[1:0];
         SYNC_WINDOW: begin
@@ -452,6 +497,7 @@ module sol_regs
               shadow.eq[t].tap_freeze <= merged[16];
               shadow.eq[t].target_freeze <= merged[17];
             end
+            if (hit_eq_readers[t]) shadow.eq[t].readers <= merged[NREADERS-1:0];
             for (int n = 0; n < NEIGHBORS; n++) begin
               for (int k = 0; k < ITI_TAPS; k++) begin
                 if (hit_iti_tap[t][n][k]) shadow.iti[t].taps[n][k] <= merged[ITI_COEF_W-1:0];
@@ -465,6 +511,25 @@ module sol_regs
           end
         end
       endcase
+    end
+  end
+
+  // Pulse the stored-skew clear on a write of one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) skew_clear_q <= 1'b0;
+    else skew_clear_q <= write && addr == SYNC_SKEW_CLEAR && pstrb[0] && pwdata[0];
+  end
+
+  assign skew_clear = skew_clear_q;
+
+  // Keep the target of the last sector that left each equalizer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_target_q <= '0;
+    end else begin
+      for (int t = 0; t < NTRACKS; t++) begin
+        if (eq_target_valid[t]) last_target_q[t] <= eq_target[t];
+      end
     end
   end
 

@@ -12,6 +12,9 @@ module sol_sync #(
     input  bits_t                         bits            [CFG.READERS],
     input  set_t                          set_bank        [          2],
     input  logic     [sol_pkg::POS_W-1:0] sector_bits_bank[          2],
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                          skew_clear,
+    // verilator lint_on UNUSEDSIGNAL
     output aligned_t                      out,
     output evt_t                          evt
 );

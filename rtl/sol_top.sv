@@ -51,6 +51,11 @@ module sol_top
 
   // Sample path
   sol_bits_t                                              reader_bits      [NREADERS];
+  sol_itr_corr_t                                          reader_corr      [NREADERS];
+  sol_itr_corr_t                                          reader_corr_q    [NREADERS];
+  logic                                                   skew_clear;
+  logic            [ NTRACKS-1:0]                         eq_target_valid;
+  logic            [ NTRACKS-1:0][MEM-1:0][GPR_COEF_W-1:0] eq_target;
   sol_aligned_t                                           aligned;
   sol_sync_evt_t                                          sync_evt;
   sol_wr_req_t     [ NTRACKS-1:0]                         wr;
@@ -143,6 +148,9 @@ module sol_top
       .evt_cut(itc_evt.cut),
       .evt_mismatch(itc_evt.mismatch),
       .verdict(verdict_valid),
+      .eq_target_valid(eq_target_valid),
+      .eq_target(eq_target),
+      .skew_clear(skew_clear),
       .irq(irq)
   );
 
@@ -174,15 +182,27 @@ module sol_top
     );
 
     sol_itr #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .READER(r)
     ) u_itr (
         .clk(clk),
         .rst_n(rst_n),
         .in(fe_out),
         .set_bank(itr_bank),
+        .peer(reader_corr_q),
+        .corr(reader_corr[r]),
         .out(reader_bits[r]),
         .loop_err(loop_err)
     );
+  end
+
+  // Register the loop corrections between readers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NREADERS; r++) reader_corr_q[r] <= '0;
+    end else begin
+      for (int r = 0; r < NREADERS; r++) reader_corr_q[r] <= reader_corr[r];
+    end
   end
 
   // Sync and deskew
@@ -194,6 +214,7 @@ module sol_top
       .bits(reader_bits),
       .set_bank(sync_bank),
       .sector_bits_bank(sector_bits_bank),
+      .skew_clear(skew_clear),
       .out(aligned),
       .evt(sync_evt)
   );
@@ -248,6 +269,8 @@ module sol_top
     assign pass_iti[t].freeze = pass_desc.iti_ctrl[t].freeze;
     assign pass_target[t] = pass_desc.target[t];
     assign verdict_valid[t] = verdict[t].valid;
+    assign eq_target_valid[t] = eq_desc[t].valid;
+    assign eq_target[t] = eq_desc[t].target;
   end
 
   // Tracks

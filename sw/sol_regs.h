@@ -31,9 +31,12 @@
 #define SOL_ITR_STEP            0x120u
 #define SOL_ITR_NOMINAL         0x124u
 #define SOL_ITR_LOOP            0x128u
+#define SOL_ITR_PREAMBLE        0x12Cu
+#define SOL_ITR_SOURCE          0x130u
 #define SOL_SYNC_PATTERN        0x140u
 #define SOL_SYNC_THRESHOLD      0x144u
 #define SOL_SYNC_WINDOW         0x148u
+#define SOL_SYNC_SKEW_CLEAR     0x14Cu
 #define SOL_DET_SECTOR          0x160u
 #define SOL_DET_LLR             0x164u
 #define SOL_DET_PASSES          0x168u
@@ -43,6 +46,8 @@
 #define SOL_EQ_TAP(t, r, k)     (SOL_TRACK(t) + 0x40u * (uint32_t)(r) + 4u * (uint32_t)(k))
 #define SOL_EQ_TARGET(t, m)     (SOL_TRACK(t) + 0x100u + 4u * (uint32_t)(m))
 #define SOL_EQ_CTRL(t)          (SOL_TRACK(t) + 0x120u)
+#define SOL_EQ_READERS(t)       (SOL_TRACK(t) + 0x124u)
+#define SOL_EQ_TARGET_LAST(t, m) (SOL_TRACK(t) + 0x110u + 4u * (uint32_t)(m))
 #define SOL_ITI_TAP(t, n, k)    (SOL_TRACK(t) + 0x140u + 0x20u * (uint32_t)(n) + 4u * (uint32_t)(k))
 #define SOL_ITI_CTRL(t)         (SOL_TRACK(t) + 0x180u)
 
@@ -106,6 +111,8 @@
 #define SOL_STAT_FLAG_SYNC_FAIL         0x04u
 #define SOL_STAT_FLAG_OVERRUN           0x08u
 #define SOL_STAT_FLAG_MISSING           0x10u
+#define SOL_STAT_FLAG_SKEW_FIX          0x20u
+#define SOL_STAT_FLAG_NO_ESTIMATE       0x40u
 
 /* STAT_ERASURES */
 #define SOL_STAT_ERASURES_COUNT_SHIFT   0
@@ -163,6 +170,14 @@
 #define SOL_ITR_LOOP_ACQ_ENABLE_SHIFT   24
 #define SOL_ITR_LOOP_ACQ_ENABLE_MASK    0x01000000u
 
+/* ITR_PREAMBLE and ITR_SOURCE */
+#define SOL_ITR_PREAMBLE_KP_SHIFT_SHIFT 0
+#define SOL_ITR_PREAMBLE_KP_SHIFT_MASK  0x0000000Fu
+#define SOL_ITR_PREAMBLE_KI_SHIFT_SHIFT 8
+#define SOL_ITR_PREAMBLE_KI_SHIFT_MASK  0x00000F00u
+#define SOL_ITR_SOURCE_SHIFT(r)         (2u * (uint32_t)(r))
+#define SOL_ITR_SOURCE_MASK(r)          (0x3u << SOL_ITR_SOURCE_SHIFT(r))
+
 /* SYNC_PATTERN, SYNC_THRESHOLD and SYNC_WINDOW */
 #define SOL_SYNC_PATTERN_PATTERN_SHIFT  0
 #define SOL_SYNC_PATTERN_PATTERN_MASK   0x0000FFFFu
@@ -172,6 +187,7 @@
 #define SOL_SYNC_WINDOW_OPEN_MASK       0x000003FFu
 #define SOL_SYNC_WINDOW_WINDOW_SHIFT    16
 #define SOL_SYNC_WINDOW_WINDOW_MASK     0x03FF0000u
+#define SOL_SYNC_SKEW_CLEAR_CLEAR_MASK  0x00000001u
 
 /* DET_SECTOR, DET_LLR and DET_PASSES */
 #define SOL_DET_SECTOR_BITS_SHIFT       0

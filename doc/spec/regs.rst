@@ -9,25 +9,28 @@ interface document, and this section gives what the other units see.
 Ports
 -----
 
-=================  =====  ===================================  ==============================================
-Port               Dir    Type                                 Meaning
-=================  =====  ===================================  ==============================================
-``clk``            in     logic
-``rst_n``          in     logic                                asynchronous reset, active low
-APB4 signals       both   as at ``sol_top``                    ``psel`` to ``pslverr``
-``pulse``          in     logic                                sector pulse, registered at the top
-``bank[2]``        out    ``sol_set_t``                        settings of banks 0 and 1, registered
-``start_bank``     out    logic                                bank for a start marker in this clock
-``stat_valid``     in     logic                                push a statistics record
-``stat``           in     ``sol_stat_t``                       the record
-``evt_overrun``    in     logic                                a sector overran
-``evt_sync_fail``  in     logic                                a sector failed sync
-``evt_abort``      in     logic                                a sector was aborted
-``evt_cut``        in     logic                                a sector was cut
-``evt_mismatch``   in     logic                                a verdict did not match
-``verdict``        in     ``logic [NTRACKS-1:0]``              a track consumed a verdict message
-``irq``            out    logic                                interrupt
-=================  =====  ===================================  ==============================================
+====================  =====  ===================================  ==============================================
+Port                  Dir    Type                                 Meaning
+====================  =====  ===================================  ==============================================
+``clk``               in     logic
+``rst_n``             in     logic                                asynchronous reset, active low
+APB4 signals          both   as at ``sol_top``                    ``psel`` to ``pslverr``
+``pulse``             in     logic                                sector pulse, registered at the top
+``bank[2]``           out    ``sol_set_t``                        settings of banks 0 and 1, registered
+``start_bank``        out    logic                                bank for a start marker in this clock
+``stat_valid``        in     logic                                push a statistics record
+``stat``              in     ``sol_stat_t``                       the record
+``evt_overrun``       in     logic                                a sector overran
+``evt_sync_fail``     in     logic                                a sector failed sync
+``evt_abort``         in     logic                                a sector was aborted
+``evt_cut``           in     logic                                a sector was cut
+``evt_mismatch``      in     logic                                a verdict did not match
+``verdict``           in     ``logic [NTRACKS-1:0]``              a track consumed a verdict message
+``eq_target_valid``   in     ``logic [NTRACKS-1:0]``              a track's equalizer passed its target on
+``eq_target``         in     per track, ``MEM`` x s8              that target, as adapted
+``skew_clear``        out    logic                                clear the stored skews' valid bits
+``irq``               out    logic                                interrupt
+====================  =====  ===================================  ==============================================
 
 Every ``evt_*`` input, ``stat_valid`` and each bit of ``verdict`` counts as one
 event in every clock in which it is high.

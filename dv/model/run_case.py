@@ -79,6 +79,8 @@ def register_image(cfg, settings):
         0x124: u(itr["nominal"][0], 8) | u(itr["nominal"][1], 8) << 8 | u(itr["nominal"][2], 8) << 16,
         0x128: (u(itr["kp_shift"], 4) | u(itr["ki_shift"], 4) << 8 | u(itr["loop_freeze"], 1) << 16
                 | u(itr["acq_enable"], 1) << 24),
+        0x12C: u(itr["kp_pre_shift"], 4) | u(itr["ki_pre_shift"], 4) << 8,
+        0x130: sum(u(source, 2) << (2 * r) for r, source in enumerate(itr["source"])),
         0x140: u(sync["pattern"], 16),
         0x144: u(sync["threshold"], 2),
         0x148: u(sync["open"], 10) | u(sync["window"], 10) << 16,
@@ -98,6 +100,7 @@ def register_image(cfg, settings):
             regs[base + 0x100 + 4 * m] = u(eq["target"][m], 8)
         regs[base + 0x120] = (u(eq["tap_shift"], 4) | u(eq["target_shift"], 4) << 8 | u(eq["tap_freeze"], 1) << 16
                               | u(eq["target_freeze"], 1) << 17)
+        regs[base + 0x124] = u(eq["readers"], cfg["READERS"])
         iti_taps = np.asarray(iti["taps"]).reshape(2, 5)
         for n in range(2):
             for k in range(5):

@@ -23,23 +23,52 @@ def make_cfg(**fields):
     return cfg
 
 
+def centre_reader(readers, tracks, t):
+    """The reader nearest the centre of track t in the build's reader layout."""
+    if tracks == 1:
+        return (readers - 1) // 2
+    if readers == tracks:
+        return t
+    if readers == 2:
+        return 1 if t == 2 else 0
+    return 0 if t == 0 else (readers - 1 if t == tracks - 1 else 1)
+
+
+def track_readers(readers, tracks, t):
+    """Mask of the readers whose erasure flags mark track t in the build's reader layout."""
+    if tracks == 1:
+        return (1 << readers) - 1
+    if readers == tracks:
+        return 1 << t
+    table = {(3, 2): (0x3, 0x6), (4, 2): (0x7, 0xE), (2, 3): (0x1, 0x3, 0x2), (4, 3): (0x3, 0x6, 0xC)}
+    return table[(readers, tracks)][t]
+
+
+def reader_source(readers, tracks, r):
+    """Timing source of reader r: itself, or the outer reader that it follows."""
+    if tracks > 1 and readers > tracks and 0 < r < readers - 1:
+        return 0 if 2 * r < readers else readers - 1
+    return r
+
+
 def default_settings(cfg):
     """Reset values of the shadow set, in sol_set_t field names."""
     readers, tracks, mem = cfg["READERS"], cfg["TRACKS"], cfg["ISI_MEM"]
     eq = []
     for t in range(tracks):
         taps = np.zeros((readers, EQ_TAPS), dtype=np.int64)
-        taps[min(t, readers - 1), 4] = 0x100
+        taps[centre_reader(readers, tracks, t), 4] = 0x100
         target = np.zeros(mem, dtype=np.int64)
         target[:2] = (0x20, 0x10)
         eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0,
-                       target_freeze=0))
+                       target_freeze=0, readers=track_readers(readers, tracks, t)))
     iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
     return dict(
         fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x10, 0x20, 0x10], kp_shift=5, ki_shift=4,
-                 loop_freeze=0, acq_enable=1),
+                 loop_freeze=0, acq_enable=1, kp_pre_shift=5, ki_pre_shift=4,
+                 source=[reader_source(readers, tracks, r) for r in range(readers)]),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
         eq=eq,
         iti=iti,

@@ -77,11 +77,19 @@ module sol_itr_tb;
       .out         (fe_out)
   );
 
+  // The unit runs alone, on its own loop
+  sol_itr_corr_t peer[NREADERS] = '{default: '0};
+  // verilator lint_off UNUSEDSIGNAL
+  sol_itr_corr_t corr;
+  // verilator lint_on UNUSEDSIGNAL
+
   sol_itr u_itr (
       .clk     (clk),
       .rst_n   (rst_n),
       .in      (fe_out),
       .set_bank(itr_set),
+      .peer    (peer),
+      .corr    (corr),
       .out     (bits),
       .loop_err(loop_err)
   );

@@ -38,7 +38,7 @@ module sol_regs_tb;
   } reg_desc_t;
 
   // Global shadow registers: offset, reset value, writable bits
-  localparam int unsigned GLOBAL_REGS = 13;
+  localparam int unsigned GLOBAL_REGS = 15;
   reg_desc_t global_regs[GLOBAL_REGS] = '{
       '{12'h100, 32'h0008_0400, 32'h010F_0FFF},
       '{12'h104, 32'h0008_0000, 32'h010F_00FF},
@@ -47,6 +47,8 @@ module sol_regs_tb;
       '{12'h120, 32'h0001_1111, 32'h0003_FFFF},
       '{12'h124, 32'h0010_2010, 32'h00FF_FFFF},
       '{12'h128, 32'h0100_0405, 32'h0101_0F0F},
+      '{12'h12C, 32'h0000_0405, 32'h0000_0F0F},
+      '{12'h130, source_reset(), 32'((1 << (2 * NREADERS)) - 1)},
       '{12'h140, 32'h0000_069D, 32'h0000_FFFF},
       '{12'h144, 32'h0000_0002, 32'h0000_0003},
       '{12'h148, 32'h0100_0080, 32'h03FF_03FF},
@@ -78,6 +80,9 @@ module sol_regs_tb;
   logic evt_cut = 1'b0;
   logic evt_mismatch = 1'b0;
   logic [NTRACKS-1:0] verdict = '0;
+  logic [NTRACKS-1:0] eq_target_valid = '0;
+  logic [NTRACKS-1:0][MEM-1:0][GPR_COEF_W-1:0] eq_target = '0;
+  logic skew_clear;
   logic irq;
 
   int passed = 0;
@@ -107,6 +112,9 @@ module sol_regs_tb;
       .evt_cut(evt_cut),
       .evt_mismatch(evt_mismatch),
       .verdict(verdict),
+      .eq_target_valid(eq_target_valid),
+      .eq_target(eq_target),
+      .skew_clear(skew_clear),
       .irq(irq)
   );
 
@@ -189,10 +197,41 @@ module sol_regs_tb;
     return 12'(12'h400 + 12'h200 * t);
   endfunction
 
+  // Reader layout of the specification: the reader nearest each track centre
+  function automatic int centre_reader(int t);
+    if (NTRACKS == 1) return (NREADERS == 2) ? 0 : 1;
+    if (NREADERS == NTRACKS) return t;
+    if (NREADERS == 2) return (t == 2) ? 1 : 0;
+    if (t == 0) return 0;
+    return (t == NTRACKS - 1) ? NREADERS - 1 : 1;
+  endfunction
+
+  // Readers whose erasure flags mark each track
+  function automatic logic [31:0] readers_reset(int t);
+    case ({4'(NREADERS), 4'(NTRACKS)})
+      8'h21, 8'h31, 8'h41: return 32'((1 << NREADERS) - 1);
+      8'h32: return (t == 0) ? 32'h3 : 32'h6;
+      8'h42: return (t == 0) ? 32'h7 : 32'hE;
+      8'h23: return (t == 0) ? 32'h1 : (t == 1) ? 32'h3 : 32'h2;
+      8'h43: return (t == 0) ? 32'h3 : (t == 1) ? 32'h6 : 32'hC;
+      default: return 32'(1 << t);
+    endcase
+  endfunction
+
+  // Timing sources: inner readers of a head with more readers than tracks follow an outer one
+  function automatic logic [31:0] source_reset();
+    logic [31:0] value;
+    value = '0;
+    for (int r = 0; r < NREADERS; r++) begin
+      if (NTRACKS > 1 && NREADERS > NTRACKS && r > 0 && r < NREADERS - 1)
+        value[2*r+:2] = (2 * r < NREADERS) ? 2'd0 : 2'(NREADERS - 1);
+      else value[2*r+:2] = 2'(r);
+    end
+    return value;
+  endfunction
+
   function automatic logic [31:0] eq_tap_reset(int t, int r, int k);
-    int centre_reader;
-    centre_reader = (t < NREADERS) ? t : NREADERS - 1;
-    return (r == centre_reader && k == 4) ? 32'h100 : 32'h0;
+    return (r == centre_reader(t) && k == 4) ? 32'h100 : 32'h0;
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -226,6 +265,11 @@ module sol_regs_tb;
                    (m == 0) ? 32'h20 : (m == 1) ? 32'h10 : 32'h0);
       end
       expect_reg("reset EQ_CTRL", track_base(t) + 12'h120, 32'h808);
+      expect_reg("reset EQ_READERS", track_base(t) + 12'h124, readers_reset(t));
+      for (int m = 0; m < MEM; m++) begin
+        expect_reg($sformatf("reset EQ_TARGET_LAST t%0d m%0d", t, m), track_base(t) + 12'(16'h110 + 4 * m),
+                   0);
+      end
       expect_reg("reset ITI_TAP", track_base(t) + 12'h164, 32'h0);
       expect_reg("reset ITI_CTRL", track_base(t) + 12'h180, 32'h8);
     end
@@ -281,7 +325,7 @@ module sol_regs_tb;
         12'h058,
         12'h0FC,
         12'h118,
-        12'h130,
+        12'h134,
         12'h16C,
         12'h200,
         12'h3FC,
@@ -290,7 +334,7 @@ module sol_regs_tb;
     };
     for (int t = 0; t < NTRACKS; t++) begin
       bad.push_back(track_base(t) + 12'h028);
-      bad.push_back(track_base(t) + 12'h124);
+      bad.push_back(track_base(t) + 12'h128);
       bad.push_back(track_base(t) + 12'h154);
       bad.push_back(track_base(t) + 12'h184);
       if (NREADERS < 4) bad.push_back(track_base(t) + 12'(64 * NREADERS));
@@ -680,6 +724,49 @@ module sol_regs_tb;
     expect_reg("no count after reset", SECTORS, 0);
   endtask
 
+  // Capture each equalizer's last target and pulse the stored-skew clear
+  task automatic test_target_and_skew_clear();
+    int pulses;
+    $display("test: last target and stored-skew clear");
+    for (int t = 0; t < NTRACKS; t++) begin
+      write_reg(track_base(t) + 12'h124, 32'hFFFF_FFFF);
+      expect_reg("EQ_READERS written", track_base(t) + 12'h124, 32'((1 << NREADERS) - 1));
+      check("EQ_READERS in bank", 32'(bank[0].eq[t].readers), readers_reset(t));
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      for (int m = 0; m < MEM; m++) eq_target[t][m] = GPR_COEF_W'(8'h31 + 16 * t + m);
+      eq_target_valid[t] = 1'b1;
+      @(posedge clk);
+      #(DRIVE_DELAY);
+      eq_target_valid[t] = 1'b0;
+      eq_target[t] = '0;
+      for (int m = 0; m < MEM; m++) begin
+        expect_reg($sformatf("EQ_TARGET_LAST t%0d m%0d", t, m), track_base(t) + 12'(16'h110 + 4 * m),
+                   32'(8'h31 + 16 * t + m));
+      end
+      write_reg(track_base(t) + 12'h110, 32'hFF);
+      expect_reg("EQ_TARGET_LAST read only", track_base(t) + 12'h110, 32'(8'h31 + 16 * t));
+    end
+
+    // Count clear pulses over a write of zero and a write of one
+    pulses = 0;
+    fork
+      begin
+        repeat (40) begin
+          @(posedge clk);
+          if (skew_clear) pulses++;
+        end
+      end
+      begin
+        write_reg(12'h14C, 32'h0);
+        write_reg(12'h14C, 32'h1, 4'h2);
+        write_reg(12'h14C, 32'h1);
+      end
+    join
+    check("stored-skew clear pulses", 32'(pulses), 1);
+    expect_reg("SYNC_SKEW_CLEAR reads zero", 12'h14C, 0);
+  endtask
+
   initial begin
     $display("sol_regs_tb: READERS %0d TRACKS %0d ISI_MEM %0d", NREADERS, NTRACKS, MEM);
     repeat (3) @(posedge clk);
@@ -696,6 +783,7 @@ module sol_regs_tb;
     test_statistics();
     test_reset_in_traffic();
     test_read_across_reset();
+    test_target_and_skew_clear();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_regs_tb failed");
     $finish;

@@ -90,6 +90,7 @@ module sol_sync_tb;
       .bits            (bits),
       .set_bank        (set_bank),
       .sector_bits_bank(sector_bits_bank),
+      .skew_clear      (1'b0),
       .out             (out),
       .evt             (evt)
   );
