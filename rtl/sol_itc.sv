@@ -688,15 +688,20 @@ module sol_itc
   else $error("sol_itc: retry round started with no free slot");
 
   // Check that the writer, the pass and every data message in the ring use a slot in its own state
-  localparam int unsigned RING_DEPTH = 4;
+  localparam int unsigned RING_DEPTH = MSG_RING_DEPTH;
+  localparam int unsigned RING_W = MSG_RING_W;
 
   logic ring_owner_ok;
 
   always_comb begin
+    logic [RING_W:0] held;
+    logic [RING_W-1:0] index;
+    held = u_msg.ring_wr - u_msg.ring_rd;
     ring_owner_ok = 1'b1;
     for (int i = 0; i < RING_DEPTH; i++) begin
-      if (3'(i) < 3'(u_msg.ring_wr - u_msg.ring_rd) && !u_msg.ring[2'(u_msg.ring_rd + 3'(i))].one_beat &&
-          state[u_msg.ring[2'(u_msg.ring_rd + 3'(i))].slot] != SLOT_SEND) begin
+      index = RING_W'(u_msg.ring_rd + (RING_W + 1)'(i));
+      if ((RING_W + 1)'(i) < held && !u_msg.ring[index].one_beat &&
+          state[u_msg.ring[index].slot] != SLOT_SEND) begin
         ring_owner_ok = 1'b0;
       end
     end

@@ -32,8 +32,8 @@ module sol_itc_msg
   localparam int unsigned ONE_FULL = 4;
   localparam int unsigned ONE_DEPTH = ONE_FULL + SLOTS;
   localparam int unsigned ONE_W = $clog2(ONE_DEPTH);
-  localparam int unsigned RING_DEPTH = 4;
-  localparam int unsigned RING_W = $clog2(RING_DEPTH);
+  localparam int unsigned RING_DEPTH = MSG_RING_DEPTH;
+  localparam int unsigned RING_W = MSG_RING_W;
   localparam int unsigned SENDQ_W = $clog2(SLOTS + 1);
   localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int unsigned BEATS_W = POS_W - 3;

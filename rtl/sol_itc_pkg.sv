@@ -7,6 +7,8 @@ package sol_itc_pkg;
   localparam int unsigned SEG_W = $clog2(SECTOR_MAX / SUB_BLOCK + 1);
   localparam int unsigned WORD_POS = 16;
   localparam int unsigned SLOT_STATE_W = 3;
+  localparam int unsigned MSG_RING_DEPTH = 4;
+  localparam int unsigned MSG_RING_W = $clog2(MSG_RING_DEPTH);
 
   typedef enum logic [SLOT_STATE_W-1:0] {
     SLOT_FREE  = 3'd0,
