@@ -46,9 +46,15 @@ export MAX_ROUTING_LAYER = M8
 # The row lane state-metric banks are flop arrays of up to 13,312 bits
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# Repair hold with 40 ps to spare. The repair at the clock tree closes hold to
-# zero on estimated wires, and a routed layout lost 35 ps of it afterwards.
-export HOLD_SLACK_MARGIN = 40
+# Repair hold with 70 ps to spare. The repair closes hold on estimated wires,
+# and routed wires and the clock skew between them took up to 43 ps of it at
+# the fast corner.
+export HOLD_SLACK_MARGIN = 70
+
+# Buffer for slew with 30 % of the limit in hand. Routed wires raised the
+# slew of repair buffers past the estimate on global routes, which had left
+# 15 pins over the limit where the routed layout had 120 (worst 431 ps).
+export SLEW_MARGIN = 30
 
 # Floorplan
 export CORE_UTILIZATION = 40
