@@ -29,9 +29,9 @@ Number formats
 Quantity                       Bits      Format     Meaning of one LSB
 =============================  ========  =========  ===========================
 FIR tap ``c[r][k]``            10        Q1.8       1/256
-FIR tap accumulator            20        Q1.18      1/262144
+FIR tap accumulator            35        Q1.33      2^-33
 target tap ``g_i``             8         Q2.5       1/32
-target accumulator             18        Q2.15      1/32768
+target accumulator             33        Q2.30      2^-30
 sample ``x`` (``in.y``)        8         integer
 equalized sample ``z``         8         integer
 target output ``T``, error     12        integer    one LSB of ``z``
@@ -107,16 +107,31 @@ affect the energies or the erasure count, so a sector in which the slicer held
 a wrong state still reports its large error energy. After word ``v`` the
 accumulators are updated, unless the freeze bit of the current bank is set::
 
-   A[r][k] = sat(A[r][k] - rnd(U[r][k], tap_shift), 20)
-   B[i]    = sat(B[i]    + rnd(G[i], target_shift), 18)
+   A[r][k] = sat(A[r][k] - U[r][k] * 2^(15 - tap_shift), 35)
+   B[i]    = sat(B[i]    + G[i] * 2^(15 - target_shift), 33)
 
-where ``rnd(x, s) = (x + 2^(s-1)) >> s`` for ``s > 0`` and ``rnd(x, 0) = x``.
-The taps in use are ``c[r][k] = A[r][k] >> 10`` and ``g_i = B[i] >> 10``.
+The taps in use are ``c[r][k] = A[r][k] >> 25`` and ``g_i = B[i] >> 25``.
+Because the accumulators are loaded with a fraction of one half (see Banks
+and sector start), these are the adapted values rounded to the nearest LSB,
+with ties rounded up.
 
-The updates must be rounded. The gradient of one word is usually far smaller
-than ``2^tap_shift``, and a plain shift turns every small negative gradient
-into -1, so the taps and the target would drift by half an LSB of the
-accumulator per word (Performance, section Accuracy).
+The update itself is exact. The 25 fraction bits hold the gradient of every
+word at every shift from 0 to 15, so a small but steady gradient adds up over
+the sector instead of being lost. A gradient rounded in the update is dropped
+when it is below half an accumulator step (128 at a shift of 8), which leaves
+a small mismatch between target and channel in place for good, and a gradient
+floored by a plain shift moves every coefficient by half a step per word even
+when the mean gradient is zero. One unit of gradient moves a tap or target
+coefficient by ``2^-(10 + shift)`` of its LSB, so at the reset shift of 8 the
+target follows a mismatch of ``d`` LSBs by about ``d * 2^-16`` LSBs per word
+on random data. You should lower ``target_shift`` where the target must adapt
+within one sector.
+
+The unit test ``make unit-eq2d`` loads a target of (47, 24) on noise-free
+random data whose channel is (48, 24), with the FIR taps frozen and
+``target_shift`` 4. Each fresh word then has ``G[1] = 4`` and moves ``B[1]``
+by ``2^-12`` LSB, so the reported target reaches 48 after 2,048 fresh words,
+in the ninth sector of 256 data words without a reload, and stays there.
 
 Freeze the target on periodic data, because such data do not excite every
 coefficient. In the model of the top-level test ``freeze_periodic``, whose
@@ -137,8 +152,8 @@ The equalizer follows the bank of the aligned stream (``in.bank`` on the word
 with ``first``). When a sector's first word arrives with a bank different
 from the current one, or for the first sector after reset, the accumulators
 are loaded from that bank's ``taps`` and ``target`` with the fraction set to
-one half (512), so that ``c`` and ``g`` are the accumulators rounded to the
-nearest LSB.
+one half (``2^24``), so that ``c`` and ``g`` are the accumulators rounded to
+the nearest LSB.
 Otherwise they continue from the previous sector, including every update of
 that sector, even if it was aborted. ``tap_shift``, ``target_shift`` and the
 freeze bits are always read from the current bank.
