@@ -27,9 +27,11 @@ module sol_eq2d #(
   localparam int unsigned LAUNCH_BASE = 2 * LANES + CENTER;
   localparam int unsigned SIGN_LOW = LAUNCH_BASE - (EQ_TAPS - 1);
   localparam int unsigned SIGNS = LANES + EQ_TAPS - 1;
-  localparam int unsigned TAP_FRAC = 10;
+  // Room below the step of shift 15 for every gradient at any shift
+  localparam int unsigned MAX_SHIFT = 15;
+  localparam int unsigned TAP_FRAC = 10 + MAX_SHIFT;
   localparam int unsigned TAP_ACC_W = EQ_COEF_W + TAP_FRAC;
-  localparam int unsigned TARGET_FRAC = 10;
+  localparam int unsigned TARGET_FRAC = 10 + MAX_SHIFT;
   localparam int unsigned TARGET_ACC_W = GPR_COEF_W + TARGET_FRAC;
   // Load the fractions at one half, so that the truncated taps in use round the accumulators
   localparam logic [TAP_FRAC-1:0] TAP_HALF = {1'b1, (TAP_FRAC - 1)'(0)};
@@ -42,8 +44,7 @@ module sol_eq2d #(
   localparam int unsigned DIFF_W = 12;
   localparam int unsigned LEVEL = 32;  // leading target tap 1.0 in Q2.5
   localparam int unsigned GRAD_W = DIFF_W + 2;
-  // Room for the rounding constant of a shift of up to 15
-  localparam int unsigned GRAD_ROUND_W = 16;
+  localparam int unsigned STEP_W = GRAD_W + MAX_SHIFT;
   localparam int unsigned SQUARE_W = 2 * DIFF_W;
   localparam int unsigned SQUARE_SUM_W = SQUARE_W + 2;
   localparam int unsigned DRAIN_STEPS = 12;
@@ -57,7 +58,7 @@ module sol_eq2d #(
   typedef logic signed [ISI_W-1:0] isi_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
-  typedef logic signed [GRAD_ROUND_W-1:0] round_t;
+  typedef logic signed [STEP_W-1:0] step_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
   typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
   typedef logic signed [TARGET_ACC_W-1:0] target_acc_t;
@@ -110,8 +111,6 @@ module sol_eq2d #(
   logic signed [GPR_COEF_W-1:0] target_now[ORDER];
   logic [3:0] tap_shift;
   logic [3:0] target_shift;
-  round_t tap_round;
-  round_t target_round;
   logic tap_freeze;
   logic target_freeze;
 
@@ -167,9 +166,6 @@ module sol_eq2d #(
   assign tap_freeze = set_bank[cur_bank].tap_freeze;
   assign target_freeze = set_bank[cur_bank].target_freeze;
 
-  // Round the updates, because a plain shift floors every small negative gradient to -1 and drifts the taps
-  assign tap_round = round_t'((17'(1) << tap_shift) >> 1);
-  assign target_round = round_t'((17'(1) << target_shift) >> 1);
   assign arrival = in.valid;
   assign step = in.valid || in.aborted || drain != '0;
 
@@ -279,8 +275,8 @@ module sol_eq2d #(
         for (int r = 0; r < READERS; r++) begin
           for (int k = 0; k < EQ_TAPS; k++) begin
             logic signed [TAP_ACC_W:0] sum;
-            sum = (TAP_ACC_W + 1)'(tap_acc[r][k]) - (TAP_ACC_W + 1)'(
-                round_t'(round_t'(tap_grad7[r][k]) + tap_round) >>> tap_shift);
+            sum = (TAP_ACC_W + 1)'(tap_acc[r][k]) -
+                (TAP_ACC_W + 1)'(step_t'(tap_grad7[r][k]) <<< (4'(MAX_SHIFT) - tap_shift));
             if (sum[TAP_ACC_W] != sum[TAP_ACC_W-1])
               tap_acc[r][k] <= sum[TAP_ACC_W] ?
                 {1'b1, (TAP_ACC_W - 1)'(0)} : {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
@@ -292,7 +288,7 @@ module sol_eq2d #(
         for (int i = 0; i < ORDER; i++) begin
           logic signed [TARGET_ACC_W:0] sum;
           sum = (TARGET_ACC_W + 1)'(target_acc[i]) +
-              (TARGET_ACC_W + 1)'(round_t'(round_t'(target_grad7[i]) + target_round) >>> target_shift);
+              (TARGET_ACC_W + 1)'(step_t'(target_grad7[i]) <<< (4'(MAX_SHIFT) - target_shift));
           if (sum[TARGET_ACC_W] != sum[TARGET_ACC_W-1])
             target_acc[i] <= sum[TARGET_ACC_W] ?
               {1'b1, (TARGET_ACC_W - 1)'(0)} : {1'b0, {(TARGET_ACC_W - 1) {1'b1}}};
