@@ -16,6 +16,9 @@ module sol_eq2d_tb;
   localparam int DESC_LIMIT = 200;
   localparam int DRAIN_CLOCKS = 12;
   localparam int DRIFT_LIMIT = 1;
+  localparam int ADAPT_SHIFT = 4;
+  localparam int ADAPT_SECTORS = 12;
+  localparam int ADAPT_REACH = 9;
 
   typedef enum int {
     DATA_RANDOM,
@@ -36,6 +39,7 @@ module sol_eq2d_tb;
   sol_eq_desc_t last_desc;
   bit add_noise = 1'b0;
   bit add_gaps = 1'b1;
+  bit check_drift = 1'b1;
 
   sol_eq2d u_eq2d (
       .clk(clk),
@@ -127,11 +131,11 @@ module sol_eq2d_tb;
       $display("sol_eq2d_tb: error energy %0d, target %0d %0d", desc.err_energy, first_tap,
                second_tap);
     end
-    if (kind == DATA_RANDOM && !spike && !add_noise) begin
+    if (kind == DATA_RANDOM && !spike && !add_noise && check_drift) begin
       check(desc.err_energy == 0, $sformatf(
             "error energy %0d on noise-free random data", desc.err_energy));
     end
-    for (int i = 0; i < MEM && !add_noise; i++) begin
+    for (int i = 0; i < MEM && !add_noise && check_drift; i++) begin
       int start, drift;
       start = (i == 0) ? FIRST_TAP : (i == 1) ? SECOND_TAP : 0;
       drift = $signed(desc.target[i]) - start;
@@ -183,6 +187,33 @@ module sol_eq2d_tb;
       check($signed(first_desc.target[0]) == FIRST_TAP && $signed(first_desc.target[1]) == SECOND_TAP,
             $sformatf("target moved from %0d %0d to %0d %0d under noise", FIRST_TAP, SECOND_TAP,
                       $signed(first_desc.target[0]), $signed(first_desc.target[1])));
+    end
+
+    // Adapt a target loaded one LSB below the channel, whose gradient of 4 a word no rounding may drop
+    begin
+      int reached;
+      reached = 0;
+      add_noise = 1'b0;
+      check_drift = 1'b0;
+      set_bank[0].target[0] = GPR_COEF_W'(FIRST_TAP - 1);
+      set_bank[0].target_shift = 4'(ADAPT_SHIFT);
+      set_bank[0].tap_freeze = 1'b1;
+      $display("sol_eq2d_tb: target loaded at %0d %0d, channel %0d %0d, target shift %0d",
+               FIRST_TAP - 1, SECOND_TAP, FIRST_TAP, SECOND_TAP, ADAPT_SHIFT);
+      for (int sector = 1; sector <= ADAPT_SECTORS; sector++) begin
+        int first_tap;
+        run_sector(DATA_RANDOM, 1'b0, 1'b0, 0);
+        first_tap = $signed(last_desc.target[0]);
+        check(first_tap == FIRST_TAP - 1 || first_tap == FIRST_TAP, $sformatf(
+              "adapted target tap 1 is %0d after sector %0d", first_tap, sector));
+        check(reached == 0 || first_tap == FIRST_TAP, $sformatf(
+              "adapted target tap 1 left %0d in sector %0d", FIRST_TAP, sector));
+        if (reached == 0 && first_tap == FIRST_TAP) reached = sector;
+      end
+      $display("sol_eq2d_tb: target tap 1 reached %0d in sector %0d of %0d", FIRST_TAP, reached,
+               ADAPT_SECTORS);
+      check(reached == ADAPT_REACH, $sformatf(
+            "target tap 1 reached %0d in sector %0d, expected %0d", FIRST_TAP, reached, ADAPT_REACH));
     end
 
     $display("%0d passed, %0d failed", passed, failed);
