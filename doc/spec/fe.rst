@@ -5,9 +5,11 @@ Each reader has one ``sol_fe``. It takes the reader's four ADC samples per
 clock, corrects the quadratic MR asymmetry, applies a digital gain and
 subtracts a baseline estimate. The gain and the baseline are adapted by two
 decision-directed loops that integrate the loop error returned by the reader's
-``sol_itr``. A thermal-asperity detector flags erasures, and the sector pulse
-and a falling read gate enter the sample stream as markers. Flags and markers
-leave with the samples they belong to.
+``sol_itr``. A thermal-asperity detector flags erasures and runs two blocks
+ahead of the samples, so a flag can reach back over the asperity's rising
+edge. Flagged samples leave as zero. The sector pulse and a falling read gate
+enter the sample stream as markers. Flags and markers leave with the samples
+they belong to.
 
 Ports
 -----
@@ -30,7 +32,7 @@ Timing and markers
 ------------------
 
 The samples that arrive on ``adc`` in clock ``n`` are called block ``n``.
-Block ``n`` leaves on ``out`` in clock ``n + 6`` (``FE_LAT = 6``), with its
+Block ``n`` leaves on ``out`` in clock ``n + 8`` (``FE_LAT = 8``), with its
 erasure flags and its marker. ``out`` is registered.
 
 The marker of block ``n`` is formed in the clock the block arrives:
@@ -55,16 +57,19 @@ those of the number conventions in the main specification.
 ==========  ====================================  ======  ================
 Value       Definition                            Width   Clock of block n
 ==========  ====================================  ======  ================
-``sq``      ``a * a``                             11, u   n + 1
-``q``       ``asym * sq``                         19, s   n + 2
-``u``       ``4 * a + rnd(q, 10)``                10, s   n + 3
-``p``       ``u * g``                             22, s   n + 4
-``x``       ``sat(rnd(p, 10) - bl, FE_W)``        8, s    n + 5
+``sq``      ``a * a``                             11, u   n + 3
+``q``       ``asym * sq``                         19, s   n + 4
+``u``       ``4 * a + rnd(q, 10)``                10, s   n + 5
+``p``       ``u * g``                             22, s   n + 6
+``x``       ``sat(rnd(p, 10) - bl, FE_W)``        8, s    n + 7
 ==========  ====================================  ======  ================
 
 The last column is the clock in which the value is computed, and ``x`` is
-registered into ``out`` at the end of clock ``n + 5``. ``g`` and ``bl`` are
-the gain and baseline in use in that clock, as defined below.
+registered into ``out`` at the end of clock ``n + 7``, or 0 in its place if
+the sample's erasure flag is set (see Erasure flags and replaced samples).
+``g`` and ``bl`` are the gain and baseline in use in that clock, as defined
+below. The samples wait in clocks ``n + 1`` and ``n + 2`` while the detector
+looks at the samples that follow them.
 
 The output unit is a quarter of an ADC step, so a gain of 1.0 maps the ADC
 range to about ``+-124``.
@@ -104,27 +109,27 @@ bit is set, with ``e`` the error and ``l`` the level:
 * ``Sb = sum(e)``
 
 Both sums are registered and used in clock ``m + 1``. In clock ``m + 1`` the
-loops are updated at the end of the clock as follows, where block ``m - 3`` is
-the block whose ``p`` is computed in that clock and block ``m - 4`` the block
+loops are updated at the end of the clock as follows, where block ``m - 5`` is
+the block whose ``p`` is computed in that clock and block ``m - 6`` the block
 whose ``x`` is computed.
 
 Every setting of an update (``gain_shift`` and ``gain_freeze`` for the gain,
 ``baseline_shift`` and ``baseline_freeze`` for the baseline) is read from the
 bank of the block named in its rule.
 
-* If block ``m - 3`` carries a start marker, the gain used for it is ``gain``
+* If block ``m - 5`` carries a start marker, the gain used for it is ``gain``
   of its bank, and ``G`` becomes ``gain * 256``.
-* Otherwise, unless ``gain_freeze`` of block ``m - 3`` is set or any sample of
-  block ``m - 3`` carries an erasure flag, ``G`` becomes
+* Otherwise, unless ``gain_freeze`` of block ``m - 5`` is set or any sample of
+  block ``m - 5`` carries an erasure flag, ``G`` becomes
   ``clamp(G - ((Sg * 256) >> gain_shift), 0, 2^20 - 1)``.
-* If block ``m - 4`` carries a start marker, the baseline used for it is
+* If block ``m - 6`` carries a start marker, the baseline used for it is
   ``baseline`` of its bank, and ``B`` becomes ``baseline * 256``.
-* Otherwise, unless ``baseline_freeze`` of block ``m - 4`` is set or any
-  sample of block ``m - 4`` carries an erasure flag, ``B`` becomes
+* Otherwise, unless ``baseline_freeze`` of block ``m - 6`` is set or any
+  sample of block ``m - 6`` carries an erasure flag, ``B`` becomes
   ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
 
 The loop error of clock ``m`` therefore first affects the gain of block
-``m - 2`` and the baseline of block ``m - 3``. After reset ``G`` is ``2^18``
+``m - 4`` and the baseline of block ``m - 5``. After reset ``G`` is ``2^18``
 (gain 1.0) and ``B`` is 0. The loops restart from the bank's values at every
 start marker, and ``sol_itr`` clears ``valid`` while it acquires, so the loops
 do not move on the preamble before timing is locked.
@@ -133,8 +138,8 @@ Preamble acquisition
 --------------------
 
 The loops alone cannot remove a large gain or baseline error within the
-preamble. Their error comes back through ``sol_itr`` about 11 clocks after the
-block it belongs to, so no loop step makes the error fall faster than about
+preamble. Their error comes back through ``sol_itr`` about 7 clocks after the
+block it belongs to has passed the gain stage, so no loop step makes the error fall faster than about
 e-fold in 12 clocks, and only about 30 clocks of tracked preamble remain at the
 highest bit rate. A gain error of 3 dB would still be about 1 dB at the sync
 mark. The unit therefore measures the preamble itself and sets ``G`` and ``B``
@@ -191,13 +196,18 @@ earlier blocks read as zeros. The raw flag of a sample is
 ``r = ta_enable and |s| > ta_threshold``.
 
 A thermal asperity rises within a few samples and then decays slowly. Its tail
-keeps swamping the signal after the window sum has fallen below the threshold,
-and the equalizer adapts on every sample that is not flagged. The unit
-therefore holds the flag through the tail for as long as the window sum keeps
-the polarity of the last window over the threshold, and starts the hangover
-only when the sum returns to 0 or crosses it. Ordinary data moves the sum to
-both sides of 0 within a few samples, so the hold ends soon after the tail has
-fallen to the level of ordinary data.
+keeps swamping the signal after the window sum has fallen below the threshold.
+The unit therefore holds the flag through the tail for as long as the window
+sum keeps the polarity of the last window over the threshold, and starts the
+hangover only when the sum returns to 0 or crosses it. Ordinary data moves the
+sum to both sides of 0 within a few samples, so the hold ends soon after the
+tail has fallen to the level of ordinary data.
+
+The hold is kept although flagged samples are replaced. An unflagged tail
+would carry its offset into ``sol_itr`` and the equalizer and would pull the
+baseline loop, and a fixed hangover long enough for the longest tail would
+erase good bits after every short asperity. With the hold, the span follows
+the tail that is actually there.
 
 The detector keeps a hold bit ``t``, a polarity ``v``, a block count ``c`` (7
 bits) and a hangover count ``h`` (10 bits), all 0 after reset. The lanes are
@@ -209,23 +219,51 @@ taken in order. With ``t``, ``v`` and ``h`` the values before the lane, and
   polarity ``v`` (``s > 0`` for 1, ``s < 0`` for 0) and ``e`` is set or
   ``c < 64``
 * ``t`` becomes 1 if the sample is held and 0 otherwise
-* the sample's erasure flag is set if the sample is held or ``h > 0``
+* the sample's detector flag ``d`` is set if the sample is held or ``h > 0``
 * ``h`` becomes ``ta_hangover`` if the sample is held, ``h - 1`` if ``h > 0``,
   and 0 otherwise
 
 ``t``, ``v`` and ``h`` after lane 3 carry into the next block. After the block,
 ``c`` becomes 0 if any lane of the block has its raw flag set, and otherwise
-``c + 1`` up to 64. When ``ta_enable`` is clear, every flag is clear and ``t``
-and ``h`` become 0. The settings of a block's bank are used for its window
-sums and flags.
+``c + 1`` up to 64. When ``ta_enable`` is clear, ``r`` and ``d`` are clear and
+``t`` and ``h`` become 0. The settings of a block's bank are used for its
+window sums, ``r`` and ``d``.
 
-The flag is therefore set from the sample that ends the first window over the
-threshold. It is held while the sums keep the polarity of the last such window,
-at most to the end of the 64th block (256 samples) after the block of the last
-raw flag, and then for ``ta_hangover`` more samples. The limit bounds the
-erased span when a constant offset of the same polarity follows an asperity.
-The samples of the rising edge before the first window over the threshold are
-not flagged.
+Erasure flags and replaced samples
+----------------------------------
+
+Number the samples from reset, so that lane ``k`` of block ``n`` is sample
+``4n + k``. The erasure flag of sample ``p`` is set if ``d[p]`` is set or if
+``r[q]`` is set for any ``q`` from ``p + 1`` to ``p + 7``. These seven samples
+are the rest of a window that ends at ``q``, so every sample of a window over
+the threshold is flagged and the flag begins with the first sample of the first
+such window, ahead of the asperity's rising edge. The flag of block ``n``
+therefore needs the raw flags of blocks ``n + 1`` and ``n + 2``, which is why
+the samples wait two blocks before the square stage.
+
+A sample whose erasure flag is set leaves on ``out`` as ``x = 0``, the mean of
+ordinary data once the baseline is removed, and carries its flag. The spike
+therefore does not reach the interpolator of ``sol_itr`` or the equalizer taps
+of any track. The gain and baseline loops hold while a flagged sample passes
+their stage, the preamble estimate is dropped if its window holds a flagged
+sample (see the sections above), and ``sol_itr`` returns no loop error for a
+bit that it marks as erased.
+
+With ``q1`` the first sample whose raw flag is set and ``q3`` the last sample
+that is held, the flagged span at the output is samples ``q1 - 7`` to
+``q3 + ta_hangover``, which is ``q3 - q1 + 8 + ta_hangover`` samples. An
+asperity that starts at sample ``P`` and first lifts the window sum over the
+threshold ``j`` samples later (``q1 = P + j``) is flagged from ``7 - j``
+samples before it. A burst on a quiet background is held until the window has
+passed it, up to 7 samples after its last sample. The hold ends at the latest
+with the 64th block (256 samples) after the block of the last raw flag, which
+bounds the span when a constant offset of the same polarity follows an
+asperity.
+
+For example, a burst of 12 samples at +31 on zero input, with
+``ta_threshold`` 100 and ``ta_hangover`` 4, has its first raw flag at ``P + 3``
+and is held to ``P + 18``, so samples ``P - 4`` to ``P + 22`` are flagged and
+leave as zero, 27 samples in all. ``make unit-fe`` checks this span.
 
 The ``ta_hangover`` samples after the hold cover the rest of the tail. A
 larger ``ta_hangover`` covers more of a long, weak tail, but it also erases
@@ -245,4 +283,4 @@ This holds for a reset of any length, including a pulse that spans no clock
 edge. Until a stage has been loaded after reset, ``p`` reads as 0 in the
 computation of ``x`` and every window sum reads as 0, so ``x`` is
 ``sat(-bl, FE_W)`` in those clocks and no erasure is flagged. These are the
-values that a reset of six clocks or more leaves in the pipeline.
+values that a reset of eight clocks or more leaves in the pipeline.
