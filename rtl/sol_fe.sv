@@ -42,7 +42,8 @@ module sol_fe #(
   localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
-  localparam int unsigned FE_LAT = 6;
+  localparam int unsigned FE_LAT = 8;
+  localparam int unsigned LEAD = TA_LEN - 1;
   localparam int unsigned LEVEL_W = 8;
   localparam int unsigned ACQ_BLOCKS = 16;
   localparam int unsigned ACQ_COUNT_W = 6;
@@ -72,6 +73,8 @@ module sol_fe #(
   adc_t        raw_prev    [LANES];
   adc_t        raw_prev2   [LANES];
   sol_marker_t mark1;
+  sol_marker_t mark_prev;
+  sol_marker_t mark_prev2;
 
   assign bank_in = sector_pulse ? start_bank : active_bank;
 
@@ -80,6 +83,8 @@ module sol_fe #(
       gate_q      <= 1'b0;
       active_bank <= 1'b0;
       mark1       <= '0;
+      mark_prev   <= '0;
+      mark_prev2  <= '0;
       raw1        <= '{default: '0};
       raw_prev    <= '{default: '0};
       raw_prev2   <= '{default: '0};
@@ -89,6 +94,8 @@ module sol_fe #(
       mark1.start <= sector_pulse;
       mark1.fall  <= gate_q & ~read_gate;
       mark1.bank  <= bank_in;
+      mark_prev   <= mark1;
+      mark_prev2  <= mark_prev;
       raw_prev    <= raw1;
       raw_prev2   <= raw_prev;
       for (int k = 0; k < LANES; k++) raw1[k] <= adc_t'(adc[k]);
@@ -106,7 +113,7 @@ module sol_fe #(
     else loaded <= {loaded[FILL_STAGES-2:0], 1'b1};
   end
 
-  // Square and window sums
+  // Square the delayed samples and sum the windows of the current ones
   logic        [    SQ_W-1:0] sq2    [  LANES];
   adc_t                       raw2   [  LANES];
   logic signed [TA_SUM_W-1:0] ta_sum2[  LANES];
@@ -125,9 +132,9 @@ module sol_fe #(
     logic signed [TA_SUM_W-1:0] sum;
     logic signed [SQ_W:0] wide;
     for (int k = 0; k < LANES; k++) begin
-      wide = (SQ_W + 1)'(raw1[k]);
+      wide = (SQ_W + 1)'(raw_prev2[k]);
       sq2[k]  <= SQ_W'(wide * wide);
-      raw2[k] <= raw1[k];
+      raw2[k] <= raw_prev2[k];
       sum = '0;
       for (int j = 0; j < TA_LEN; j++) sum = sum + TA_SUM_W'(history[2*LANES+k-j]);
       ta_sum2[k] <= sum;
@@ -136,13 +143,14 @@ module sol_fe #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mark2 <= '0;
-    else mark2 <= mark1;
+    else mark2 <= mark_prev2;
   end
 
-  // Asymmetry product and erasure flags
+  // Asymmetry product and detector flags
   logic signed [   Q_W-1:0] q3     [LANES];
   adc_t                     raw3   [LANES];
   logic        [ LANES-1:0] erase3;
+  logic        [ LANES-1:0] over3;
   logic        [HANG_W-1:0] hang;
   logic                     hold;
   logic                     hold_positive;
@@ -151,9 +159,11 @@ module sol_fe #(
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
   set_t                     set2;
+  set_t                     set_ta;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign set2 = set_bank[mark2.bank];
+  assign set2   = set_bank[mark2.bank];
+  assign set_ta = set_bank[mark_prev.bank];
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
@@ -173,7 +183,7 @@ module sol_fe #(
       hold_positive <= 1'b0;
       hold_blocks   <= '0;
       erase3        <= '0;
-      mark3         <= '0;
+      over3         <= '0;
     end else begin
       logic [HANG_W-1:0] count;
       logic              holding;
@@ -191,7 +201,7 @@ module sol_fe #(
         logic signed [TA_SUM_W-1:0] window_sum;
         window_sum = loaded[0] ? ta_sum2[k] : '0;
         magnitude  = window_sum[TA_SUM_W-1] ? TA_SUM_W'(-window_sum) : TA_SUM_W'(window_sum);
-        raw_flag   = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
+        raw_flag   = set_ta.ta_enable && (HANG_W'(magnitude) > set_ta.ta_threshold);
 
         // Hold through the tail while the sum keeps the polarity of the last raw flag
         if (raw_flag) positive = !window_sum[TA_SUM_W-1];
@@ -200,16 +210,48 @@ module sol_fe #(
         holding   = raw_flag || (holding && same && in_time);
         raw_seen  = raw_seen || raw_flag;
         erase3[k] <= holding || (count != '0);
-        if (holding) count = set2.ta_hangover;
+        over3[k]  <= raw_flag;
+        if (holding) count = set_ta.ta_hangover;
         else if (count != '0) count = count - 1'b1;
       end
-      hang          <= set2.ta_enable ? count : '0;
-      hold          <= set2.ta_enable && holding;
+      hang          <= set_ta.ta_enable ? count : '0;
+      hold          <= set_ta.ta_enable && holding;
       hold_positive <= positive;
       if (raw_seen) hold_blocks <= '0;
       else if (hold_blocks < HOLD_W'(HOLD_BLOCKS)) hold_blocks <= hold_blocks + 1'b1;
-      mark3 <= mark2;
-      if (!set2.ta_enable) erase3 <= '0;
+      if (!set_ta.ta_enable) erase3 <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark3 <= '0;
+    else mark3 <= mark2;
+  end
+
+  // Reach back over the rest of every window above the threshold
+  logic [LANES-1:0] held_late;
+  logic [LANES-1:0] held_late2;
+  logic [LANES-1:0] over_late;
+  logic [LANES-1:0] over_late2;
+  logic [LANES-1:0] erase_lead;
+
+  always_comb begin
+    logic [3*LANES-1:0] over;
+    over = {over3, over_late, over_late2};
+    for (int k = 0; k < LANES; k++) erase_lead[k] = held_late2[k] || over[k+1+:LEAD] != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_late  <= '0;
+      held_late2 <= '0;
+      over_late  <= '0;
+      over_late2 <= '0;
+    end else begin
+      held_late  <= erase3;
+      held_late2 <= held_late;
+      over_late  <= over3;
+      over_late2 <= over_late;
     end
   end
 
@@ -231,7 +273,7 @@ module sol_fe #(
       erase4 <= '0;
       mark4  <= '0;
     end else begin
-      erase4 <= erase3;
+      erase4 <= erase_lead;
       mark4  <= mark3;
     end
   end
@@ -439,7 +481,9 @@ module sol_fe #(
         product = loaded[FILL_STAGES-1] ? p5[k] : '0;
         scaled  = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
         shifted = scaled - RESULT_W'(base_use);
-        if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
+        // Replace a flagged sample by the zero that data average to after the baseline
+        if (erase5[k]) out.x[k] <= '0;
+        else if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
         else if (shifted < -(2 ** (FE_W - 1))) out.x[k] <= fe_t'(-(2 ** (FE_W - 1)));
         else out.x[k] <= fe_t'(shifted);
       end
@@ -460,7 +504,7 @@ module sol_fe #(
   ))
   else $error("sol_fe: start marker or bank out of place");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !set2.ta_enable |=> erase3 == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !set_ta.ta_enable |=> erase3 == '0)
   else $error("sol_fe: erasure flagged with the detector off");
 
   // Acquisition invariants
