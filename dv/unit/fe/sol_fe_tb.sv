@@ -1,10 +1,11 @@
-// Front-end preamble acquisition testbench
+// Front-end acquisition and erasure testbench
 
 module sol_fe_tb;
 
   import sol_pkg::*;
 
-  localparam int FE_LAT = 6;
+  localparam int FE_LAT = 8;
+  localparam int LEAD = 7;
   localparam int WINDOW = 16;
   localparam int APPLY = 32;
   localparam int SECTOR_BLOCKS = 90;
@@ -15,6 +16,12 @@ module sol_fe_tb;
   localparam int RESTART_AT = 20;
   localparam int TAIL_BLOCKS = 24;
   localparam int HOLD_BLOCKS = 64;
+  localparam int SPAN_BLOCKS = 40;
+  localparam int SPAN_AT = 4 * 20 + 2;
+  localparam int SPAN_WIDTH = 12;
+  localparam int SPAN_LEVEL = 31;
+  localparam int SPAN_FIRST = SPAN_AT - 4;
+  localparam int SPAN_LAST = SPAN_AT + 22;
 
   typedef enum int {
     CASE_PLAIN,
@@ -42,6 +49,11 @@ module sol_fe_tb;
 
   int samples[BLOCKS][LANES];
   bit flags[BLOCKS][LANES];
+  bit over[BLOCKS][LANES];
+  int edges_flagged = 0;
+  int edges = 0;
+  int replaced = 0;
+  int kept = 0;
   int hang = 0;
   bit hold = 0;
   bit hold_positive = 0;
@@ -209,6 +221,7 @@ module sol_fe_tb;
         if (position >= 0) sum += samples[position/LANES][position%LANES];
       end
       raw = set.ta_enable && ((sum < 0) ? -sum : sum) > int'(set.ta_threshold);
+      over[n][k] = raw;
       if (raw) hold_positive = sum > 0;
       same = hold_positive ? sum > 0 : sum < 0;
       if (!raw && hold && same) begin
@@ -229,6 +242,18 @@ module sol_fe_tb;
     hold_blocks = raw_seen ? 0 : (hold_blocks < HOLD_BLOCKS) ? hold_blocks + 1 : HOLD_BLOCKS;
   endtask
 
+  // Flag a sample that is held, in the hangover, or in the rest of a window over the threshold
+  function automatic bit erased(int n, int k);
+    bit flag;
+    flag = flags[n][k];
+    for (int j = 1; j <= LEAD; j++) begin
+      int position;
+      position = 4 * n + k + j;
+      if (position / LANES < BLOCKS && over[position/LANES][position%LANES]) flag = 1;
+    end
+    return flag;
+  endfunction
+
   // Compare one output block with the reference
   task automatic check_block(input int n);
     int gain, baseline;
@@ -238,11 +263,22 @@ module sol_fe_tb;
     for (int k = 0; k < LANES; k++) begin
       int u, want;
       u = corrected(samples[n][k], $signed(set_bank[current_bank(n)].asym));
-      want = saturate(((longint'(u) * gain + 512) >>> 10) - baseline, FE_W);
+      want = erased(n, k) ? 0 : saturate(((longint'(u) * gain + 512) >>> 10) - baseline, FE_W);
       if ($signed(out.x[k]) != want) bad = 1;
     end
     if (out.marker.start != (pulse_bank[n] >= 0)) bad = 1;
-    for (int k = 0; k < LANES; k++) if (out.erase[k] != flags[n][k]) bad = 1;
+    for (int k = 0; k < LANES; k++) if (out.erase[k] != erased(n, k)) bad = 1;
+
+    // Count the bursts flagged from their first sample and the flagged samples left at zero
+    if (n % SECTOR_BLOCKS == BURST_BLOCK && n >= SECTOR_BLOCKS
+        && sectors[n/SECTOR_BLOCKS-1].kind == CASE_ERASED) begin
+      edges++;
+      if (out.erase[0]) edges_flagged++;
+    end
+    for (int k = 0; k < LANES; k++) begin
+      if (out.erase[k] && out.x[k] == '0) replaced++;
+      else if (out.erase[k]) kept++;
+    end
     if (bad) begin
       failed++;
       if (failed <= 10)
@@ -258,6 +294,63 @@ module sol_fe_tb;
     for (int m = n; m >= 0; m--) if (pulse_bank[m] >= 0) return pulse_bank[m];
     return 0;
   endfunction
+
+  // Send one burst on a quiet input and measure the flagged span at the output
+  task automatic run_span();
+    int first, last, count, nonzero;
+    bit out_erase[SPAN_BLOCKS*LANES];
+    int out_x[SPAN_BLOCKS*LANES];
+    sol_fe_set_t set;
+    set = '0;
+    set.gain = 12'd1024;
+    set.ta_enable = 1'b1;
+    set.ta_threshold = 10'd100;
+    set.ta_hangover = 10'd4;
+    set_bank[0] = set;
+    $display("sol_fe_tb: burst of %0d samples at %0d from sample %0d on a quiet input", SPAN_WIDTH,
+             SPAN_LEVEL, SPAN_AT);
+    for (int c = 0; c < SPAN_BLOCKS + FE_LAT; c++) begin
+      @(negedge clk);
+      if (c >= FE_LAT) begin
+        for (int k = 0; k < LANES; k++) begin
+          out_erase[LANES*(c-FE_LAT)+k] = out.erase[k];
+          out_x[LANES*(c-FE_LAT)+k] = $signed(out.x[k]);
+        end
+      end
+      sector_pulse = c == 0;
+      start_bank = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        int position;
+        position = LANES * c + k;
+        adc[k] = (position >= SPAN_AT && position < SPAN_AT + SPAN_WIDTH) ? ADC_W'(SPAN_LEVEL) : '0;
+      end
+    end
+    sector_pulse = 1'b0;
+    adc = '0;
+
+    first = -1;
+    last = -1;
+    count = 0;
+    nonzero = 0;
+    foreach (out_erase[i]) begin
+      if (out_erase[i]) begin
+        if (first < 0) first = i;
+        last = i;
+        count++;
+        if (out_x[i] != 0) nonzero++;
+      end
+    end
+    $display("sol_fe_tb: flagged samples %0d to %0d, %0d in all, %0d of them not zero", first, last,
+             count, nonzero);
+    if (first == SPAN_FIRST && last == SPAN_LAST && count == SPAN_LAST - SPAN_FIRST + 1 && nonzero == 0)
+    begin
+      passed++;
+    end else begin
+      failed++;
+      $error("sol_fe_tb: flagged span %0d to %0d (%0d samples), expected %0d to %0d", first, last,
+             count, SPAN_FIRST, SPAN_LAST);
+    end
+  endtask
 
   initial begin
     build_stimulus();
@@ -294,8 +387,16 @@ module sol_fe_tb;
       failed++;
       $error("sol_fe_tb: the stimulus missed a tail hold or the hold limit");
     end
+    $display("sol_fe_tb: %0d of %0d bursts flagged from their first sample", edges_flagged, edges);
+    $display("sol_fe_tb: %0d flagged samples left as zero, %0d kept their value", replaced, kept);
+    if (edges == 0 || edges_flagged != edges || replaced == 0 || kept != 0) begin
+      failed++;
+      $error("sol_fe_tb: a burst's first sample went unflagged or a flagged sample kept its value");
+    end
+    run_span();
+
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $error("sol_fe_tb: %0d blocks differ from the reference", failed);
+    if (failed != 0) $error("sol_fe_tb: %0d checks failed", failed);
     $finish;
   end
 
