@@ -59,8 +59,29 @@ Tap 4 is the centre tap, so the FIR looks 4 samples ahead and 5 back::
    acc[n] = sum over r, k = 0..9 of c[r][k] * x_r[n + 4 - k]
    z[n]   = sat(rnd(acc[n], 8), 8)
 
-The sum is exact (24 bits). The erasure flag of position ``n`` is the OR over
-readers of ``erase`` at position ``n``, the sample under the centre tap.
+The sum is exact (24 bits).
+
+Erasures
+--------
+
+The setting ``readers`` (one bit per reader) names the readers that carry the
+track. The erasure flag of position ``n`` is set if ``erase`` is set for any
+reader ``r`` with ``readers[r]`` set at any position from ``n - 5`` to
+``n + 4``, the samples under the FIR's taps::
+
+   E[n] = OR over r with readers[r] = 1, m = n-5..n+4 of erase_r[m]
+
+Positions before -8 read as not erased. ``readers`` is read from the bank of
+the sector (``in.bank`` of its first word). The flags of a reader that does
+not carry the track are ignored. Its flagged samples arrive as zero from the
+front end, so they only remove that reader's small term from this track.
+
+``erase_r`` already covers the interpolator's support (``sol_itr`` folds it
+into each bit's flag), so the flagged span of a track is the asperity plus
+the front end's hangover plus the tap span. A reader flag that covers bits
+``a`` to ``b`` flags positions ``a - 4`` to ``b + 5`` of every track that the
+reader carries, 9 more than the reader's span. ``E[n]`` is the flag that
+``out`` carries, that masks the adaptation and that ``erasures`` counts.
 
 Slicer
 ------
@@ -186,7 +207,7 @@ Field                 Value
 ``err_energy``        sum of ``mask[n] * e[n]^2``, unsigned, saturating at
                       ``2^32 - 1``
 ``sig_energy``        sum of ``mask[n] * T[n]^2``, saturating likewise
-``erasures``          number of data positions with an erasure
+``erasures``          number of data positions with ``E[n]`` set
 ====================  ====================================================
 
 The energies are in LSBs of ``z`` squared and are counted even while
