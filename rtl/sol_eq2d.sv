@@ -100,6 +100,8 @@ module sol_eq2d #(
   logic step;
   logic arrival;
   logic [LANES-1:0] erase_in;
+  logic [LANES-1:0] erase_span;
+  logic [READERS-1:0] carried;
 
   // Running taps and target
   tap_acc_t tap_acc[READERS][EQ_TAPS];
@@ -234,10 +236,22 @@ module sol_eq2d #(
     end
   end
 
-  // Merge the readers' erasure flags under the centre tap
+  // Merge the erasure flags of the readers that carry the track
+  assign carried = READERS'(set_bank[in.first ? in.bank : cur_bank].readers);
+
   always_comb begin
     erase_in = '0;
-    for (int r = 0; r < READERS; r++) erase_in = erase_in | in.erase[r];
+    for (int r = 0; r < READERS; r++) if (carried[r]) erase_in = erase_in | in.erase[r];
+  end
+
+  // Spread the merged flags over the FIR's support
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      erase_span[j] = 1'b0;
+      for (int k = 0; k < EQ_TAPS; k++) begin
+        erase_span[j] = erase_span[j] || win_erase[(LAUNCH_BASE+j-k)/LANES][(LAUNCH_BASE+j-k)%LANES];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -379,7 +393,7 @@ module sol_eq2d #(
         end
         for (int s = 0; s < SIGNS; s++) sign1[r][s] <= !win_y[r][SIGN_LOW+s][Y_W-1];
       end
-      erase1 <= win_erase[2];
+      erase1 <= erase_span;
 
       // Sum each reader's taps
       for (int r = 0; r < READERS; r++) begin
