@@ -19,6 +19,8 @@ module sol_eq2d_tb;
   localparam int ADAPT_SHIFT = 4;
   localparam int ADAPT_SECTORS = 12;
   localparam int ADAPT_REACH = 9;
+  localparam int SPAN_BEFORE = 4;
+  localparam int SPAN_AFTER = 5;
 
   typedef enum int {
     DATA_RANDOM,
@@ -36,6 +38,9 @@ module sol_eq2d_tb;
   int passed = 0;
   int failed = 0;
   logic [LANES-1:0][EQ_W-1:0] written[$];
+  logic [LANES-1:0] written_erase[$];
+  int erase_reader[$];
+  int erase_position[$];
   sol_eq_desc_t last_desc;
   bit add_noise = 1'b0;
   bit add_gaps = 1'b1;
@@ -54,7 +59,10 @@ module sol_eq2d_tb;
 
   // Record the equalized words
   always @(posedge clk) begin
-    if (rst_n && out.valid) written.push_back(out.z);
+    if (rst_n && out.valid) begin
+      written.push_back(out.z);
+      written_erase.push_back(out.erase);
+    end
     if (rst_n && desc.valid) last_desc <= desc;
   end
 
@@ -96,6 +104,7 @@ module sol_eq2d_tb;
              spike ? ", with a spike" : "", bank);
 
     written.delete();
+    written_erase.delete();
     for (int w = 0; w < WORDS; w++) begin
       // Leave a gap before some words, as a slower bit rate does
       if (add_gaps && $urandom_range(3) == 0) begin
@@ -108,7 +117,12 @@ module sol_eq2d_tb;
       in.data = w >= 2 && w <= N / LANES + 1;
       in.last = w == N / LANES + 1;
       in.bank = bank;
-      for (int i = 0; i < LANES; i++) in.y[0][i] = Y_W'(y[LANES*w+i]);
+      for (int i = 0; i < LANES; i++) begin
+        in.y[0][i] = Y_W'(y[LANES*w+i]);
+        foreach (erase_position[e]) begin
+          if (erase_position[e] == LANES * w - LEAD + i) in.erase[erase_reader[e]][i] = 1'b1;
+        end
+      end
       @(negedge clk);
     end
     in = '0;
@@ -214,6 +228,45 @@ module sol_eq2d_tb;
                ADAPT_SECTORS);
       check(reached == ADAPT_REACH, $sformatf(
             "target tap 1 reached %0d in sector %0d, expected %0d", FIRST_TAP, reached, ADAPT_REACH));
+    end
+
+    // Flag a lone bit and a run of 20 on a carried reader, and a bit on one that is not carried
+    begin
+      bit expected[N];
+      int flagged, wrong;
+      set_bank[1].readers = '0;
+      set_bank[1].readers[1] = 1'b1;
+      erase_reader = '{0, 1};
+      erase_position = '{200, 500};
+      for (int n = 700; n < 720; n++) begin
+        erase_reader.push_back(1);
+        erase_position.push_back(n);
+      end
+      foreach (expected[n]) expected[n] = 1'b0;
+      foreach (erase_position[e]) begin
+        if (erase_reader[e] == 1) begin
+          for (int n = erase_position[e] - SPAN_BEFORE; n <= erase_position[e] + SPAN_AFTER; n++)
+            expected[n] = 1'b1;
+        end
+      end
+      $display("sol_eq2d_tb: erasures on reader 0 at 200 and on reader 1 at 500 and 700 to 719, track carried by reader 1");
+      run_sector(DATA_RANDOM, 1'b0, 1'b1, 0);
+      flagged = 0;
+      wrong = 0;
+      foreach (written_erase[w]) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (written_erase[w][i]) flagged++;
+          if (written_erase[w][i] != expected[LANES*w+i]) wrong++;
+        end
+      end
+      $display("sol_eq2d_tb: %0d positions flagged, %0d counted, %0d differ from the support rule",
+               flagged, last_desc.erasures, wrong);
+      check(wrong == 0 && flagged == 39, $sformatf(
+            "%0d flagged positions, %0d of them against the rule, expected 39", flagged, wrong));
+      check(last_desc.erasures == 39, $sformatf("%0d erasures counted, expected 39",
+                                                last_desc.erasures));
+      erase_reader.delete();
+      erase_position.delete();
     end
 
     $display("%0d passed, %0d failed", passed, failed);
