@@ -159,17 +159,17 @@ module sol_fe #(
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
   set_t                     set2;
-  set_t                     set_ta;
+  set_t                     set_asym;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign set2   = set_bank[mark2.bank];
-  assign set_ta = set_bank[mark_prev.bank];
+  assign set2     = set_bank[mark_prev.bank];
+  assign set_asym = set_bank[mark2.bank];
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [Q_W-1:0] coef;
       logic signed [Q_W-1:0] square;
-      coef   = Q_W'(set2.asym);
+      coef   = Q_W'(set_asym.asym);
       square = Q_W'({1'b0, sq2[k]});
       q3[k]   <= coef * square;
       raw3[k] <= raw2[k];
@@ -201,7 +201,7 @@ module sol_fe #(
         logic signed [TA_SUM_W-1:0] window_sum;
         window_sum = loaded[0] ? ta_sum2[k] : '0;
         magnitude  = window_sum[TA_SUM_W-1] ? TA_SUM_W'(-window_sum) : TA_SUM_W'(window_sum);
-        raw_flag   = set_ta.ta_enable && (HANG_W'(magnitude) > set_ta.ta_threshold);
+        raw_flag   = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
 
         // Hold through the tail while the sum keeps the polarity of the last raw flag
         if (raw_flag) positive = !window_sum[TA_SUM_W-1];
@@ -211,15 +211,15 @@ module sol_fe #(
         raw_seen  = raw_seen || raw_flag;
         erase3[k] <= holding || (count != '0);
         over3[k]  <= raw_flag;
-        if (holding) count = set_ta.ta_hangover;
+        if (holding) count = set2.ta_hangover;
         else if (count != '0) count = count - 1'b1;
       end
-      hang          <= set_ta.ta_enable ? count : '0;
-      hold          <= set_ta.ta_enable && holding;
+      hang          <= set2.ta_enable ? count : '0;
+      hold          <= set2.ta_enable && holding;
       hold_positive <= positive;
       if (raw_seen) hold_blocks <= '0;
       else if (hold_blocks < HOLD_W'(HOLD_BLOCKS)) hold_blocks <= hold_blocks + 1'b1;
-      if (!set_ta.ta_enable) erase3 <= '0;
+      if (!set2.ta_enable) erase3 <= '0;
     end
   end
 
@@ -504,7 +504,7 @@ module sol_fe #(
   ))
   else $error("sol_fe: start marker or bank out of place");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !set_ta.ta_enable |=> erase3 == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !set2.ta_enable |=> erase3 == '0)
   else $error("sol_fe: erasure flagged with the detector off");
 
   // Acquisition invariants
