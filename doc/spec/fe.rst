@@ -5,7 +5,7 @@ Each reader has one ``sol_fe``. It takes the reader's four ADC samples per
 clock, corrects the quadratic MR asymmetry, applies a digital gain and
 subtracts a baseline estimate. The gain and the baseline are adapted by two
 decision-directed loops that integrate the loop error returned by the reader's
-``sol_itr``. A thermal-asperity detector flags erasures and runs two blocks
+``sol_itr``. A thermal-asperity detector flags erasures and runs four blocks
 ahead of the samples, so a flag can reach back over the asperity's rising
 edge. Flagged samples leave as zero. The sector pulse and a falling read gate
 enter the sample stream as markers. Flags and markers leave with the samples
@@ -32,7 +32,7 @@ Timing and markers
 ------------------
 
 The samples that arrive on ``adc`` in clock ``n`` are called block ``n``.
-Block ``n`` leaves on ``out`` in clock ``n + 8`` (``FE_LAT = 8``), with its
+Block ``n`` leaves on ``out`` in clock ``n + 10`` (``FE_LAT = 10``), with its
 erasure flags and its marker. ``out`` is registered.
 
 The marker of block ``n`` is formed in the clock the block arrives:
@@ -57,18 +57,18 @@ those of the number conventions in the main specification.
 ==========  ====================================  ======  ================
 Value       Definition                            Width   Clock of block n
 ==========  ====================================  ======  ================
-``sq``      ``a * a``                             11, u   n + 3
-``q``       ``asym * sq``                         19, s   n + 4
-``u``       ``4 * a + rnd(q, 10)``                10, s   n + 5
-``p``       ``u * g``                             22, s   n + 6
-``x``       ``sat(rnd(p, 10) - bl, FE_W)``        8, s    n + 7
+``sq``      ``a * a``                             11, u   n + 5
+``q``       ``asym * sq``                         19, s   n + 6
+``u``       ``4 * a + rnd(q, 10)``                10, s   n + 7
+``p``       ``u * g``                             22, s   n + 8
+``x``       ``sat(rnd(p, 10) - bl, FE_W)``        8, s    n + 9
 ==========  ====================================  ======  ================
 
 The last column is the clock in which the value is computed, and ``x`` is
-registered into ``out`` at the end of clock ``n + 7``, or 0 in its place if
+registered into ``out`` at the end of clock ``n + 9``, or 0 in its place if
 the sample's erasure flag is set (see Erasure flags and replaced samples).
 ``g`` and ``bl`` are the gain and baseline in use in that clock, as defined
-below. The samples wait in clocks ``n + 1`` and ``n + 2`` while the detector
+below. The samples wait in clocks ``n + 1`` to ``n + 4`` while the detector
 looks at the samples that follow them.
 
 The output unit is a quarter of an ADC step, so a gain of 1.0 maps the ADC
@@ -109,27 +109,27 @@ bit is set, with ``e`` the error and ``l`` the level:
 * ``Sb = sum(e)``
 
 Both sums are registered and used in clock ``m + 1``. In clock ``m + 1`` the
-loops are updated at the end of the clock as follows, where block ``m - 5`` is
-the block whose ``p`` is computed in that clock and block ``m - 6`` the block
+loops are updated at the end of the clock as follows, where block ``m - 7`` is
+the block whose ``p`` is computed in that clock and block ``m - 8`` the block
 whose ``x`` is computed.
 
 Every setting of an update (``gain_shift`` and ``gain_freeze`` for the gain,
 ``baseline_shift`` and ``baseline_freeze`` for the baseline) is read from the
 bank of the block named in its rule.
 
-* If block ``m - 5`` carries a start marker, the gain used for it is ``gain``
+* If block ``m - 7`` carries a start marker, the gain used for it is ``gain``
   of its bank, and ``G`` becomes ``gain * 256``.
-* Otherwise, unless ``gain_freeze`` of block ``m - 5`` is set or any sample of
-  block ``m - 5`` carries an erasure flag, ``G`` becomes
+* Otherwise, unless ``gain_freeze`` of block ``m - 7`` is set or any sample of
+  block ``m - 7`` carries an erasure flag, ``G`` becomes
   ``clamp(G - ((Sg * 256) >> gain_shift), 0, 2^20 - 1)``.
-* If block ``m - 6`` carries a start marker, the baseline used for it is
+* If block ``m - 8`` carries a start marker, the baseline used for it is
   ``baseline`` of its bank, and ``B`` becomes ``baseline * 256``.
-* Otherwise, unless ``baseline_freeze`` of block ``m - 6`` is set or any
-  sample of block ``m - 6`` carries an erasure flag, ``B`` becomes
+* Otherwise, unless ``baseline_freeze`` of block ``m - 8`` is set or any
+  sample of block ``m - 8`` carries an erasure flag, ``B`` becomes
   ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
 
 The loop error of clock ``m`` therefore first affects the gain of block
-``m - 4`` and the baseline of block ``m - 5``. After reset ``G`` is ``2^18``
+``m - 6`` and the baseline of block ``m - 7``. After reset ``G`` is ``2^18``
 (gain 1.0) and ``B`` is 0. The loops restart from the bank's values at every
 start marker, and ``sol_itr`` clears ``valid`` while it acquires, so the loops
 do not move on the preamble before timing is locked.
@@ -234,12 +234,14 @@ Erasure flags and replaced samples
 
 Number the samples from reset, so that lane ``k`` of block ``n`` is sample
 ``4n + k``. The erasure flag of sample ``p`` is set if ``d[p]`` is set or if
-``r[q]`` is set for any ``q`` from ``p + 1`` to ``p + 7``. These seven samples
-are the rest of a window that ends at ``q``, so every sample of a window over
-the threshold is flagged and the flag begins with the first sample of the first
-such window, ahead of the asperity's rising edge. The flag of block ``n``
-therefore needs the raw flags of blocks ``n + 1`` and ``n + 2``, which is why
-the samples wait two blocks before the square stage.
+``r[q]`` is set for any ``q`` from ``p + 1`` to ``p + 15``. The first seven of
+these samples are the rest of a window that ends at ``q``, so every sample of
+a window over the threshold is flagged. The other eight reach one window
+further back, because data of the other polarity under a rising asperity can
+hold the window sum below the threshold until the window lies wholly on the
+asperity. The flag of block ``n`` therefore needs the raw flags of blocks
+``n + 1`` to ``n + 4``, which is why the samples wait four blocks before the
+square stage.
 
 A sample whose erasure flag is set leaves on ``out`` as ``x = 0``, the mean of
 ordinary data once the baseline is removed, and carries its flag. The spike
@@ -250,11 +252,12 @@ sample (see the sections above), and ``sol_itr`` returns no loop error for a
 bit that it marks as erased.
 
 With ``q1`` the first sample whose raw flag is set and ``q3`` the last sample
-that is held, the flagged span at the output is samples ``q1 - 7`` to
-``q3 + ta_hangover``, which is ``q3 - q1 + 8 + ta_hangover`` samples. An
+that is held, the flagged span at the output is samples ``q1 - 15`` to
+``q3 + ta_hangover``, which is ``q3 - q1 + 16 + ta_hangover`` samples. An
 asperity that starts at sample ``P`` and first lifts the window sum over the
-threshold ``j`` samples later (``q1 = P + j``) is flagged from ``7 - j``
-samples before it. A burst on a quiet background is held until the window has
+threshold ``j`` samples later (``q1 = P + j``) is flagged from ``15 - j``
+samples before it. A rise that takes more than 15 samples to lift the window
+sum over the threshold leaves its first samples unflagged. A burst on a quiet background is held until the window has
 passed it, up to 7 samples after its last sample. The hold ends at the latest
 with the 64th block (256 samples) after the block of the last raw flag, which
 bounds the span when a constant offset of the same polarity follows an
@@ -262,8 +265,8 @@ asperity.
 
 For example, a burst of 12 samples at +31 on zero input, with
 ``ta_threshold`` 100 and ``ta_hangover`` 4, has its first raw flag at ``P + 3``
-and is held to ``P + 18``, so samples ``P - 4`` to ``P + 22`` are flagged and
-leave as zero, 27 samples in all. ``make unit-fe`` checks this span.
+and is held to ``P + 18``, so samples ``P - 12`` to ``P + 22`` are flagged
+and leave as zero, 35 samples in all. ``make unit-fe`` checks this span.
 
 The ``ta_hangover`` samples after the hold cover the rest of the tail. A
 larger ``ta_hangover`` covers more of a long, weak tail, but it also erases
@@ -283,4 +286,4 @@ This holds for a reset of any length, including a pulse that spans no clock
 edge. Until a stage has been loaded after reset, ``p`` reads as 0 in the
 computation of ``x`` and every window sum reads as 0, so ``x`` is
 ``sat(-bl, FE_W)`` in those clocks and no erasure is flagged. These are the
-values that a reset of eight clocks or more leaves in the pipeline.
+values that a reset of ten clocks or more leaves in the pipeline.
