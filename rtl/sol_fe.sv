@@ -42,8 +42,11 @@ module sol_fe #(
   localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
-  localparam int unsigned FE_LAT = 8;
-  localparam int unsigned LEAD = TA_LEN - 1;
+  // Flag two windows ahead, because data of the other polarity under a rise can delay the first
+  // window over the threshold by a whole window
+  localparam int unsigned LEAD = 2 * TA_LEN - 1;
+  localparam int unsigned WAIT_BLOCKS = (LEAD + LANES - 1) / LANES;
+  localparam int unsigned FE_LAT = 6 + WAIT_BLOCKS;
   localparam int unsigned LEVEL_W = 8;
   localparam int unsigned ACQ_BLOCKS = 16;
   localparam int unsigned ACQ_COUNT_W = 6;
@@ -70,11 +73,9 @@ module sol_fe #(
   logic        active_bank;
   logic        bank_in;
   adc_t        raw1        [LANES];
-  adc_t        raw_prev    [LANES];
-  adc_t        raw_prev2   [LANES];
+  adc_t        raw_wait    [WAIT_BLOCKS][LANES];
   sol_marker_t mark1;
-  sol_marker_t mark_prev;
-  sol_marker_t mark_prev2;
+  sol_marker_t mark_wait   [WAIT_BLOCKS];
 
   assign bank_in = sector_pulse ? start_bank : active_bank;
 
@@ -83,21 +84,21 @@ module sol_fe #(
       gate_q      <= 1'b0;
       active_bank <= 1'b0;
       mark1       <= '0;
-      mark_prev   <= '0;
-      mark_prev2  <= '0;
+      mark_wait   <= '{default: '0};
       raw1        <= '{default: '0};
-      raw_prev    <= '{default: '0};
-      raw_prev2   <= '{default: '0};
+      raw_wait    <= '{default: '0};
     end else begin
       gate_q      <= read_gate;
       active_bank <= bank_in;
       mark1.start <= sector_pulse;
       mark1.fall  <= gate_q & ~read_gate;
       mark1.bank  <= bank_in;
-      mark_prev   <= mark1;
-      mark_prev2  <= mark_prev;
-      raw_prev    <= raw1;
-      raw_prev2   <= raw_prev;
+      mark_wait[0] <= mark1;
+      raw_wait[0]  <= raw1;
+      for (int b = 1; b < WAIT_BLOCKS; b++) begin
+        mark_wait[b] <= mark_wait[b-1];
+        raw_wait[b]  <= raw_wait[b-1];
+      end
       for (int k = 0; k < LANES; k++) raw1[k] <= adc_t'(adc[k]);
     end
   end
@@ -122,8 +123,8 @@ module sol_fe #(
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      history[k]         = raw_prev2[k];
-      history[LANES+k]   = raw_prev[k];
+      history[k]         = raw_wait[1][k];
+      history[LANES+k]   = raw_wait[0][k];
       history[2*LANES+k] = raw1[k];
     end
   end
@@ -132,9 +133,9 @@ module sol_fe #(
     logic signed [TA_SUM_W-1:0] sum;
     logic signed [SQ_W:0] wide;
     for (int k = 0; k < LANES; k++) begin
-      wide = (SQ_W + 1)'(raw_prev2[k]);
+      wide = (SQ_W + 1)'(raw_wait[WAIT_BLOCKS-1][k]);
       sq2[k]  <= SQ_W'(wide * wide);
-      raw2[k] <= raw_prev2[k];
+      raw2[k] <= raw_wait[WAIT_BLOCKS-1][k];
       sum = '0;
       for (int j = 0; j < TA_LEN; j++) sum = sum + TA_SUM_W'(history[2*LANES+k-j]);
       ta_sum2[k] <= sum;
@@ -143,7 +144,7 @@ module sol_fe #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mark2 <= '0;
-    else mark2 <= mark_prev2;
+    else mark2 <= mark_wait[WAIT_BLOCKS-1];
   end
 
   // Asymmetry product and detector flags
@@ -162,7 +163,7 @@ module sol_fe #(
   set_t                     set_asym;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign set2     = set_bank[mark_prev.bank];
+  assign set2     = set_bank[mark_wait[0].bank];
   assign set_asym = set_bank[mark2.bank];
 
   always_ff @(posedge clk) begin
@@ -228,30 +229,31 @@ module sol_fe #(
     else mark3 <= mark2;
   end
 
-  // Reach back over the rest of every window above the threshold
-  logic [LANES-1:0] held_late;
-  logic [LANES-1:0] held_late2;
-  logic [LANES-1:0] over_late;
-  logic [LANES-1:0] over_late2;
+  // Reach back over every window above the threshold and the window before it
+  logic [LANES-1:0] held_wait[WAIT_BLOCKS];
+  logic [LANES-1:0] over_wait[WAIT_BLOCKS];
   logic [LANES-1:0] erase_lead;
 
   always_comb begin
-    logic [3*LANES-1:0] over;
-    over = {over3, over_late, over_late2};
-    for (int k = 0; k < LANES; k++) erase_lead[k] = held_late2[k] || over[k+1+:LEAD] != '0;
+    logic [(WAIT_BLOCKS+1)*LANES-1:0] over;
+    over[WAIT_BLOCKS*LANES+:LANES] = over3;
+    for (int b = 0; b < WAIT_BLOCKS; b++) over[b*LANES+:LANES] = over_wait[WAIT_BLOCKS-1-b];
+    for (int k = 0; k < LANES; k++) begin
+      erase_lead[k] = held_wait[WAIT_BLOCKS-1][k] || over[k+1+:LEAD] != '0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_late  <= '0;
-      held_late2 <= '0;
-      over_late  <= '0;
-      over_late2 <= '0;
+      held_wait <= '{default: '0};
+      over_wait <= '{default: '0};
     end else begin
-      held_late  <= erase3;
-      held_late2 <= held_late;
-      over_late  <= over3;
-      over_late2 <= over_late;
+      held_wait[0] <= erase3;
+      over_wait[0] <= over3;
+      for (int b = 1; b < WAIT_BLOCKS; b++) begin
+        held_wait[b] <= held_wait[b-1];
+        over_wait[b] <= over_wait[b-1];
+      end
     end
   end
 
