@@ -4,8 +4,8 @@ module sol_fe_tb;
 
   import sol_pkg::*;
 
-  localparam int FE_LAT = 8;
-  localparam int LEAD = 7;
+  localparam int FE_LAT = 10;
+  localparam int LEAD = 15;
   localparam int WINDOW = 16;
   localparam int APPLY = 32;
   localparam int SECTOR_BLOCKS = 90;
@@ -20,7 +20,7 @@ module sol_fe_tb;
   localparam int SPAN_AT = 4 * 20 + 2;
   localparam int SPAN_WIDTH = 12;
   localparam int SPAN_LEVEL = 31;
-  localparam int SPAN_FIRST = SPAN_AT - 4;
+  localparam int SPAN_FIRST = SPAN_AT - 12;
   localparam int SPAN_LAST = SPAN_AT + 22;
 
   typedef enum int {
