@@ -197,11 +197,14 @@ earlier blocks read as zeros. The raw flag of a sample is
 
 A thermal asperity rises within a few samples and then decays slowly. Its tail
 keeps swamping the signal after the window sum has fallen below the threshold.
-The unit therefore holds the flag through the tail for as long as the window
-sum keeps the polarity of the last window over the threshold, and starts the
-hangover only when the sum returns to 0 or crosses it. Ordinary data moves the
-sum to both sides of 0 within a few samples, so the hold ends soon after the
-tail has fallen to the level of ordinary data.
+The unit therefore holds the flag through the tail until the window sum has
+lacked the polarity of the last window over the threshold for eight samples in
+a row, and starts the hangover only then. Under a weak tail, ordinary data
+still pulls the sum across 0 for a sample or two, which is why one crossing
+does not end the hold. Once the tail has gone, ordinary data keep the sum on
+the other side for a whole window within a few tens of samples. A tail that
+has fallen well below the data level can still end the hold while it lasts,
+and a longer ``ta_hangover`` covers the rest of it.
 
 The hold is kept although flagged samples are replaced. An unflagged tail
 would carry its offset into ``sol_itr`` and the equalizer and would pull the
@@ -209,24 +212,26 @@ baseline loop, and a fixed hangover long enough for the longest tail would
 erase good bits after every short asperity. With the hold, the span follows
 the tail that is actually there.
 
-The detector keeps a hold bit ``t``, a polarity ``v``, a block count ``c`` (7
-bits) and a hangover count ``h`` (10 bits), all 0 after reset. The lanes are
-taken in order. With ``t``, ``v`` and ``h`` the values before the lane, and
+The detector keeps a hold bit ``t``, a polarity ``v``, a count ``o`` of
+samples without that polarity (4 bits), a block count ``c`` (7 bits) and a
+hangover count ``h`` (10 bits), all 0 after reset. The lanes are taken in
+order. With ``t``, ``v``, ``o`` and ``h`` the values before the lane, and
 ``e`` set when an earlier lane of the same block has its raw flag set:
 
 * ``v`` becomes 1 if ``s > 0`` and 0 if ``s < 0`` when ``r`` is set
-* the sample is held if ``r`` is set, or if ``t`` is set, ``s`` has the
-  polarity ``v`` (``s > 0`` for 1, ``s < 0`` for 0) and ``e`` is set or
-  ``c < 64``
+* ``o`` becomes 0 if ``r`` is set or ``s`` has the polarity ``v`` (``s > 0``
+  for 1, ``s < 0`` for 0), and otherwise ``o + 1`` up to 8
+* the sample is held if ``r`` is set, or if ``t`` is set, ``o < 8`` (with
+  ``o`` as just updated) and ``e`` is set or ``c < 64``
 * ``t`` becomes 1 if the sample is held and 0 otherwise
 * the sample's detector flag ``d`` is set if the sample is held or ``h > 0``
 * ``h`` becomes ``ta_hangover`` if the sample is held, ``h - 1`` if ``h > 0``,
   and 0 otherwise
 
-``t``, ``v`` and ``h`` after lane 3 carry into the next block. After the block,
-``c`` becomes 0 if any lane of the block has its raw flag set, and otherwise
-``c + 1`` up to 64. When ``ta_enable`` is clear, ``r`` and ``d`` are clear and
-``t`` and ``h`` become 0. The settings of a block's bank are used for its
+``t``, ``v``, ``o`` and ``h`` after lane 3 carry into the next block. After
+the block, ``c`` becomes 0 if any lane of the block has its raw flag set, and
+otherwise ``c + 1`` up to 64. When ``ta_enable`` is clear, ``r`` and ``d`` are
+clear and ``t``, ``o`` and ``h`` become 0. The settings of a block's bank are used for its
 window sums, ``r`` and ``d``.
 
 Erasure flags and replaced samples
@@ -257,16 +262,17 @@ that is held, the flagged span at the output is samples ``q1 - 15`` to
 asperity that starts at sample ``P`` and first lifts the window sum over the
 threshold ``j`` samples later (``q1 = P + j``) is flagged from ``15 - j``
 samples before it. A rise that takes more than 15 samples to lift the window
-sum over the threshold leaves its first samples unflagged. A burst on a quiet background is held until the window has
-passed it, up to 7 samples after its last sample. The hold ends at the latest
+sum over the threshold leaves its first samples unflagged. A burst on a quiet
+background is held until the window has passed it and the sum has then been 0
+for eight samples, up to 14 samples after its last sample. The hold ends at the latest
 with the 64th block (256 samples) after the block of the last raw flag, which
 bounds the span when a constant offset of the same polarity follows an
 asperity.
 
 For example, a burst of 12 samples at +31 on zero input, with
 ``ta_threshold`` 100 and ``ta_hangover`` 4, has its first raw flag at ``P + 3``
-and is held to ``P + 18``, so samples ``P - 12`` to ``P + 22`` are flagged
-and leave as zero, 35 samples in all. ``make unit-fe`` checks this span.
+and is held to ``P + 25``, so samples ``P - 12`` to ``P + 29`` are flagged
+and leave as zero, 42 samples in all. ``make unit-fe`` checks this span.
 
 The ``ta_hangover`` samples after the hold cover the rest of the tail. A
 larger ``ta_hangover`` covers more of a long, weak tail, but it also erases
