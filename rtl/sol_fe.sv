@@ -40,6 +40,7 @@ module sol_fe #(
   localparam int unsigned HANG_W = 10;
   localparam int unsigned HOLD_BLOCKS = 64;
   localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
+  localparam int unsigned AWAY_W = $clog2(TA_LEN + 1);
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
   // Flag two windows ahead, because data of the other polarity under a rise can delay the first
@@ -155,6 +156,7 @@ module sol_fe #(
   logic        [HANG_W-1:0] hang;
   logic                     hold;
   logic                     hold_positive;
+  logic        [AWAY_W-1:0] hold_away;
   logic        [HOLD_W-1:0] hold_blocks;
   sol_marker_t              mark3;
   // Each stage reads only its own fields of a bank
@@ -182,6 +184,7 @@ module sol_fe #(
       hang          <= '0;
       hold          <= 1'b0;
       hold_positive <= 1'b0;
+      hold_away     <= '0;
       hold_blocks   <= '0;
       erase3        <= '0;
       over3         <= '0;
@@ -190,9 +193,11 @@ module sol_fe #(
       logic              holding;
       logic              positive;
       logic              raw_seen;
+      logic [AWAY_W-1:0] away;
       count    = hang;
       holding  = hold;
       positive = hold_positive;
+      away     = hold_away;
       raw_seen = 1'b0;
       for (int k = 0; k < LANES; k++) begin
         logic        [TA_SUM_W-1:0] magnitude;
@@ -204,11 +209,13 @@ module sol_fe #(
         magnitude  = window_sum[TA_SUM_W-1] ? TA_SUM_W'(-window_sum) : TA_SUM_W'(window_sum);
         raw_flag   = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
 
-        // Hold through the tail while the sum keeps the polarity of the last raw flag
+        // Hold through the tail until the sum has lacked the polarity of the last raw flag for a window
         if (raw_flag) positive = !window_sum[TA_SUM_W-1];
         same      = positive ? (window_sum > 0) : window_sum[TA_SUM_W-1];
+        if (raw_flag || same) away = '0;
+        else if (away != AWAY_W'(TA_LEN)) away = away + 1'b1;
         in_time   = raw_seen || (hold_blocks < HOLD_W'(HOLD_BLOCKS));
-        holding   = raw_flag || (holding && same && in_time);
+        holding   = raw_flag || (holding && away != AWAY_W'(TA_LEN) && in_time);
         raw_seen  = raw_seen || raw_flag;
         erase3[k] <= holding || (count != '0);
         over3[k]  <= raw_flag;
@@ -218,6 +225,7 @@ module sol_fe #(
       hang          <= set2.ta_enable ? count : '0;
       hold          <= set2.ta_enable && holding;
       hold_positive <= positive;
+      hold_away     <= set2.ta_enable ? away : '0;
       if (raw_seen) hold_blocks <= '0;
       else if (hold_blocks < HOLD_W'(HOLD_BLOCKS)) hold_blocks <= hold_blocks + 1'b1;
       if (!set2.ta_enable) erase3 <= '0;
