@@ -21,7 +21,7 @@ module sol_fe_tb;
   localparam int SPAN_WIDTH = 12;
   localparam int SPAN_LEVEL = 31;
   localparam int SPAN_FIRST = SPAN_AT - 12;
-  localparam int SPAN_LAST = SPAN_AT + 22;
+  localparam int SPAN_LAST = SPAN_AT + 29;
 
   typedef enum int {
     CASE_PLAIN,
@@ -58,6 +58,7 @@ module sol_fe_tb;
   bit hold = 0;
   bit hold_positive = 0;
   int hold_blocks = 0;
+  int hold_away = 0;
   int tail_held = 0;
   int hold_limited = 0;
   int pulse_bank[BLOCKS];
@@ -224,11 +225,12 @@ module sol_fe_tb;
       over[n][k] = raw;
       if (raw) hold_positive = sum > 0;
       same = hold_positive ? sum > 0 : sum < 0;
-      if (!raw && hold && same) begin
+      hold_away = (raw || same) ? 0 : (hold_away < 8) ? hold_away + 1 : 8;
+      if (!raw && hold && hold_away < 8) begin
         if (raw_seen || hold_blocks < HOLD_BLOCKS) tail_held++;
         else hold_limited++;
       end
-      hold = raw || (hold && same && (raw_seen || hold_blocks < HOLD_BLOCKS));
+      hold = raw || (hold && hold_away < 8 && (raw_seen || hold_blocks < HOLD_BLOCKS));
       raw_seen |= raw;
       flags[n][k] = hold || hang > 0;
       if (hold) hang = set.ta_hangover;
@@ -238,6 +240,7 @@ module sol_fe_tb;
       for (int k = 0; k < LANES; k++) flags[n][k] = 0;
       hang = 0;
       hold = 0;
+      hold_away = 0;
     end
     hold_blocks = raw_seen ? 0 : (hold_blocks < HOLD_BLOCKS) ? hold_blocks + 1 : HOLD_BLOCKS;
   endtask
