@@ -245,7 +245,7 @@ module sol_fe_tb;
     hold_blocks = raw_seen ? 0 : (hold_blocks < HOLD_BLOCKS) ? hold_blocks + 1 : HOLD_BLOCKS;
   endtask
 
-  // Flag a sample that is held, in the hangover, or in the rest of a window over the threshold
+  // Flag a sample that is held, in the hangover, or up to LEAD samples before a raw flag
   function automatic bit erased(int n, int k);
     bit flag;
     flag = flags[n][k];
