@@ -79,10 +79,10 @@ front end, so they only remove that reader's small term from this track.
 ``erase_r`` already carries the front end's span through the interpolator
 (``sol_itr`` flags a bit when either sample next to its instant is flagged),
 so the flagged span of a track is the asperity plus the front end's hangover
-plus the tap span. A reader flag that covers bits
-``a`` to ``b`` flags positions ``a - 4`` to ``b + 5`` of every track that the
-reader carries, 9 more than the reader's span. ``E[n]`` is the flag that
-``out`` carries, that masks the adaptation and that ``erasures`` counts.
+plus the tap span. A reader flag that covers bits ``a`` to ``b`` flags
+positions ``a - 4`` to ``b + 5`` of every track that the reader carries, 9
+more than the reader's span. ``E[n]`` is the flag that ``out`` carries, that
+masks the adaptation and that ``erasures`` counts.
 
 Slicer
 ------
