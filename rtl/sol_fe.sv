@@ -40,9 +40,14 @@ module sol_fe #(
   localparam int unsigned HANG_W = 10;
   localparam int unsigned HOLD_BLOCKS = 64;
   localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
+  localparam int unsigned AWAY_W = $clog2(TA_LEN + 1);
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
-  localparam int unsigned FE_LAT = 6;
+  // Flag two windows ahead, because data of the other polarity under a rise can delay the first
+  // window over the threshold by a whole window
+  localparam int unsigned LEAD = 2 * TA_LEN - 1;
+  localparam int unsigned WAIT_BLOCKS = (LEAD + LANES - 1) / LANES;
+  localparam int unsigned FE_LAT = 6 + WAIT_BLOCKS;
   localparam int unsigned LEVEL_W = 8;
   localparam int unsigned ACQ_BLOCKS = 16;
   localparam int unsigned ACQ_COUNT_W = 6;
@@ -69,9 +74,9 @@ module sol_fe #(
   logic        active_bank;
   logic        bank_in;
   adc_t        raw1        [LANES];
-  adc_t        raw_prev    [LANES];
-  adc_t        raw_prev2   [LANES];
+  adc_t        raw_wait    [WAIT_BLOCKS][LANES];
   sol_marker_t mark1;
+  sol_marker_t mark_wait   [WAIT_BLOCKS];
 
   assign bank_in = sector_pulse ? start_bank : active_bank;
 
@@ -80,17 +85,21 @@ module sol_fe #(
       gate_q      <= 1'b0;
       active_bank <= 1'b0;
       mark1       <= '0;
+      mark_wait   <= '{default: '0};
       raw1        <= '{default: '0};
-      raw_prev    <= '{default: '0};
-      raw_prev2   <= '{default: '0};
+      raw_wait    <= '{default: '0};
     end else begin
       gate_q      <= read_gate;
       active_bank <= bank_in;
       mark1.start <= sector_pulse;
       mark1.fall  <= gate_q & ~read_gate;
       mark1.bank  <= bank_in;
-      raw_prev    <= raw1;
-      raw_prev2   <= raw_prev;
+      mark_wait[0] <= mark1;
+      raw_wait[0]  <= raw1;
+      for (int b = 1; b < WAIT_BLOCKS; b++) begin
+        mark_wait[b] <= mark_wait[b-1];
+        raw_wait[b]  <= raw_wait[b-1];
+      end
       for (int k = 0; k < LANES; k++) raw1[k] <= adc_t'(adc[k]);
     end
   end
@@ -106,7 +115,7 @@ module sol_fe #(
     else loaded <= {loaded[FILL_STAGES-2:0], 1'b1};
   end
 
-  // Square and window sums
+  // Square the delayed samples and sum the windows of the current ones
   logic        [    SQ_W-1:0] sq2    [  LANES];
   adc_t                       raw2   [  LANES];
   logic signed [TA_SUM_W-1:0] ta_sum2[  LANES];
@@ -115,8 +124,8 @@ module sol_fe #(
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      history[k]         = raw_prev2[k];
-      history[LANES+k]   = raw_prev[k];
+      history[k]         = raw_wait[1][k];
+      history[LANES+k]   = raw_wait[0][k];
       history[2*LANES+k] = raw1[k];
     end
   end
@@ -125,9 +134,9 @@ module sol_fe #(
     logic signed [TA_SUM_W-1:0] sum;
     logic signed [SQ_W:0] wide;
     for (int k = 0; k < LANES; k++) begin
-      wide = (SQ_W + 1)'(raw1[k]);
+      wide = (SQ_W + 1)'(raw_wait[WAIT_BLOCKS-1][k]);
       sq2[k]  <= SQ_W'(wide * wide);
-      raw2[k] <= raw1[k];
+      raw2[k] <= raw_wait[WAIT_BLOCKS-1][k];
       sum = '0;
       for (int j = 0; j < TA_LEN; j++) sum = sum + TA_SUM_W'(history[2*LANES+k-j]);
       ta_sum2[k] <= sum;
@@ -136,30 +145,34 @@ module sol_fe #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mark2 <= '0;
-    else mark2 <= mark1;
+    else mark2 <= mark_wait[WAIT_BLOCKS-1];
   end
 
-  // Asymmetry product and erasure flags
+  // Asymmetry product and detector flags
   logic signed [   Q_W-1:0] q3     [LANES];
   adc_t                     raw3   [LANES];
   logic        [ LANES-1:0] erase3;
+  logic        [ LANES-1:0] over3;
   logic        [HANG_W-1:0] hang;
   logic                     hold;
   logic                     hold_positive;
+  logic        [AWAY_W-1:0] hold_away;
   logic        [HOLD_W-1:0] hold_blocks;
   sol_marker_t              mark3;
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
   set_t                     set2;
+  set_t                     set_asym;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign set2 = set_bank[mark2.bank];
+  assign set2     = set_bank[mark_wait[0].bank];
+  assign set_asym = set_bank[mark2.bank];
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [Q_W-1:0] coef;
       logic signed [Q_W-1:0] square;
-      coef   = Q_W'(set2.asym);
+      coef   = Q_W'(set_asym.asym);
       square = Q_W'({1'b0, sq2[k]});
       q3[k]   <= coef * square;
       raw3[k] <= raw2[k];
@@ -171,17 +184,20 @@ module sol_fe #(
       hang          <= '0;
       hold          <= 1'b0;
       hold_positive <= 1'b0;
+      hold_away     <= '0;
       hold_blocks   <= '0;
       erase3        <= '0;
-      mark3         <= '0;
+      over3         <= '0;
     end else begin
       logic [HANG_W-1:0] count;
       logic              holding;
       logic              positive;
       logic              raw_seen;
+      logic [AWAY_W-1:0] away;
       count    = hang;
       holding  = hold;
       positive = hold_positive;
+      away     = hold_away;
       raw_seen = 1'b0;
       for (int k = 0; k < LANES; k++) begin
         logic        [TA_SUM_W-1:0] magnitude;
@@ -193,23 +209,59 @@ module sol_fe #(
         magnitude  = window_sum[TA_SUM_W-1] ? TA_SUM_W'(-window_sum) : TA_SUM_W'(window_sum);
         raw_flag   = set2.ta_enable && (HANG_W'(magnitude) > set2.ta_threshold);
 
-        // Hold through the tail while the sum keeps the polarity of the last raw flag
+        // Hold through the tail until the sum has lacked the polarity of the last raw flag for a window
         if (raw_flag) positive = !window_sum[TA_SUM_W-1];
         same      = positive ? (window_sum > 0) : window_sum[TA_SUM_W-1];
+        if (raw_flag || same) away = '0;
+        else if (away != AWAY_W'(TA_LEN)) away = away + 1'b1;
         in_time   = raw_seen || (hold_blocks < HOLD_W'(HOLD_BLOCKS));
-        holding   = raw_flag || (holding && same && in_time);
+        holding   = raw_flag || (holding && away != AWAY_W'(TA_LEN) && in_time);
         raw_seen  = raw_seen || raw_flag;
         erase3[k] <= holding || (count != '0);
+        over3[k]  <= raw_flag;
         if (holding) count = set2.ta_hangover;
         else if (count != '0) count = count - 1'b1;
       end
       hang          <= set2.ta_enable ? count : '0;
       hold          <= set2.ta_enable && holding;
       hold_positive <= positive;
+      hold_away     <= set2.ta_enable ? away : '0;
       if (raw_seen) hold_blocks <= '0;
       else if (hold_blocks < HOLD_W'(HOLD_BLOCKS)) hold_blocks <= hold_blocks + 1'b1;
-      mark3 <= mark2;
       if (!set2.ta_enable) erase3 <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mark3 <= '0;
+    else mark3 <= mark2;
+  end
+
+  // Reach back over every window above the threshold and the window before it
+  logic [LANES-1:0] held_wait[WAIT_BLOCKS];
+  logic [LANES-1:0] over_wait[WAIT_BLOCKS];
+  logic [LANES-1:0] erase_lead;
+
+  always_comb begin
+    logic [(WAIT_BLOCKS+1)*LANES-1:0] over;
+    over[WAIT_BLOCKS*LANES+:LANES] = over3;
+    for (int b = 0; b < WAIT_BLOCKS; b++) over[b*LANES+:LANES] = over_wait[WAIT_BLOCKS-1-b];
+    for (int k = 0; k < LANES; k++) begin
+      erase_lead[k] = held_wait[WAIT_BLOCKS-1][k] || over[k+1+:LEAD] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_wait <= '{default: '0};
+      over_wait <= '{default: '0};
+    end else begin
+      held_wait[0] <= erase3;
+      over_wait[0] <= over3;
+      for (int b = 1; b < WAIT_BLOCKS; b++) begin
+        held_wait[b] <= held_wait[b-1];
+        over_wait[b] <= over_wait[b-1];
+      end
     end
   end
 
@@ -231,7 +283,7 @@ module sol_fe #(
       erase4 <= '0;
       mark4  <= '0;
     end else begin
-      erase4 <= erase3;
+      erase4 <= erase_lead;
       mark4  <= mark3;
     end
   end
@@ -439,7 +491,9 @@ module sol_fe #(
         product = loaded[FILL_STAGES-1] ? p5[k] : '0;
         scaled  = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
         shifted = scaled - RESULT_W'(base_use);
-        if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
+        // Replace a flagged sample by the zero that data average to after the baseline
+        if (erase5[k]) out.x[k] <= '0;
+        else if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
         else if (shifted < -(2 ** (FE_W - 1))) out.x[k] <= fe_t'(-(2 ** (FE_W - 1)));
         else out.x[k] <= fe_t'(shifted);
       end
