@@ -5,7 +5,10 @@ One ``sol_sync`` serves every reader. It finds the sync mark in each reader's
 tentative bits, measures the downtrack skew of each reader, and writes each
 reader's bits into a ring. Once the marks are known it pops four bits of every
 reader per clock, starting 8 bits before the first data bit of each reader,
-so that the equalizers see the same bit time from every reader.
+so that the equalizers see the same bit time from every reader. Once the
+stored skews are valid, each reader's mark is also checked against the
+others, and a reader whose mark disagrees is read from the position that the
+others and its stored skew give.
 
 Ports
 -----
@@ -19,6 +22,8 @@ Port                  Dir    Type                                Meaning
                                                                  recovery
 ``set_bank[2]``       in     ``sol_sync_set_t``                  sync settings of banks 0 and 1
 ``sector_bits_bank``  in     ``logic [POS_W-1:0]`` x 2           ``det.sector_bits`` of each bank
+``skew_clear``        in     logic                               one-clock pulse that clears the
+                                                                 stored skews' valid bits
 ``out``               out    ``sol_aligned_t``                   aligned stream, registered
 ``evt``               out    ``sol_sync_evt_t``                  sector outcome, registered
 ====================  =====  ==================================  ================================
@@ -31,6 +36,9 @@ In each clock reader ``r`` delivers ``bits[r].count`` bits (0 to 4) in lanes
 are ignored, including their marker flags. A bit carries ``y`` (the sample),
 ``dec`` (the tentative decision), ``erase``, and the marker flags ``start``
 and ``fall``. ``bank`` is the bank of a start marker in the same clock.
+``no_estimate`` is a one-clock flag of the whole word, not of a lane. Timing
+recovery raises it during acquisition when the reader got no frequency
+estimate.
 
 The bits of each reader are handled one at a time in lane order, except for
 the marker order given under the gate fall rules.
@@ -54,12 +62,22 @@ Mark search
 -----------
 
 A mark that ends at position ``m`` occupies positions ``m - 16`` to ``m - 1``,
-and ``m`` is the position of the first data bit. Candidate ``m`` is accepted
-when ``16 <= m <= window`` and the Hamming distance between the decisions at
-positions ``m - 16 .. m - 1`` and ``pattern`` is at most the threshold. The
-decision at ``m - 16`` is compared with ``pattern[15]``, so the mark is sent
-most significant bit first. A reader's mark is its accepted candidate with the
-smallest ``m``, and the reader stops searching once it has one.
+and ``m`` is the position of the first data bit. The distance of candidate
+``m`` is the Hamming distance between the decisions at positions
+``m - 16 .. m - 1`` and ``pattern``. The decision at ``m - 16`` is compared
+with ``pattern[15]``, so the mark is sent most significant bit first.
+Candidate ``m`` is acceptable when ``16 <= m <= window`` and its distance is at
+most the threshold.
+
+A noisy mark can make a candidate one or two bits before the true mark
+acceptable, because the preamble bits in front of it happen to match. The
+search therefore looks a little further. Let ``f`` be the reader's first
+acceptable candidate. Its mark ``m`` is the candidate with the smallest
+distance among ``f`` to ``min(f + W, window)``, the earliest one on a tie,
+where ``W`` = 3 (``BEST_WINDOW``). Three bits cover every shift within one
+period of the 2T preamble. The mark is known once the reader has received the
+bit at position ``min(f + W, window) - 1``, and the reader stops searching
+then. Its distance ``dist_r`` is kept for the reference rule below.
 
 Resolution
 ----------
@@ -67,34 +85,89 @@ Resolution
 Let ``m_min`` be the smallest mark position among the readers that have a mark,
 and ``e`` the lowest-numbered reader with that position. The limit of reader
 ``r`` is ``L_r = clamp(m_min + 65 + a_r - a_e, 0, window)``, where ``a`` are
-the count offsets described below, or ``L_r = window`` while no reader has a
-mark. Reader ``r`` is found when its mark satisfies ``m_r <= L_r``.
+the count offsets described below, and its deadline is
+``D_r = min(L_r + W, window)``. While no reader has a mark, both are
+``window``. Reader ``r`` is found when its mark satisfies ``m_r <= L_r``.
 
 The readers lie at most 64 bits apart, but positions of two readers can be one
 bit off even after the count offsets (see below). The limit and the clamp of a
 predicted start therefore allow 65 bits, so that a reader 64 bits behind the
-earliest is still found.
+earliest is still found. A mark at or before ``L_r`` is known by the time the
+reader has written ``D_r`` bits, so the deadline lets the best-match window
+finish for a reader at the limit.
 
 The resolution condition holds once every reader has seen the start marker and
-either has a mark or has written ``L_r`` or more bits. The sector is then
+either has a mark or has written ``D_r`` or more bits. The sector is then
 resolved as follows.
 
 * If no reader has a mark, the sector fails sync.
-* Otherwise each found reader starts at ``m_r``. A reader that is not found is
-  missing. Its start is first predicted as
-  ``p_r = m_min + a_r - a_e + clamp(S_r - S_e, -65, 65)``, where ``S`` are the
-  stored skews, then corrected to the preamble phase as described below, and
-  finally limited to ``m_r = max(8, min(p_r + d_r, L_r))``.
+* Otherwise the reference reader ``k`` is chosen and the found readers are
+  judged against it, as described under stored skews below. Each found reader
+  that is not corrected starts at ``m_r``.
+* A reader that is not found is missing. Missing and corrected readers start
+  at their derived start ``m_r = max(8, min(q_r, L_r))``, where ``q_r`` is the
+  predicted start of the next paragraph.
+
+The start of reader ``r`` is predicted from the reference reader as
+``p_r = m_k + a_r - a_k + clamp(S_r - S_k, -65, 65)``, where ``S`` are the
+stored skews, and then moved to the preamble phase of reader ``k``, which
+gives ``q_r = p_r + d_r`` (see Preamble phase).
 
 The skew of every reader is ``skew_r = sat(m_r - m_0, SKEW_W)``, using the
-derived start for missing readers, and it is the skew that ``evt`` reports. At
-resolution the stored skew of every found reader is set to
-``S_r = sat(m_r - m_0 - a_r, SKEW_W)``, its skew net of the count offset.
-Stored skews of missing readers keep their value. Reset sets every stored skew
-to zero.
+derived start where the reader has one, and it is the skew that ``evt``
+reports. Note that a reader whose mark lies past its limit is missing even
+though it found a mark.
 
-Note that a reader whose mark lies past its limit is missing even though it
-found a mark, and that its stored skew then keeps its old value.
+Stored skews and the reference
+------------------------------
+
+Each reader has a stored skew ``S_r``, net of its count offset, and a valid bit
+``V_r``. Reset sets every ``S_r`` to zero and clears every ``V_r``. A
+``skew_clear`` pulse clears every ``V_r`` and leaves ``S_r`` as it is. A valid
+bit that is clear means that the skew must be measured again, after a seek or
+a zone change for example, so a reader without one is used at its own mark.
+
+The judged readers of a sector are the found readers whose valid bit is set.
+For each of them, ``h_r = m_r - a_r - S_r`` is the position of reader 0's mark
+that reader ``r``'s own mark implies. The reference reader ``k`` is chosen as
+follows.
+
+=================  ============================================================
+Judged readers     Reference reader ``k``
+=================  ============================================================
+none or one        ``e``, the earliest reader
+two                the one with the smaller ``dist_r``, the lower-numbered one
+                   on a tie
+three or four      the judged readers are ordered by ``h_r`` (on equal
+                   ``h_r`` the smaller ``dist_r`` and then the lower number
+                   come first), and ``k`` is the one at place ``(J - 1) / 2``
+                   counted from 0 and rounded down, where ``J`` is their
+                   number
+=================  ============================================================
+
+With three judged readers ``k`` is the median. With four it is the lower of the
+two middle readers. The reference must be one reader's own mark, because that
+reader's preamble phase anchors every prediction, so the mean of the two
+middle values is not used, and the lower middle reader is taken so that the
+choice stays a plain selection. Two readers have no median, and the cleaner
+mark decides.
+
+Judged reader ``r`` is corrected when ``|m_r - q_r| > T``. The tolerance ``T``
+is 0 when reader ``r`` and reader ``k`` both have a preamble phase and 1
+otherwise, because the count offsets alone can leave one bit between two
+correct readers. ``q_k = m_k``, so the reference reader is never corrected. A
+corrected reader starts at its derived start and has its ``skew_fix`` bit set.
+
+At resolution every found reader that is not corrected stores
+``S_r = sat(m_r - m_0 - a_r, SKEW_W)`` and sets ``V_r``, where ``m_0`` is
+reader 0's start. Missing and corrected readers keep ``S_r`` and ``V_r``. A
+``skew_clear`` pulse in the clock in which a sector stores its skews leaves
+every valid bit clear.
+
+A missing reader is never judged and is not counted among the judged readers.
+It is placed from the reference reader in the same way as a corrected reader,
+so a single early or late mark among the judged readers does not move it. Its stored skew is
+used even when its valid bit is clear (zero after reset).
 
 Count offsets
 -------------
@@ -108,7 +181,7 @@ would carry the disagreement of the sector that measured it, and in a later
 sector a prediction from it could be two bits or more off.
 
 The unit measures the disagreement from the bit counts. The first mark clock
-of a sector is the clock in which the first of its marks is found. At the end
+of a sector is the clock in which the first of its marks becomes known. At the end
 of that clock, ``c_r`` is the number of bits of the sector that reader ``r``
 has received, counting the bit with the start marker, or 0 if the reader has
 not seen the start marker. The count offset of reader ``r`` is
@@ -132,9 +205,9 @@ formatter timing. If they are the 2T pattern, the reader's phase ``P_r`` is
 the value in 0 to 3 for which the decision at position ``q`` is 1 exactly
 when ``(q + P_r) mod 4 < 2``. Otherwise the reader has no phase. Because the
 preamble ends in the same way before every reader's mark, ``m_r + P_r`` has
-the same value modulo 4 in every reader. If reader ``r`` and reader ``e`` both
+the same value modulo 4 in every reader. If reader ``r`` and reader ``k`` both
 have a phase, ``d_r`` is the value in -1, 0 and +1 for which
-``p_r + d_r + P_r - m_min - P_e`` is a multiple of 4. If no such value exists,
+``p_r + d_r + P_r - m_k - P_k`` is a multiple of 4. If no such value exists,
 or either reader has no phase, ``d_r`` is 0.
 
 Aligned stream
@@ -171,25 +244,35 @@ quiet gap of at least 16 clocks between sectors.
 Ring
 ----
 
-Each reader's ring holds 160 bit times (``RING_BITS``). A reader's bit is
+Each reader's ring holds 168 bit times (``RING_BITS``). A reader's bit is
 written into the ring when its current sector is past the open region and
 still needs the bit (position below ``m_r + N + 8``, or any position before
 resolution). Other bits are dropped.
 
-Before resolution a ring keeps the most recent 160 bits. After resolution,
-while the sector waits for delivery, a start position that falls more than 160
+Before resolution a ring keeps the most recent 168 bits. After resolution,
+while the sector waits for delivery, a start position that falls more than 168
 bits behind a reader's write position aborts the sector. During delivery, a
 bit that would overwrite a bit that has not been popped aborts the sector.
 Neither case happens when the skews stay within 64 bits.
 
-The worst case is a missing reader placed 66 bits before ``m_min + a_r - a_e``
-(the clamp plus one bit of phase correction) while the search runs 65 bits
-past it, up to ``L_r``. That reader's ring then holds the 8 bits before its
-start, the 131 bits from its start up to ``L_r`` and up to 19 bits past
-``L_r`` that arrive before the first pop, 158 bits in all at four bits per
-clock. The remaining 2 bits cover the difference in bit count between readers
-at the same moment. Because every limit falls at the same bit time, that
-difference is at most one bit when the readers run at the same bit rate.
+The depth follows from the deadline and the resolution latency. The search
+runs up to ``D_r``, which is 64 + ``W`` bits after the earliest mark plus one
+bit of count disagreement, and up to 23 bits past ``D_r`` arrive before the
+first pop (3 bits of the last search clock and four clocks at four bits). The
+worst case is a missing or corrected reader placed 66 bits before
+``m_k + a_r - a_k`` (the clamp plus one bit of phase correction), with the
+reference mark one bit of count disagreement before the earliest mark. That
+reader's ring then holds the 8 bits before its start, 67 bits up to the
+earliest mark, 68 bits up to ``D_r`` and 23 bits past it, 166 bits in all at
+four bits per clock. The remaining 2 bits cover the difference in bit count
+between readers at the same moment. Because every limit falls at the same bit
+time, that difference is at most one bit when the readers run at the same bit
+rate.
+
+A write must never pass the first bit still to be delivered from a ring (the
+bit at ``m_r - 8`` of a known mark before delivery, the oldest unpopped bit
+during delivery). The abort rules above catch it, and an assertion in the RTL
+checks that it never happens.
 
 Gate fall and new start markers
 -------------------------------
@@ -226,15 +309,22 @@ Events
 Every sector that reaches a start marker produces exactly one event on
 ``evt``, valid for one clock, in sector order.
 
-==============  ==========================================  ===================
+==============  ==========================================  ========================
 Outcome         Clock of ``evt.valid``                      Fields
-==============  ==========================================  ===================
-found           with word 4 of the sector on ``out``        ``missing``, ``skew``
+==============  ==========================================  ========================
+found           with word 4 of the sector on ``out``        ``missing``,
+                                                            ``skew_fix``, ``skew``
 sync failure    the clock after resolution                  ``sync_fail``
 aborted         the clock after the abort, if word 4 has    ``aborted``, and
-                not been popped                             ``missing`` and
+                not been popped                             ``missing``,
+                                                            ``skew_fix`` and
                                                             ``skew`` if resolved
-==============  ==========================================  ===================
+==============  ==========================================  ========================
+
+``no_estimate`` is part of every event. Bit ``r`` is set when reader ``r``
+raised ``no_estimate`` in a clock in which its newest sector (a start marker
+in the same clock included) was this one and the sector had not yet begun
+delivery.
 
 The found event waits for word 4 because that word lets the equalizer emit the
 sector's first data word, so the event always reaches the scheduler before the
@@ -247,19 +337,21 @@ Timing
 ------
 
 Bits presented on ``bits`` in clock ``c`` are registered at its end and
-written into the ring at the end of ``c + 1``. A mark found among them is
-known at the end of ``c + 1``. The bit counts of the count offsets include
+written into the ring at the end of ``c + 1``. A mark whose search window
+ends among them is known at the end of ``c + 1``. The bit counts of the count offsets include
 every bit presented in the clock that holds the sector's first mark, and no
 later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
-clock ``t``, the outcome is registered at the end of ``t + 2``, which is the
-moment of resolution. The first pop is in ``t + 4`` at the earliest, and each
-popped word is on ``out`` one clock after its pop. A fall that is handled in
-clock ``t + 2`` or earlier counts as before resolution.
+clock ``t``, the reference reader is chosen in ``t + 1``, the starts are
+derived and judged in ``t + 2``, and the outcome is registered at the end of
+``t + 3``, which is the moment of resolution. The first pop is in ``t + 5`` at
+the earliest, and each popped word is on ``out`` one clock after its pop. A
+fall that is handled in clock ``t + 3`` or earlier counts as before
+resolution.
 
 Reset
 -----
 
-Reset clears every sector in progress, the stored skews and the rings' fill
-state. ``out`` and ``evt`` are zero during reset and in the first clock after
+Reset clears every sector in progress, the stored skews with their valid bits
+and the rings' fill state. ``out`` and ``evt`` are zero during reset and in the first clock after
 it. The ring contents are not reset and are never read before being written.
