@@ -236,8 +236,11 @@ is aborted, even if the ring holds it. A fall or start marker handled in clock
 clock ``t - 1`` as the sector's last. Gaps between words are therefore normal whenever
 the bit rate is below four bits per clock.
 
-Delivery of a sector starts after resolution, but its first pop is never
-earlier than 18 clocks after the previous sector's final pop or abort. Under
+Delivery of a sector starts after resolution, once every reader has written
+the bit before its start, but its first pop is never earlier than 18 clocks
+after the previous sector's final pop or abort. A corrected start can lie
+ahead of a reader's writes at resolution, and only then does the first
+condition wait. Under
 the formatter timing this wait never delays a sector. It gives the equalizer a
 quiet gap of at least 16 clocks between sectors.
 
@@ -322,9 +325,11 @@ aborted         the clock after the abort, if word 4 has    ``aborted``, and
 ==============  ==========================================  ========================
 
 ``no_estimate`` is part of every event. Bit ``r`` is set when reader ``r``
-raised ``no_estimate`` in a clock in which its newest sector (a start marker
-in the same clock included) was this one and the sector had not yet begun
-delivery.
+raised ``no_estimate`` in a clock from the one with its start marker for this
+sector up to the clock before the one in which the sector begins delivery,
+fails or is aborted. A start marker for a newer sector ends the collection
+for this one, and a flag in the clock of that marker counts for the newer
+sector.
 
 The found event waits for word 4 because that word lets the equalizer emit the
 sector's first data word, so the event always reaches the scheduler before the
