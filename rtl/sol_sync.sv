@@ -12,9 +12,7 @@ module sol_sync #(
     input  bits_t                         bits            [CFG.READERS],
     input  set_t                          set_bank        [          2],
     input  logic     [sol_pkg::POS_W-1:0] sector_bits_bank[          2],
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                          skew_clear,
-    // verilator lint_on UNUSEDSIGNAL
     output aligned_t                      out,
     output evt_t                          evt
 );
@@ -24,7 +22,9 @@ module sol_sync #(
   localparam int unsigned READERS = CFG.READERS;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned ENTRY_W = Y_W + 1;
-  localparam int unsigned RING_BITS = 160;
+  // Hold a placed start 66 bits before the reference, the deadline of 64 + BEST_WINDOW bits, the
+  // resolution latency and two bits of count disagreement
+  localparam int unsigned RING_BITS = 168;
   localparam int unsigned RING_W = $clog2(RING_BITS);
   localparam int unsigned OCC_W = RING_W + 2;
   localparam int unsigned HIST_W = SYNC_W - 1;
@@ -37,6 +37,7 @@ module sol_sync #(
   // Allow one bit beyond the 64-bit reader spread, because positions of two readers can still be
   // one bit apart after their count offsets are taken out.
   localparam int unsigned SKEW_LIMIT = 65;
+  localparam int unsigned BEST_WINDOW = 3;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
   localparam int unsigned PHASE_BITS = 8;
@@ -60,8 +61,11 @@ module sol_sync #(
     logic [SETTING_W-1:0] skip;
     apos_t                pos;
     logic [HIST_W-1:0]    hist;
+    logic                 seen;
     logic                 found;
     apos_t                mark;
+    logic [DIST_W-1:0]    distance;
+    apos_t                window_end;
     logic [OWED_W-1:0]    owed;
     lane_t                first_lane;
     lane_t                length;
@@ -81,23 +85,33 @@ module sol_sync #(
   logic [HIST_W-1:0] a_hist[READERS];
   logic [PHASE_W-1:0] a_phase[READERS];
   logic [READERS-1:0] a_phased;
+  logic [READERS-1:0] a_seen;
   logic [READERS-1:0] a_found;
   apos_t a_mark[READERS];
+  logic [DIST_W-1:0] a_dist[READERS];
+  apos_t a_window_end[READERS];
+  logic [READERS-1:0] a_no_estimate;
   logic [OWED_W-1:0] a_owed[READERS];
   apos_t a_first[READERS];
   logic a_stage1;
   logic a_stage2;
+  logic a_stage3;
   logic a_resolved;
   logic [READERS-1:0] a_missing;
+  logic [READERS-1:0] a_fix;
   logic [READERS-1:0][SKEW_W-1:0] a_skew;
   logic signed [SKEW_W-1:0] a_offset[READERS];
 
   // Resolution pipeline
   apos_t res_limit[READERS];
-  apos_t res_min;
   logic [READER_W-1:0] res_earliest;
   logic res_any;
   logic [READERS-1:0] res_found;
+  logic [READERS-1:0] res_judged;
+  logic [READERS-1:0] res_fix;
+  logic [READER_W-1:0] res_ref;
+  logic [DIST_W-1:0] res_dist[READERS];
+  calc_t res_implied[READERS];
   apos_t res_mark[READERS];
   logic [PHASE_W-1:0] res_phase[READERS];
   logic [READERS-1:0] res_phased;
@@ -114,11 +128,14 @@ module sol_sync #(
   logic [OCC_W-1:0] d_occ[READERS];
   logic [OWED_W-1:0] d_owed[READERS];
   logic [READERS-1:0] d_missing;
+  logic [READERS-1:0] d_fix;
+  logic [READERS-1:0] d_no_estimate;
   logic [READERS-1:0][SKEW_W-1:0] d_skew;
   logic [GAP_W-1:0] gap;
 
   // Stored skews
   logic signed [SKEW_W-1:0] stored_skew[READERS];
+  logic [READERS-1:0] stored_valid;
 
   // Event queue
   logic pend_valid;
@@ -145,6 +162,8 @@ module sol_sync #(
   logic [OCC_W-1:0] d_occ_next[READERS];
   logic [READERS-1:0] d_overflow;
   logic [READERS-1:0] a_overflow;
+  logic [READERS-1:0] mark_kept;
+  logic [READERS-1:0] reached;
   logic [OCC_W-1:0] handover_occ[READERS];
   logic [RING_W-1:0] handover_rd[READERS];
 
@@ -155,6 +174,9 @@ module sol_sync #(
   logic start_bank;
   logic [SETTING_W-1:0] open_new;
   apos_t limit_now[READERS];
+  apos_t deadline_now[READERS];
+  calc_t implied_now[READERS];
+  logic [READER_W-1:0] ref_now;
   calc_t net_min;
   apos_t min_now;
   logic [READER_W-1:0] earliest_now;
@@ -172,6 +194,7 @@ module sol_sync #(
   calc_t bit_count[READERS];
   logic signed [SKEW_W-1:0] count_offset[READERS];
   apos_t stage2_mark[READERS];
+  logic [READERS-1:0] stage2_fix;
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
   logic [OWED_W-1:0] stage3_owed[READERS];
@@ -263,9 +286,20 @@ module sol_sync #(
         distance = DIST_W'($countones(candidate ^ mark_pattern));
         mark = init.pos + apos_t'(j + 1);
         if (!result.found && !frozen && !resolved && mark >= apos_t'(SYNC_W) &&
-            mark <= apos_t'(close) && distance <= DIST_W'(limit)) begin
-          result.found = 1'b1;
-          result.mark  = mark;
+            mark <= apos_t'(close)) begin
+          // Open the best-match window at the first acceptable candidate
+          if (!result.seen && distance <= DIST_W'(limit)) begin
+            result.seen  = 1'b1;
+            result.mark  = mark;
+            result.distance = distance;
+            result.window_end = mark + apos_t'(BEST_WINDOW);
+          end else if (result.seen && distance < result.distance) begin
+            result.mark = mark;
+            result.distance = distance;
+          end
+          if (result.seen && (mark >= result.window_end || mark >= apos_t'(close))) begin
+            result.found = 1'b1;
+          end
         end
         if (mark == apos_t'(PHASE_BITS)) begin
           {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
@@ -343,8 +377,11 @@ module sol_sync #(
         init.skip = a_skip[r];
         init.pos = a_pos[r];
         init.hist = a_hist[r];
+        init.seen = a_seen[r];
         init.found = a_found[r];
         init.mark = a_mark[r];
+        init.distance = a_dist[r];
+        init.window_end = a_window_end[r];
         init.owed = a_owed[r];
         init.phase = a_phase[r];
         init.phased = a_phased[r];
@@ -355,7 +392,7 @@ module sol_sync #(
           '0,
           init,
           a_resolved,
-          a_stage1 || a_stage2,
+          a_stage1 || a_stage2 || a_stage3,
           bits_q[r].dec,
           window,
           pattern,
@@ -377,7 +414,18 @@ module sol_sync #(
       d_occ_next[r]   = d_occ[r] + OCC_W'(wr_count[r]) - (pop_ready ? OCC_W'(LANES) : '0);
       d_overflow[r]   = d_active && d_occ_next[r] > OCC_W'(RING_BITS);
       handover_occ[r] = OCC_W'(scan[r].pos - a_first[r]);
-      a_overflow[r]   = a_resolved && (scan[r].pos - a_first[r]) > apos_t'(RING_BITS);
+      reached[r] = scan[r].pos >= a_first[r];
+      a_overflow[r] = a_resolved && reached[r] && (scan[r].pos - a_first[r]) > apos_t'(RING_BITS);
+    end
+  end
+
+  // Check that no write passes the first bit still to be delivered
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      logic searching;
+      searching = a_started[r] && a_found[r] && !a_resolved && !a_kill && !fail;
+      mark_kept[r] = !a_overflow[r] && !d_overflow[r] && !(searching &&
+          calc_t'(scan[r].pos) - calc_t'(a_mark[r]) + calc_t'(PRE_BITS) > calc_t'(RING_BITS));
     end
   end
 
@@ -420,54 +468,105 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) begin
       if (int'(earliest_now) == r) net_min = calc_t'(min_now) - calc_t'(a_offset[r]);
     end
-    resolve = a_active && !a_stage1 && !a_stage2 && !a_resolved && &a_started;
+    resolve = a_active && !a_stage1 && !a_stage2 && !a_stage3 && !a_resolved && &a_started;
     for (int r = 0; r < READERS; r++) begin
       calc_t limit;
+      calc_t deadline;
 
       // Shift each limit by the reader's count offset, so every limit falls at the same bit time
       limit = net_min + calc_t'(SKEW_LIMIT) + calc_t'(a_offset[r]);
       if (limit < 0) limit = '0;
       if (!any_now || limit > calc_t'(window)) limit = calc_t'(window);
       limit_now[r] = apos_t'(limit);
+
+      // Wait the best-match window past the limit, so a mark at the limit is complete
+      deadline = limit + calc_t'(BEST_WINDOW);
+      if (deadline > calc_t'(window)) deadline = calc_t'(window);
+      deadline_now[r] = apos_t'(deadline);
       derived_found[r] = a_found[r] && a_mark[r] <= limit_now[r];
-      if (!a_found[r] && a_pos[r] < limit_now[r]) resolve = 1'b0;
+      if (!a_found[r] && a_pos[r] < deadline_now[r]) resolve = 1'b0;
+
+      // Position of reader 0's mark implied by this reader's mark
+      implied_now[r] = calc_t'(a_mark[r]) - calc_t'(a_offset[r]) - calc_t'(stored_skew[r]);
     end
   end
 
-  // Stored skew of the earliest reader
-  // res_earliest always names a reader (a_earliest), and the guard keeps the read inside the array
-  // for reader counts that are not a power of two.
-  logic signed [SKEW_W-1:0] earliest_skew;
-  logic signed [SKEW_W-1:0] earliest_offset;
-  assign earliest_skew = (int'(res_earliest) < READERS) ? stored_skew[res_earliest] : '0;
-  assign earliest_offset = (int'(res_earliest) < READERS) ? a_offset[res_earliest] : '0;
+  // Choose the reference reader
+  always_comb begin
+    int judged;
+    int middle;
+    int rank;
+    logic picked;
+    logic [DIST_W-1:0] best;
+    judged = $countones(res_judged);
+    middle = (judged - 1) / 2;
+    ref_now = res_earliest;
+    picked = 1'b0;
+    best = '0;
+    for (int r = 0; r < READERS; r++) begin
+      // Two readers: the smaller distance, the lower number on a tie
+      if (judged == 2 && res_judged[r] && (!picked || res_dist[r] < best)) begin
+        ref_now = READER_W'(r);
+        best = res_dist[r];
+        picked = 1'b1;
+      end
 
-  // Preamble phase of the earliest reader, guarded the same way
-  logic [PHASE_W-1:0] earliest_phase;
-  logic earliest_phased;
-  assign earliest_phase  = (int'(res_earliest) < READERS) ? res_phase[res_earliest] : '0;
-  assign earliest_phased = (int'(res_earliest) < READERS) ? res_phased[res_earliest] : 1'b0;
+      // Three or four: the median, or the lower middle reader
+      rank = 0;
+      for (int j = 0; j < READERS; j++) begin
+        if (j != r && res_judged[j] && (res_implied[j] < res_implied[r] ||
+            (res_implied[j] == res_implied[r] && (res_dist[j] < res_dist[r] ||
+            (res_dist[j] == res_dist[r] && j < r)))))
+          rank++;
+      end
+      if (judged > 2 && res_judged[r] && rank == middle) ref_now = READER_W'(r);
+    end
+  end
 
-  // Place missing readers from the stored skews
+  // Mark, stored skew, offset and phase of the reference reader
+  // res_ref always names a reader (a_reference), and the guard keeps the read inside the array for
+  // reader counts that are not a power of two.
+  logic reference_valid;
+  apos_t reference_mark;
+  logic signed [SKEW_W-1:0] reference_skew;
+  logic signed [SKEW_W-1:0] reference_offset;
+  logic [PHASE_W-1:0] reference_phase;
+  logic reference_phased;
+  assign reference_valid = int'(res_ref) < READERS;
+  assign reference_mark = reference_valid ? res_mark[res_ref] : '0;
+  assign reference_skew = reference_valid ? stored_skew[res_ref] : '0;
+  assign reference_offset = reference_valid ? a_offset[res_ref] : '0;
+  assign reference_phase = reference_valid ? res_phase[res_ref] : '0;
+  assign reference_phased = reference_valid ? res_phased[res_ref] : 1'b0;
+
+  // Predict every start from the reference and judge the marks
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       calc_t offset;
       calc_t place;
+      calc_t error;
+      calc_t tolerance;
       logic [PHASE_W-1:0] residue;
-      offset = calc_t'(stored_skew[r]) - calc_t'(earliest_skew);
+      offset = calc_t'(stored_skew[r]) - calc_t'(reference_skew);
       if (offset > calc_t'(SKEW_LIMIT)) offset = calc_t'(SKEW_LIMIT);
       if (offset < -calc_t'(SKEW_LIMIT)) offset = -calc_t'(SKEW_LIMIT);
-      place = calc_t'(res_min) + calc_t'(a_offset[r]) - calc_t'(earliest_offset) + offset;
+      place = calc_t'(reference_mark) + calc_t'(a_offset[r]) - calc_t'(reference_offset) + offset;
 
-      // Move the prediction by one bit to the earliest reader's preamble phase
-      residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(res_min) - earliest_phase;
-      if (res_phased[r] && earliest_phased) begin
+      // Move the prediction by one bit to the reference reader's preamble phase
+      residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
+      if (res_phased[r] && reference_phased) begin
         if (residue == PHASE_W'(1)) place = place - calc_t'(1);
         else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
       end
+
+      // Correct a judged reader off its prediction, by one bit only where both have a phase
+      error = calc_t'(res_mark[r]) - place;
+      tolerance = (res_phased[r] && reference_phased) ? calc_t'(0) : calc_t'(1);
+      stage2_fix[r] = res_judged[r] && (error > tolerance || error < -tolerance);
+
       if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
-      stage2_mark[r] = res_found[r] ? res_mark[r] : apos_t'(place);
+      stage2_mark[r] = (res_found[r] && !stage2_fix[r]) ? res_mark[r] : apos_t'(place);
     end
   end
 
@@ -485,8 +584,9 @@ module sol_sync #(
   // Decide kills, handover and pop
   always_comb begin
     a_kill = a_marker_kill || |a_overflow;
-    fail = a_stage2 && !res_any && !a_kill;
-    handover = a_resolved && !a_kill && !d_active && gap == '0;
+    fail = a_stage3 && !res_any && !a_kill;
+    // A corrected start can lie ahead of the reader's writes, so wait until every ring reaches it
+    handover = a_resolved && !a_kill && !d_active && gap == '0 && &reached;
     d_kill = d_active && |{d_fall_kill, d_start_kill, d_overflow};
     pop = pop_ready && !d_kill;
     final_pop = pop && d_word == d_quarter + WORD_W'(EXTRA_WORDS - 1);
@@ -496,6 +596,8 @@ module sol_sync #(
     d_evt.valid = d_evt_valid;
     d_evt.aborted = d_kill;
     d_evt.missing = d_missing;
+    d_evt.skew_fix = d_fix;
+    d_evt.no_estimate = d_no_estimate;
     d_evt.skew = d_skew;
 
     a_evt_valid = (a_active && a_kill) || fail;
@@ -503,8 +605,10 @@ module sol_sync #(
     a_evt.valid = a_evt_valid;
     a_evt.aborted = a_kill;
     a_evt.sync_fail = fail;
+    a_evt.no_estimate = a_no_estimate;
     if (a_kill && a_resolved) begin
       a_evt.missing = a_missing;
+      a_evt.skew_fix = a_fix;
       a_evt.skew = a_skew;
     end
   end
@@ -524,18 +628,25 @@ module sol_sync #(
       a_active <= 1'b0;
       a_bank <= 1'b0;
       a_started <= '0;
+      a_seen <= '0;
       a_found <= '0;
+      a_no_estimate <= '0;
       a_stage1 <= 1'b0;
       a_stage2 <= 1'b0;
+      a_stage3 <= 1'b0;
       a_resolved <= 1'b0;
       a_missing <= '0;
+      a_fix <= '0;
       a_skew <= '0;
-      res_min <= '0;
       res_earliest <= '0;
+      res_ref <= '0;
       res_any <= 1'b0;
       res_found <= '0;
+      res_judged <= '0;
+      res_fix <= '0;
       res_phased <= '0;
       a_phased <= '0;
+      stored_valid <= '0;
       for (int r = 0; r < READERS; r++) begin
         a_skip[r] <= '0;
         a_phase[r] <= '0;
@@ -543,6 +654,10 @@ module sol_sync #(
         a_pos[r] <= '0;
         a_hist[r] <= '0;
         a_mark[r] <= '0;
+        a_dist[r] <= '0;
+        a_window_end[r] <= '0;
+        res_dist[r] <= '0;
+        res_implied[r] <= '0;
         a_owed[r] <= '0;
         a_first[r] <= '0;
         res_mark[r] <= '0;
@@ -559,16 +674,25 @@ module sol_sync #(
           a_skip[r] <= scan[r].skip;
           a_pos[r] <= scan[r].pos;
           a_hist[r] <= scan[r].hist;
+          a_seen[r] <= scan[r].seen;
           a_found[r] <= scan[r].found;
           a_mark[r] <= scan[r].mark;
+          a_dist[r] <= scan[r].distance;
+          a_window_end[r] <= scan[r].window_end;
           a_owed[r] <= scan[r].owed;
           a_phase[r] <= scan[r].phase;
           a_phased[r] <= scan[r].phased;
         end else begin
           a_started[r] <= 1'b0;
+          a_seen[r]    <= 1'b0;
           a_found[r]   <= 1'b0;
           a_phased[r]  <= 1'b0;
         end
+
+        // Collect the reader's missing frequency estimates for its newest sector
+        if (has_start[r]) a_no_estimate[r] <= bits_q[r].no_estimate;
+        else if (a_keep[r]) a_no_estimate[r] <= a_no_estimate[r] | bits_q[r].no_estimate;
+        else a_no_estimate[r] <= 1'b0;
       end
 
       if (first_mark) begin
@@ -583,39 +707,49 @@ module sol_sync #(
         a_active <= 1'b0;
       end
 
-      // Resolve in three clocks
+      // Resolve in four clocks
       a_stage1 <= resolve && !a_kill && !(|has_start);
       a_stage2 <= a_stage1 && !a_kill;
+      a_stage3 <= a_stage2 && !a_kill;
       if (a_kill || fail || handover || |has_start) a_resolved <= 1'b0;
-      else if (a_stage2) a_resolved <= 1'b1;
+      else if (a_stage3) a_resolved <= 1'b1;
       if (resolve) begin
-        res_min <= min_now;
         res_earliest <= earliest_now;
         res_any <= any_now;
         res_found <= derived_found;
+        res_judged <= derived_found & stored_valid;
         res_phased <= a_phased;
         for (int r = 0; r < READERS; r++) begin
           res_mark[r]  <= a_mark[r];
+          res_dist[r] <= a_dist[r];
+          res_implied[r] <= implied_now[r];
           res_phase[r] <= a_phase[r];
           res_limit[r] <= limit_now[r];
         end
       end
-      if (a_stage1) begin
+      if (a_stage1) res_ref <= ref_now;
+      if (a_stage2) begin
+        res_fix <= stage2_fix;
         for (int r = 0; r < READERS; r++) begin
           res_mark[r] <= stage2_mark[r];
           res_end[r] <= OWED_W'(stage2_mark[r]) + OWED_W'(sector_bits_bank[a_bank]) +
               OWED_W'(POST_BITS);
         end
       end
-      if (a_stage2 && !a_kill) begin
+      if (a_stage3 && !a_kill) begin
         a_missing <= ~res_found;
+        a_fix <= res_fix;
         a_skew <= stage3_skew;
         for (int r = 0; r < READERS; r++) begin
           a_owed[r]  <= stage3_owed[r];
           a_first[r] <= res_mark[r] - apos_t'(PRE_BITS);
-          if (res_found[r]) stored_skew[r] <= stage3_net[r];
+          if (res_found[r] && !res_fix[r]) stored_skew[r] <= stage3_net[r];
         end
       end
+
+      // Mark measured skews valid, unless firmware clears them in the same clock
+      if (skew_clear) stored_valid <= '0;
+      else if (a_stage3 && !a_kill) stored_valid <= stored_valid | (res_found & ~res_fix);
     end
   end
 
@@ -629,6 +763,8 @@ module sol_sync #(
       d_word <= '0;
       d_quarter <= '0;
       d_missing <= '0;
+      d_fix <= '0;
+      d_no_estimate <= '0;
       d_skew <= '0;
       gap <= '0;
       for (int r = 0; r < READERS; r++) begin
@@ -645,6 +781,8 @@ module sol_sync #(
         d_word <= '0;
         d_quarter <= WORD_W'(sector_bits_bank[a_bank] >> 2);
         d_missing <= a_missing;
+        d_fix <= a_fix;
+        d_no_estimate <= a_no_estimate;
         d_skew <= a_skew;
         for (int r = 0; r < READERS; r++) begin
           d_rd[r]   <= handover_rd[r];
@@ -756,6 +894,10 @@ module sol_sync #(
   assert property (@(posedge clk) disable iff (!rst_n) handover |-> !d_active);
   a_earliest :
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_earliest) < READERS);
+  a_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(res_ref) < READERS);
+  a_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) &mark_kept);
 `endif
 
 endmodule
