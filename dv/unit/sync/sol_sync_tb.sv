@@ -12,6 +12,8 @@ module sol_sync_tb;
   localparam int POST_BITS = 8;
   localparam int SKEW_SPREAD = 64;
   localparam int SKEW_LIMIT = SKEW_SPREAD + 1;
+  localparam int BEST_WINDOW = 3;
+  localparam int NO_ESTIMATE_AT = 4;
   localparam int ERASED = 420;
   localparam int DRIFT = 6;
   localparam int CLOCK_LIMIT = 400000;
@@ -47,6 +49,8 @@ module sol_sync_tb;
     bit start;
     bit fall;
     bit bank;
+    bit clear;
+    bit no_estimate;
     int at;
   } stream_bit_t;
 
@@ -55,6 +59,12 @@ module sol_sync_tb;
     int    skew[READERS];
     int    errors[READERS];
     int    slip[READERS];
+    int    flip[READERS];
+    bit    late[READERS];
+    bit    no_estimate[READERS];
+    bit    clear;
+    int    expect_fix;
+    bit    expect_exact;
     int    lead;
     fall_e fall;
   } sector_spec_t;
@@ -64,6 +74,8 @@ module sol_sync_tb;
     outcome_e reported;
     bit resolved;
     bit [READERS-1:0] missing;
+    bit [READERS-1:0] fix;
+    bit [READERS-1:0] no_estimate;
     logic [READERS-1:0][SKEW_W-1:0] skew;
     int words;
     int base[READERS];
@@ -79,6 +91,7 @@ module sol_sync_tb;
   sol_bits_t bits[READERS];
   sol_sync_set_t set_bank[2];
   logic [POS_W-1:0] sector_bits_bank[2];
+  logic skew_clear = 1'b0;
   sol_aligned_t out;
   sol_sync_evt_t evt;
 
@@ -90,7 +103,7 @@ module sol_sync_tb;
       .bits            (bits),
       .set_bank        (set_bank),
       .sector_bits_bank(sector_bits_bank),
-      .skew_clear      (1'b0),
+      .skew_clear      (skew_clear),
       .out             (out),
       .evt             (evt)
   );
@@ -106,6 +119,8 @@ module sol_sync_tb;
   int track_base[$];
   bit check_place = 1'b0;
   int stored_skew[READERS];
+  bit stored_valid[READERS];
+  int early_taken = 0;
   int passed = 0;
   int failed = 0;
   int clocks = 0;
@@ -211,6 +226,8 @@ module sol_sync_tb;
         b.start = 1'b0;
         b.fall = 1'b0;
         b.bank = 1'b0;
+        b.clear = 1'b0;
+        b.no_estimate = 1'b0;
         b.at = t;
         copies = 1;
         // Keep two slips of a sector in different clocks of the paced drive
@@ -231,6 +248,18 @@ module sol_sync_tb;
         int mark_time = first_at[r][base[k] + PREAMBLE + specs[k].skew[r]];
         stream[r][first_at[r][start_time[k]]].start = 1'b1;
         stream[r][first_at[r][start_time[k]]].bank  = 1'(specs[k].bank);
+        stream[r][first_at[r][start_time[k]]].clear = specs[k].clear && r == 0;
+        stream[r][first_at[r][start_time[k]]+NO_ESTIMATE_AT].no_estimate = specs[k].no_estimate[r];
+        if (specs[k].late[r]) begin
+          // Write the mark one bit late, after one more preamble bit
+          logic [SYNC_W-1:0] pattern = set_bank[specs[k].bank].pattern;
+          stream[r][mark_time].dec = 1'b1;
+          for (int i = 0; i < SYNC_W; i++) stream[r][mark_time+1+i].dec = pattern[SYNC_W-1-i];
+          mark_time++;
+        end
+        if (specs[k].flip[r] >= 0) begin
+          stream[r][mark_time+specs[k].flip[r]].dec = !stream[r][mark_time+specs[k].flip[r]].dec;
+        end
         if (specs[k].errors[r] >= SYNC_W) begin
           // Erase the mark and the bits after it, as a thermal asperity would
           for (int i = 0; i < SYNC_W + ERASED; i++) stream[r][mark_time+i].dec = (i % 4) < 2;
@@ -268,8 +297,14 @@ module sol_sync_tb;
     int n = int'(sector_bits_bank[bank]);
     int base[READERS];
     int mark[READERS];
+    int distance[READERS];
+    int known[READERS];
     bit has_mark[READERS];
     bit found[READERS];
+    bit judged[READERS];
+    int implied[READERS];
+    int judged_count = 0;
+    int reference;
     int earliest = -1;
     int limit[READERS];
     int fall_time = -1;
@@ -278,31 +313,42 @@ module sol_sync_tb;
     int intact_min = -1;
 
     for (int r = 0; r < READERS; r++) base[r] = first_at[r][start_time[k]] + open;
+    if (spec.clear) begin
+      for (int r = 0; r < READERS; r++) stored_valid[r] = 1'b0;
+    end
     result.bank = 1'(bank);
     result.n = n;
     result.base = base;
     result.words = 0;
     result.resolved = 1'b0;
     result.missing = '0;
+    result.fix = '0;
     result.skew = '0;
+    for (int r = 0; r < READERS; r++) result.no_estimate[r] = spec.no_estimate[r];
 
-    // Search each reader from the opening
+    // Search each reader from the opening, then take the best match in the window
     for (int r = 0; r < READERS; r++) begin
+      int first = -1;
       has_mark[r] = 1'b0;
       mark[r] = 0;
-      for (int m = SYNC_W; m <= window && !has_mark[r]; m++) begin
-        int distance = 0;
+      distance[r] = SYNC_W + 1;
+      for (int m = SYNC_W; m <= window && (first < 0 || m <= first + BEST_WINDOW); m++) begin
+        int d = 0;
         for (int i = 0; i < SYNC_W; i++) begin
-          if (stream[r][base[r]+m-SYNC_W+i].dec != pattern[SYNC_W-1-i]) distance++;
+          if (stream[r][base[r]+m-SYNC_W+i].dec != pattern[SYNC_W-1-i]) d++;
         end
-        if (distance <= threshold) begin
+        if (first < 0 && d <= threshold) first = m;
+        if (first >= 0 && d < distance[r]) begin
           has_mark[r] = 1'b1;
           mark[r] = m;
+          distance[r] = d;
         end
       end
+      if (has_mark[r] && mark[r] > first) early_taken++;
+      known[r] = (first + BEST_WINDOW < window) ? first + BEST_WINDOW : window;
       if (has_mark[r] && (earliest < 0 || mark[r] < mark[earliest])) earliest = r;
-      if (has_mark[r] && (first_clock < 0 || due[r][base[r]+mark[r]-1] < first_clock))
-        first_clock = due[r][base[r]+mark[r]-1];
+      if (has_mark[r] && (first_clock < 0 || due[r][base[r]+known[r]-1] < first_clock))
+        first_clock = due[r][base[r]+known[r]-1];
     end
 
     // Count each reader's bits of the sector up to the clock of the first mark
@@ -352,6 +398,30 @@ module sol_sync_tb;
         intact_min = spec.skew[r];
     end
 
+    // Choose the reference reader among the found readers with valid stored skews
+    for (int r = 0; r < READERS; r++) begin
+      judged[r] = found[r] && stored_valid[r];
+      implied[r] = mark[r] - offset[r] - stored_skew[r];
+      if (judged[r]) judged_count++;
+    end
+    reference = earliest;
+    if (judged_count == 2) begin
+      reference = -1;
+      for (int r = 0; r < READERS; r++) begin
+        if (judged[r] && (reference < 0 || distance[r] < distance[reference])) reference = r;
+      end
+    end else if (judged_count > 2) begin
+      for (int r = 0; r < READERS; r++) begin
+        int rank = 0;
+        for (int j = 0; j < READERS; j++) begin
+          if (j != r && judged[j] && (implied[j] < implied[r] || (implied[j] == implied[r] &&
+              (distance[j] < distance[r] || (distance[j] == distance[r] && j < r)))))
+            rank++;
+        end
+        if (judged[r] && rank == (judged_count - 1) / 2) reference = r;
+      end
+    end
+
     // Where the drive keeps bit time, an intact mark is found exactly within the spread limit
     for (int r = 0; r < READERS; r++) begin
       if (check_place && spec.errors[r] == 0) begin
@@ -360,23 +430,46 @@ module sol_sync_tb;
               spec.skew[r] - intact_min, found[r]));
       end
     end
-    for (int r = 0; r < READERS; r++) begin
-      if (!found[r]) begin
-        int predicted;
-        int phase_r;
-        int phase_e;
-        predicted = mark[earliest] + offset[r] - offset[earliest] +
-            clamp(stored_skew[r] - stored_skew[earliest], -SKEW_LIMIT, SKEW_LIMIT);
-        phase_r = preamble_phase(r, base[r]);
-        phase_e = preamble_phase(earliest, base[earliest]);
-        if (phase_r >= 0 && phase_e >= 0) begin
+    // Predict every start from the reference and judge the marks against it
+    begin
+      int predicted[READERS];
+      int reference_mark = mark[reference];
+      int phase_k = preamble_phase(reference, base[reference]);
+      for (int r = 0; r < READERS; r++) begin
+        int phase_r = preamble_phase(r, base[r]);
+        int tolerance = (phase_r >= 0 && phase_k >= 0) ? 0 : 1;
+        predicted[r] = reference_mark + offset[r] - offset[reference] +
+            clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
+        if (phase_r >= 0 && phase_k >= 0) begin
           int residue;
-          residue = ((predicted + phase_r - mark[earliest] - phase_e) % 4 + 4) % 4;
-          if (residue == 1) predicted--;
-          else if (residue == 3) predicted++;
+          residue = ((predicted[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4;
+          if (residue == 1) predicted[r]--;
+          else if (residue == 3) predicted[r]++;
         end
-        mark[r] = (predicted > limit[r]) ? limit[r] : predicted;
-        if (mark[r] < PRE_BITS) mark[r] = PRE_BITS;
+        result.fix[r] = judged[r] && (mark[r] - predicted[r] > tolerance ||
+                                      predicted[r] - mark[r] > tolerance);
+      end
+      for (int r = 0; r < READERS; r++) begin
+        if (!found[r] || result.fix[r]) begin
+          mark[r] = (predicted[r] > limit[r]) ? limit[r] : predicted[r];
+          if (mark[r] < PRE_BITS) mark[r] = PRE_BITS;
+        end
+      end
+    end
+    if (spec.expect_fix >= 0) begin
+      check(result.fix == READERS'(spec.expect_fix), $sformatf(
+            "sector %0d: the reference rule gives corrections %b, meant %b", k, result.fix,
+            READERS'(spec.expect_fix)));
+    end
+
+    for (int r = 0; r < READERS; r++) begin
+      if (spec.expect_exact) begin
+        int mark_end = track_base[k] + PREAMBLE + SYNC_W + spec.skew[r];
+        check(mark[r] == first_at[r][mark_end] - base[r] && found[r], $sformatf(
+              "sector %0d: reader %0d starts at %0d, found %0d, its mark ends at %0d", k, r,
+              mark[r], found[r], first_at[r][mark_end] - base[r]));
+      end
+      if (!found[r]) begin
         result.missing[r] = 1'b1;
 
         // Check the start against the mark that the reader missed, where the drive keeps bit time
@@ -397,7 +490,10 @@ module sol_sync_tb;
       result.first[r] = mark[r] - PRE_BITS;
     end
     for (int r = 0; r < READERS; r++) begin
-      if (found[r]) stored_skew[r] = saturate_skew(mark[r] - mark[0] - offset[r]);
+      if (found[r] && !result.fix[r]) begin
+        stored_skew[r]  = saturate_skew(mark[r] - mark[0] - offset[r]);
+        stored_valid[r] = 1'b1;
+      end
     end
     result.resolved = 1'b1;
     result.words = (n + PRE_BITS + POST_BITS) / LANES;
@@ -468,12 +564,14 @@ module sol_sync_tb;
     while (busy) begin
       @(posedge clk);
       busy = 1'b0;
+      skew_clear <= 1'b0;
       for (int r = 0; r < READERS; r++) begin
         sol_bits_t word;
         int count = 0;
         while (taken[r] + count < due[r].size() && due[r][taken[r]+count] == clock) count++;
         word.count = 3'(count);
         word.bank  = 1'($urandom_range(0, 1));
+        word.no_estimate = 1'b0;
         for (int i = 0; i < LANES; i++) begin
           if (i < count) begin
             stream_bit_t b = stream[r][taken[r]+i];
@@ -483,6 +581,8 @@ module sol_sync_tb;
             word.start[i] = b.start;
             word.fall[i] = b.fall;
             if (b.start) word.bank = b.bank;
+            if (b.no_estimate) word.no_estimate = 1'b1;
+            if (b.clear) skew_clear <= 1'b1;
           end else begin
             // Unused lanes carry noise, including marker flags, to show they are ignored
             word.y[i] = Y_W'($urandom);
@@ -499,6 +599,7 @@ module sol_sync_tb;
       clock++;
     end
     @(posedge clk);
+    skew_clear <= 1'b0;
     for (int r = 0; r < READERS; r++) bits[r] <= '0;
   endtask
 
@@ -573,9 +674,15 @@ module sol_sync_tb;
           check(evt.missing == exp.missing, $sformatf(
                 "sector %0d: missing %b, expected %b", evt_index, evt.missing, exp.missing));
           check(evt.skew == exp.skew, $sformatf("sector %0d: skews differ", evt_index));
+          check(evt.skew_fix == (exp.resolved ? exp.fix : '0), $sformatf(
+                "sector %0d: skew_fix %b, expected %b", evt_index, evt.skew_fix, exp.fix));
+          check(evt.no_estimate == exp.no_estimate, $sformatf(
+                "sector %0d: no_estimate %b, expected %b", evt_index, evt.no_estimate,
+                exp.no_estimate));
           if (exp.reported == OUT_FOUND)
             check(reporting, $sformatf("sector %0d: event not with word 4", evt_index));
-          $display("[%0d] sector %0d: %s, missing %b", clocks, evt_index, exp.name, evt.missing);
+          $display("[%0d] sector %0d: %s, missing %b, skew_fix %b", clocks, evt_index, exp.name,
+                   evt.missing, evt.skew_fix);
           evt_index++;
         end
       end
@@ -608,17 +715,26 @@ module sol_sync_tb;
     spec.bank = bank;
     spec.lead = 0;
     spec.fall = FALL_NONE;
+    spec.clear = 1'b0;
+    spec.expect_fix = -1;
+    spec.expect_exact = 1'b0;
     for (int r = 0; r < READERS; r++) begin
-      spec.skew[r]   = 0;
+      spec.skew[r] = 0;
       spec.errors[r] = 0;
-      spec.slip[r]   = 0;
+      spec.slip[r] = 0;
+      spec.flip[r] = -1;
+      spec.late[r] = 1'b0;
+      spec.no_estimate[r] = 1'b0;
     end
     return spec;
   endfunction
 
   task automatic apply_reset();
     rst_n <= 1'b0;
-    for (int r = 0; r < READERS; r++) stored_skew[r] = 0;
+    for (int r = 0; r < READERS; r++) begin
+      stored_skew[r]  = 0;
+      stored_valid[r] = 1'b0;
+    end
     repeat (3) begin
       @(posedge clk);
       check(out == '0 && evt == '0, "outputs clear in reset");
@@ -649,6 +765,7 @@ module sol_sync_tb;
         specs.push_back(spec);
       end
     end
+    foreach (specs[k]) specs[k].clear = 1'b1;
     run_phase("mark errors and lane offsets", DRIVE_FULL);
     for (int e = 0; e < 3; e++) begin
       $display("marks found with %0d errors, by lane of the last bit: %0d %0d %0d %0d", e,
@@ -699,6 +816,7 @@ module sol_sync_tb;
     specs.push_back(spec);  // no mark anywhere
     spec = plain(0);
     specs.push_back(spec);  // recovers
+    foreach (specs[k]) specs[k].clear = 1'b1;
     run_phase("skews and missing readers", DRIVE_RANDOM);
 
     // Missing readers whose stored skew is one or two bits off
@@ -712,6 +830,7 @@ module sol_sync_tb;
       spec.errors[1] = 16;
       specs.push_back(spec);  // reader 1 moved by shift bits and misses its mark
     end
+    foreach (specs[k]) specs[k].clear = 1'b1;
     run_phase("missing readers off their stored skew", DRIVE_RANDOM);
 
     // Missing readers after sectors whose acquisition dropped or repeated preamble bits
@@ -720,7 +839,9 @@ module sol_sync_tb;
     for (int measured = -2; measured <= 2; measured++) begin
       for (int missed = -2; missed <= 2; missed++) begin
         if (measured != missed && (measured == 0 || missed == 0 || measured + missed == 0)) begin
+          // Slips move the counts, so the stored skews hold and no mark is corrected
           spec = plain(0);
+          spec.expect_fix = 0;
           for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
           spec.slip[1] = measured;
           if (READERS > 2) spec.slip[2] = -measured;
@@ -734,23 +855,28 @@ module sol_sync_tb;
       end
     end
     spec = plain(0);
+    spec.clear = 1'b1;
     spec.skew[1] = SKEW_LIMIT;
     specs.push_back(spec);  // +65 is found
     spec.skew[1] = SKEW_LIMIT + 1;
     specs.push_back(spec);  // +66 is missing
     spec = plain(0);
+    spec.clear = 1'b1;
     spec.skew[READERS-1] = SKEW_SPREAD;
     spec.slip[READERS-1] = -2;
     specs.push_back(spec);  // a reader at the full spread counts two bits more
     spec = plain(1);
+    spec.clear = 1'b1;
     spec.skew[0] = SKEW_SPREAD;
     spec.slip[0] = -2;
     spec.slip[1] = 2;
     specs.push_back(spec);  // the same with reader 0 last
     spec = plain(1);
+    spec.clear = 1'b1;
     for (int r = 1; r < READERS; r++) spec.skew[r] = SKEW_SPREAD - r;
     spec.slip[0] = 1;
     specs.push_back(spec);  // measure the leading reader
+    spec.clear = 1'b0;
     spec.slip[0] = -1;
     spec.slip[1] = 1;
     spec.errors[0] = 16;
@@ -764,7 +890,9 @@ module sol_sync_tb;
     spec = plain(0);
     for (int r = 0; r < READERS; r++) spec.skew[r] = 16 * r;
     spec.fall = FALL_EXACT;
+    spec.clear = 1'b1;
     specs.push_back(spec);
+    spec.clear = 1'b0;
     spec.fall = FALL_SHORT;
     specs.push_back(spec);
     spec.fall = FALL_MID;
@@ -797,6 +925,72 @@ module sol_sync_tb;
     spec.bank = 0;
     specs.push_back(spec);
     run_phase("after a reset in mid-delivery", DRIVE_RANDOM);
+
+    // Marks whose first acceptable candidate is early, up to the spread limit
+    // The pattern 0FFF after the preamble's 00 matches two bits early with distance 2. A flipped
+    // mark bit 10 leaves the true mark at distance 1 and one bit early at distance 2.
+    apply_reset();
+    specs.delete();
+    set_bank[0].pattern = 16'h0FFF;
+    early_taken = 0;
+    spec = plain(0);
+    spec.expect_exact = 1'b1;
+    spec.skew[1] = SKEW_SPREAD;
+    spec.flip[1] = 10;
+    if (READERS > 2) spec.skew[2] = 32;
+    specs.push_back(spec);  // reader 1 at the limit, first acceptable one bit early
+    spec.no_estimate[0] = 1'b1;
+    specs.push_back(spec);  // the same with valid stored skews
+    spec = plain(0);
+    spec.expect_exact = 1'b1;
+    spec.clear = 1'b1;
+    spec.skew[0] = SKEW_SPREAD;
+    spec.flip[0] = 10;
+    spec.flip[READERS-1] = 10;
+    spec.no_estimate[READERS-1] = 1'b1;
+    specs.push_back(spec);  // reader 0 at the limit
+    run_phase("best match after an early candidate", DRIVE_FULL);
+    check(early_taken > 0, "a mark later than its first acceptable candidate");
+    $display("marks taken after their first acceptable candidate: %0d", early_taken);
+    set_banks(256, 512);
+
+    // Stored skews after reset, a late reference mark and a skew clear
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    spec.skew[1] = 40;
+    if (READERS > 2) spec.skew[2] = 20;
+    specs.push_back(spec);  // first sector after reset uses and stores the measured skews
+    specs.push_back(spec);  // the same skews agree with the stored ones
+    spec.late[0] = 1'b1;
+    spec.flip[0] = 3;
+    spec.expect_fix = 1;
+    specs.push_back(spec);  // reader 0 one bit late is corrected, the others keep their marks
+    spec = plain(1);
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    spec.clear = 1'b1;
+    spec.skew[1] = 30;
+    if (READERS > 2) spec.skew[2] = 50;
+    specs.push_back(spec);  // new skews after a clear are measured afresh
+    spec.clear = 1'b0;
+    specs.push_back(spec);  // and then agree
+    spec.skew[1] = 31;
+    specs.push_back(spec);  // a skew one bit off keeps the preamble phase with its mark
+    spec.skew[1] = 35;
+    spec.expect_fix = 2;
+    spec.expect_exact = 1'b0;
+    specs.push_back(spec);  // a changed skew without a clear is corrected
+    spec.skew[1] = 31;
+    spec.expect_fix = 0;
+    spec.errors[1] = 16;
+    spec.late[0] = 1'b1;
+    spec.flip[0] = 3;
+    if (READERS > 2) spec.expect_fix = 1;
+    specs.push_back(spec);  // a missing reader with a late reader 0
+    run_phase("stored skews and the reference", DRIVE_FULL);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
