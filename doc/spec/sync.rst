@@ -127,7 +127,8 @@ Each reader has a stored skew ``S_r``, net of its count offset, and a valid bit
 bit that is clear means that the skew must be measured again, after a seek or
 a zone change for example, so a reader without one is used at its own mark.
 
-The judged readers of a sector are the found readers whose valid bit is set.
+The judged readers of a sector are the found readers whose valid bit is set
+in the clock in which the resolution condition holds.
 For each of them, ``h_r = m_r - a_r - S_r`` is the position of reader 0's mark
 that reader ``r``'s own mark implies. The reference reader ``k`` is chosen as
 follows.
