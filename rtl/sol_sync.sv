@@ -585,8 +585,10 @@ module sol_sync #(
   always_comb begin
     a_kill = a_marker_kill || |a_overflow;
     fail = a_stage3 && !res_any && !a_kill;
-    // A corrected start can lie ahead of the reader's writes, so wait until every ring reaches it
-    handover = a_resolved && !a_kill && !d_active && gap == '0 && &reached;
+    handover = a_resolved && !a_kill && !d_active && gap == '0;
+
+    // Wait until every ring reaches its start, because a corrected start can lie ahead of the writes
+    if (!(&reached)) handover = 1'b0;
     d_kill = d_active && |{d_fall_kill, d_start_kill, d_overflow};
     pop = pop_ready && !d_kill;
     final_pop = pop && d_word == d_quarter + WORD_W'(EXTRA_WORDS - 1);
