@@ -121,6 +121,7 @@ module sol_sync_tb;
   int stored_skew[READERS];
   bit stored_valid[READERS];
   int early_taken = 0;
+  int ahead_waits = 0;
   int passed = 0;
   int failed = 0;
   int clocks = 0;
@@ -138,6 +139,11 @@ module sol_sync_tb;
       $error("%s", what);
     end
   endfunction
+
+  // Count clocks in which a resolved sector waits for a start ahead of the writes
+  always @(posedge clk) begin
+    if (rst_n && u_dut.a_resolved && !(&u_dut.reached)) ahead_waits++;
+  end
 
   // Watchdog
   always @(posedge clk) begin
@@ -990,7 +996,18 @@ module sol_sync_tb;
     spec.flip[0] = 3;
     if (READERS > 2) spec.expect_fix = 1;
     specs.push_back(spec);  // a missing reader with a late reader 0
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    spec.skew[READERS-1] = 60;
+    specs.push_back(spec);  // measure one reader 60 bits late
+    spec = plain(0);
+    spec.expect_fix = 1 << (READERS - 1);
+    specs.push_back(spec);  // it moves to the others without a clear and is placed ahead
+    ahead_waits = 0;
     run_phase("stored skews and the reference", DRIVE_FULL);
+    check(ahead_waits > 0, "delivery waits for a corrected start ahead of the writes");
+    $display("clocks waiting for a corrected start ahead of the writes: %0d", ahead_waits);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
