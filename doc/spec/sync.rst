@@ -79,6 +79,13 @@ period of the 2T preamble. The mark is known once the reader has received the
 bit at position ``min(f + W, window) - 1``, and the reader stops searching
 then. Its distance ``dist_r`` is kept for the reference rule below.
 
+Note that the window changes the mark only for a pattern that lies close to
+its own shifts. Because the distances of two candidates 1 to 3 bits apart add
+up to at least the pattern's distance to itself at that shift, a later
+candidate can only win when that self-distance is below twice the threshold. The default pattern ``0x069D`` differs from its shifts by 1, 2 and 3
+bits in 7, 7 and 6 bits, so with it the window never moves a mark, and the
+window costs only the 3 bits of deadline and ring.
+
 Resolution
 ----------
 
@@ -123,20 +130,22 @@ Stored skews and the reference
 
 Each reader has a stored skew ``S_r``, net of its count offset, and a valid bit
 ``V_r``. Reset sets every ``S_r`` to zero and clears every ``V_r``. A
-``skew_clear`` pulse clears every ``V_r`` and leaves ``S_r`` as it is. A valid
-bit that is clear means that the skew must be measured again, after a seek or
-a zone change for example, so a reader without one is used at its own mark.
+``skew_clear`` pulse clears every ``V_r`` at the end of its clock and leaves
+``S_r`` as it is. A valid bit that is clear means that the skew must be
+measured again, after a seek or a zone change for example, so a reader without
+one is used at its own mark. Only differences of stored skews are used, and
+reader 0's stored skew is always zero.
 
 The judged readers of a sector are the found readers whose valid bit is set
-in the clock in which the resolution condition holds.
-For each of them, ``h_r = m_r - a_r - S_r`` is the position of reader 0's mark
-that reader ``r``'s own mark implies. The reference reader ``k`` is chosen as
-follows.
+in the clock in which the resolution condition holds. For each of them,
+``h_r = m_r - a_r - S_r`` is the position of reader 0's mark that reader
+``r``'s own mark implies. The reference reader ``k`` is chosen as follows.
 
 =================  ============================================================
 Judged readers     Reference reader ``k``
 =================  ============================================================
-none or one        ``e``, the earliest reader
+none               ``e``, the earliest reader
+one                the judged reader
 two                the one with the smaller ``dist_r``, the lower-numbered one
                    on a tie
 three or four      the judged readers are ordered by ``h_r`` (on equal
@@ -153,22 +162,38 @@ middle values is not used, and the lower middle reader is taken so that the
 choice stays a plain selection. Two readers have no median, and the cleaner
 mark decides.
 
-Judged reader ``r`` is corrected when ``|m_r - q_r| > T``. The tolerance ``T``
-is 0 when reader ``r`` and reader ``k`` both have a preamble phase and 1
-otherwise, because the count offsets alone can leave one bit between two
-correct readers. ``q_k = m_k``, so the reference reader is never corrected. A
-corrected reader starts at its derived start and has its ``skew_fix`` bit set.
+With two or more judged readers, judged reader ``r`` is corrected when
+``|m_r - q_r| > T``. The tolerance ``T`` is 0 when reader ``r`` and reader
+``k`` both have a preamble phase and 1 otherwise, because the count offsets
+alone can leave one bit between two correct readers. ``q_k = m_k``, so the
+reference reader is never corrected. A corrected reader starts at its derived
+start and has its ``skew_fix`` bit set. With fewer than two judged readers no
+reader is corrected.
 
-At resolution every found reader that is not corrected stores
-``S_r = sat(m_r - m_0 - a_r, SKEW_W)`` and sets ``V_r``, where ``m_0`` is
-reader 0's start. Missing and corrected readers keep ``S_r`` and ``V_r``. A
-``skew_clear`` pulse in the clock in which a sector stores its skews leaves
-every valid bit clear.
+At resolution the stored skews are updated in two steps, with
+``h_k = m_k - a_k - S_k`` taken from the reference's stored skew before the
+update.
+
+1. Every found reader that is not corrected measures ``S'_r = m_r - a_r - h_k``,
+   so the reference keeps its value and the new skews agree with the stored
+   skews of the readers that are missing in this sector. Missing and corrected
+   readers take ``S'_r = S_r``.
+2. Every reader stores ``S_r = sat(S'_r - S'_0, SKEW_W)``, which brings
+   reader 0 back to zero without changing a difference.
+
+Found readers that are not corrected then set ``V_r``. Missing and corrected
+readers keep ``V_r``. A ``skew_clear`` pulse in the clock in which a sector
+stores its skews leaves every valid bit clear.
+
+When reader 0 is missing and its stored skew is not valid, its derived start
+is a guess, but the skews stored in that sector are still right relative to
+each other, and a later sector in which reader 0 is found moves them into
+place in step 2.
 
 A missing reader is never judged and is not counted among the judged readers.
 It is placed from the reference reader in the same way as a corrected reader,
-so a single early or late mark among the judged readers does not move it. Its stored skew is
-used even when its valid bit is clear (zero after reset).
+so a single early or late mark among the judged readers does not move it. Its
+stored skew is used even when its valid bit is clear (zero after reset).
 
 Count offsets
 -------------
