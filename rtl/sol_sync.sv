@@ -110,6 +110,7 @@ module sol_sync #(
   logic [READERS-1:0] res_judged;
   logic [READERS-1:0] res_fix;
   logic [READER_W-1:0] res_ref;
+  logic res_check;
   logic [DIST_W-1:0] res_dist[READERS];
   calc_t res_implied[READERS];
   apos_t res_mark[READERS];
@@ -177,6 +178,7 @@ module sol_sync #(
   apos_t deadline_now[READERS];
   calc_t implied_now[READERS];
   logic [READER_W-1:0] ref_now;
+  logic check_now;
   calc_t net_min;
   apos_t min_now;
   logic [READER_W-1:0] earliest_now;
@@ -197,6 +199,7 @@ module sol_sync #(
   logic [READERS-1:0] stage2_fix;
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
+  calc_t measured[READERS];
   logic [OWED_W-1:0] stage3_owed[READERS];
   logic d_evt_valid;
   logic a_evt_valid;
@@ -504,8 +507,8 @@ module sol_sync #(
     picked = 1'b0;
     best = '0;
     for (int r = 0; r < READERS; r++) begin
-      // Two readers: the smaller distance, the lower number on a tie
-      if (judged == 2 && res_judged[r] && (!picked || res_dist[r] < best)) begin
+      // One or two readers: the smaller distance, the lower number on a tie
+      if (judged <= 2 && res_judged[r] && (!picked || res_dist[r] < best)) begin
         ref_now = READER_W'(r);
         best = res_dist[r];
         picked = 1'b1;
@@ -521,6 +524,7 @@ module sol_sync #(
       end
       if (judged > 2 && res_judged[r] && rank == middle) ref_now = READER_W'(r);
     end
+    check_now = judged >= 2;
   end
 
   // Mark, stored skew, offset and phase of the reference reader
@@ -532,7 +536,9 @@ module sol_sync #(
   logic signed [SKEW_W-1:0] reference_offset;
   logic [PHASE_W-1:0] reference_phase;
   logic reference_phased;
+  calc_t reference_origin;
   assign reference_valid = int'(res_ref) < READERS;
+  assign reference_origin = reference_valid ? res_implied[res_ref] : '0;
   assign reference_mark = reference_valid ? res_mark[res_ref] : '0;
   assign reference_skew = reference_valid ? stored_skew[res_ref] : '0;
   assign reference_offset = reference_valid ? a_offset[res_ref] : '0;
@@ -562,7 +568,7 @@ module sol_sync #(
       // Correct a judged reader off its prediction, by one bit only where both have a phase
       error = calc_t'(res_mark[r]) - place;
       tolerance = (res_phased[r] && reference_phased) ? calc_t'(0) : calc_t'(1);
-      stage2_fix[r] = res_judged[r] && (error > tolerance || error < -tolerance);
+      stage2_fix[r] = res_check && res_judged[r] && (error > tolerance || error < -tolerance);
 
       if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
@@ -575,10 +581,17 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) begin
       calc_t owed;
       stage3_skew[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]));
-      stage3_net[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]) - calc_t'(a_offset[r]));
+      if (res_found[r] && !res_fix[r]) begin
+        measured[r] = calc_t'(res_mark[r]) - calc_t'(a_offset[r]) - reference_origin;
+      end else begin
+        measured[r] = calc_t'(stored_skew[r]);
+      end
       owed = calc_t'(res_end[r]) - calc_t'(scan[r].pos);
       stage3_owed[r] = (owed < 0) ? '0 : OWED_W'(owed);
     end
+
+    // Bring reader 0 back to zero, keeping every difference
+    for (int r = 0; r < READERS; r++) stage3_net[r] = sat_skew(measured[r] - measured[0]);
   end
 
   // Decide kills, handover and pop
@@ -587,7 +600,7 @@ module sol_sync #(
     fail = a_stage3 && !res_any && !a_kill;
     handover = a_resolved && !a_kill && !d_active && gap == '0;
 
-    // Wait until every ring reaches its start, because a corrected start can lie ahead of the writes
+    // Wait until every ring reaches its start, since a corrected start can lie ahead of the writes
     if (!(&reached)) handover = 1'b0;
     d_kill = d_active && |{d_fall_kill, d_start_kill, d_overflow};
     pop = pop_ready && !d_kill;
@@ -642,6 +655,7 @@ module sol_sync #(
       a_skew <= '0;
       res_earliest <= '0;
       res_ref <= '0;
+      res_check <= 1'b0;
       res_any <= 1'b0;
       res_found <= '0;
       res_judged <= '0;
@@ -729,7 +743,10 @@ module sol_sync #(
           res_limit[r] <= limit_now[r];
         end
       end
-      if (a_stage1) res_ref <= ref_now;
+      if (a_stage1) begin
+        res_ref   <= ref_now;
+        res_check <= check_now;
+      end
       if (a_stage2) begin
         res_fix <= stage2_fix;
         for (int r = 0; r < READERS; r++) begin
@@ -745,7 +762,7 @@ module sol_sync #(
         for (int r = 0; r < READERS; r++) begin
           a_owed[r]  <= stage3_owed[r];
           a_first[r] <= res_mark[r] - apos_t'(PRE_BITS);
-          if (res_found[r] && !res_fix[r]) stored_skew[r] <= stage3_net[r];
+          stored_skew[r] <= stage3_net[r];
         end
       end
 
