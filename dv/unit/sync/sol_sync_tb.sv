@@ -411,7 +411,7 @@ module sol_sync_tb;
       if (judged[r]) judged_count++;
     end
     reference = earliest;
-    if (judged_count == 2) begin
+    if (judged_count == 1 || judged_count == 2) begin
       reference = -1;
       for (int r = 0; r < READERS; r++) begin
         if (judged[r] && (reference < 0 || distance[r] < distance[reference])) reference = r;
@@ -436,6 +436,13 @@ module sol_sync_tb;
               spec.skew[r] - intact_min, found[r]));
       end
     end
+    // Print the model's resolution with +trace_model
+    if ($test$plusargs("trace_model")) begin
+      for (int r = 0; r < READERS; r++)
+        $display("model %0d: reader %0d mark %0d found %0d offset %0d stored %0d valid %0d ref %0d",
+                 k, r, mark[r], found[r], offset[r], stored_skew[r], stored_valid[r], reference);
+    end
+
     // Predict every start from the reference and judge the marks against it
     begin
       int predicted[READERS];
@@ -452,8 +459,8 @@ module sol_sync_tb;
           if (residue == 1) predicted[r]--;
           else if (residue == 3) predicted[r]++;
         end
-        result.fix[r] = judged[r] && (mark[r] - predicted[r] > tolerance ||
-                                      predicted[r] - mark[r] > tolerance);
+        result.fix[r] = judged_count >= 2 && judged[r] &&
+            (mark[r] - predicted[r] > tolerance || predicted[r] - mark[r] > tolerance);
       end
       for (int r = 0; r < READERS; r++) begin
         if (!found[r] || result.fix[r]) begin
@@ -471,7 +478,8 @@ module sol_sync_tb;
     for (int r = 0; r < READERS; r++) begin
       if (spec.expect_exact) begin
         int mark_end = track_base[k] + PREAMBLE + SYNC_W + spec.skew[r];
-        check(mark[r] == first_at[r][mark_end] - base[r] && found[r], $sformatf(
+        check(mark[r] == first_at[r][mark_end] - base[r] && (found[r] || spec.errors[r] >= SYNC_W),
+              $sformatf(
               "sector %0d: reader %0d starts at %0d, found %0d, its mark ends at %0d", k, r,
               mark[r], found[r], first_at[r][mark_end] - base[r]));
       end
@@ -495,10 +503,15 @@ module sol_sync_tb;
       result.skew[r]  = SKEW_W'(saturate_skew(mark[r] - mark[0]));
       result.first[r] = mark[r] - PRE_BITS;
     end
-    for (int r = 0; r < READERS; r++) begin
-      if (found[r] && !result.fix[r]) begin
-        stored_skew[r]  = saturate_skew(mark[r] - mark[0] - offset[r]);
-        stored_valid[r] = 1'b1;
+    begin
+      int measured[READERS];
+      for (int r = 0; r < READERS; r++) begin
+        measured[r] = (found[r] && !result.fix[r]) ? mark[r] - offset[r] - implied[reference] :
+            stored_skew[r];
+      end
+      for (int r = 0; r < READERS; r++) begin
+        stored_skew[r] = saturate_skew(measured[r] - measured[0]);
+        if (found[r] && !result.fix[r]) stored_valid[r] = 1'b1;
       end
     end
     result.resolved = 1'b1;
@@ -1004,6 +1017,20 @@ module sol_sync_tb;
     spec = plain(0);
     spec.expect_fix = 1 << (READERS - 1);
     specs.push_back(spec);  // it moves to the others without a clear and is placed ahead
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.skew[1] = 37;
+    if (READERS > 2) spec.skew[2] = 14;
+    spec.errors[0] = 16;
+    if (READERS > 2) specs.push_back(spec);  // reader 0 misses its mark while no skew is valid
+    spec.clear = 1'b0;
+    spec.expect_exact = 1'b1;
+    spec.expect_fix = 0;
+    spec.errors[0] = 0;
+    spec.errors[1] = 16;
+    if (READERS > 2) specs.push_back(spec);  // reader 1 placed from skews stored without reader 0
+    spec.errors[1] = 0;
+    if (READERS > 2) specs.push_back(spec);  // and every reader agrees
     ahead_waits = 0;
     run_phase("stored skews and the reference", DRIVE_FULL);
     check(ahead_waits > 0, "delivery waits for a corrected start ahead of the writes");
