@@ -225,16 +225,30 @@ can fall on either side of it, which leaves an error of at most one bit.
 Preamble phase
 --------------
 
-The preamble removes the remaining error of one bit. Each reader keeps the
-decisions at positions 0 to 7, which lie in every reader's preamble under the
-formatter timing. If they are the 2T pattern, the reader's phase ``P_r`` is
-the value in 0 to 3 for which the decision at position ``q`` is 1 exactly
-when ``(q + P_r) mod 4 < 2``. Otherwise the reader has no phase. Because the
-preamble ends in the same way before every reader's mark, ``m_r + P_r`` has
-the same value modulo 4 in every reader. If reader ``r`` and reader ``k`` both
-have a phase, ``d_r`` is the value in -1, 0 and +1 for which
-``p_r + d_r + P_r - m_k - P_k`` is a multiple of 4. If no such value exists,
-or either reader has no phase, ``d_r`` is 0.
+The preamble removes the remaining error of one bit. A reader's phase ``P_r``
+is the value in 0 to 3 for which the decision at position ``q`` is 1 exactly
+when ``(q + P_r) mod 4 < 2``. Because the preamble ends in the same way before
+every reader's mark, ``m_r + P_r`` has the same value modulo 4 in every reader
+whose mark is right. The phase is read from the tentative decisions as
+follows.
+
+* A found reader reads it from the 12 decisions at positions ``f - 32`` to
+  ``f - 21``, where ``f`` is its first acceptable candidate.
+  They lie in the preamble, late in acquisition, and end 4 bits before the
+  candidate's window, so a candidate up to 3 bits late leaves them clear of
+  the mark. The reader has a phase when ``f >= 32`` and some value of ``P_r``
+  disagrees with at most 2 of the 12 decisions. The 2T patterns of two phases
+  differ in at least 6 of 12 bits, so that value is unique.
+* A missing reader reads it from the decisions at positions 0 to 7, which lie
+  in every reader's preamble under the formatter timing. The reader has a
+  phase when they are exactly the 2T pattern of one value of ``P_r``.
+
+Otherwise the reader has no phase. The decisions just before the mark are
+used where they exist, because timing recovery has settled there, while the
+first 8 decisions after the search opens can still be wrong at low SNR. If
+reader ``r`` and reader ``k`` both have a phase, ``d_r`` is the value in -1, 0
+and +1 for which ``p_r + d_r + P_r - m_k - P_k`` is a multiple of 4. If no
+such value exists, or either reader has no phase, ``d_r`` is 0.
 
 Aligned stream
 --------------
