@@ -27,7 +27,12 @@ module sol_sync #(
   localparam int unsigned RING_BITS = 168;
   localparam int unsigned RING_W = $clog2(RING_BITS);
   localparam int unsigned OCC_W = RING_W + 2;
-  localparam int unsigned HIST_W = SYNC_W - 1;
+  // Read a marked reader's phase from 12 decisions that end 4 bits before its first candidate
+  localparam int unsigned TAIL_BITS = 12;
+  localparam int unsigned TAIL_GAP = 4;
+  localparam int unsigned TAIL_ERRORS = 2;
+  localparam int unsigned TAIL_SPAN = SYNC_W + TAIL_GAP + TAIL_BITS;
+  localparam int unsigned HIST_W = TAIL_SPAN - 1;
   localparam int unsigned DIST_W = $clog2(SYNC_W + 1);
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned THRESHOLD_MAX = 2;
@@ -71,6 +76,8 @@ module sol_sync #(
     lane_t                length;
     logic [PHASE_W-1:0]   phase;
     logic                 phased;
+    logic [PHASE_W-1:0]   tail_phase;
+    logic                 tail_phased;
   } scan_t;
 
   // Input register
@@ -85,6 +92,8 @@ module sol_sync #(
   logic [HIST_W-1:0] a_hist[READERS];
   logic [PHASE_W-1:0] a_phase[READERS];
   logic [READERS-1:0] a_phased;
+  logic [PHASE_W-1:0] a_tail_phase[READERS];
+  logic [READERS-1:0] a_tail_phased;
   logic [READERS-1:0] a_seen;
   logic [READERS-1:0] a_found;
   apos_t a_mark[READERS];
@@ -256,6 +265,23 @@ module sol_sync #(
     return result;
   endfunction
 
+  // Read the 2T phase from the decisions before a first candidate, the newest in bit 0
+  function automatic logic [PHASE_W:0] tail_phase(input logic [TAIL_BITS-1:0] recent,
+                                                  input apos_t first);
+    logic [PHASE_W:0] result;
+    result = '0;
+    for (int phase = 0; phase < PERIOD; phase++) begin
+      logic [TAIL_BITS-1:0] expected;
+      for (int k = 0; k < TAIL_BITS; k++) begin
+        expected[k] = ((int'(first[PHASE_W-1:0]) + phase + PERIOD * TAIL_SPAN -
+                        (SYNC_W + TAIL_GAP + 1 + k)) % PERIOD) < PERIOD / 2;
+      end
+      if ($countones(recent ^ expected) <= TAIL_ERRORS) result = {1'b1, PHASE_W'(phase)};
+    end
+    if (first < apos_t'(TAIL_SPAN)) result = '0;
+    return result;
+  endfunction
+
   // Skip the open region, write and search the rest of one reader's lanes
   function automatic scan_t scan_lanes(
       input lane_t lanes, input lane_t low, input scan_t init, input logic resolved,
@@ -285,7 +311,7 @@ module sol_sync #(
       if (j < int'(result.length)) begin
         lane = int'(result.first_lane) + j;
         history[LANES-1-j] = (lane < LANES) ? dec[lane] : 1'b0;
-        candidate = history[HIST_W+LANES-1-j-:SYNC_W];
+        candidate = history[LANES-1-j+SYNC_W-1-:SYNC_W];
         distance = DIST_W'($countones(candidate ^ mark_pattern));
         mark = init.pos + apos_t'(j + 1);
         if (!result.found && !frozen && !resolved && mark >= apos_t'(SYNC_W) &&
@@ -296,6 +322,8 @@ module sol_sync #(
             result.mark  = mark;
             result.distance = distance;
             result.window_end = mark + apos_t'(BEST_WINDOW);
+            {result.tail_phased, result.tail_phase} =
+                tail_phase(history[LANES-1-j+TAIL_SPAN-1-:TAIL_BITS], mark);
           end else if (result.seen && distance < result.distance) begin
             result.mark = mark;
             result.distance = distance;
@@ -388,6 +416,8 @@ module sol_sync #(
         init.owed = a_owed[r];
         init.phase = a_phase[r];
         init.phased = a_phased[r];
+        init.tail_phase = a_tail_phase[r];
+        init.tail_phased = a_tail_phased[r];
         init.first_lane = '0;
         init.length = '0;
         scan[r] = scan_lanes(
@@ -662,10 +692,12 @@ module sol_sync #(
       res_fix <= '0;
       res_phased <= '0;
       a_phased <= '0;
+      a_tail_phased <= '0;
       stored_valid <= '0;
       for (int r = 0; r < READERS; r++) begin
         a_skip[r] <= '0;
         a_phase[r] <= '0;
+        a_tail_phase[r] <= '0;
         res_phase[r] <= '0;
         a_pos[r] <= '0;
         a_hist[r] <= '0;
@@ -698,11 +730,14 @@ module sol_sync #(
           a_owed[r] <= scan[r].owed;
           a_phase[r] <= scan[r].phase;
           a_phased[r] <= scan[r].phased;
+          a_tail_phase[r] <= scan[r].tail_phase;
+          a_tail_phased[r] <= scan[r].tail_phased;
         end else begin
           a_started[r] <= 1'b0;
           a_seen[r]    <= 1'b0;
           a_found[r]   <= 1'b0;
           a_phased[r]  <= 1'b0;
+          a_tail_phased[r] <= 1'b0;
         end
 
         // Collect the reader's missing frequency estimates for its newest sector
@@ -734,12 +769,12 @@ module sol_sync #(
         res_any <= any_now;
         res_found <= derived_found;
         res_judged <= derived_found & stored_valid;
-        res_phased <= a_phased;
+        res_phased <= (derived_found & a_tail_phased) | (~derived_found & a_phased);
         for (int r = 0; r < READERS; r++) begin
           res_mark[r]  <= a_mark[r];
           res_dist[r] <= a_dist[r];
           res_implied[r] <= implied_now[r];
-          res_phase[r] <= a_phase[r];
+          res_phase[r] <= derived_found[r] ? a_tail_phase[r] : a_phase[r];
           res_limit[r] <= limit_now[r];
         end
       end
