@@ -63,6 +63,7 @@ module sol_sync_tb;
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    clear;
+    bit    smudge;
     int    expect_fix;
     bit    expect_exact;
     int    lead;
@@ -263,6 +264,12 @@ module sol_sync_tb;
           for (int i = 0; i < SYNC_W; i++) stream[r][mark_time+1+i].dec = pattern[SYNC_W-1-i];
           mark_time++;
         end
+        if (specs[k].smudge) begin
+          // Flip two of the first 8 decisions after the opening, as noise early in tracking would
+          int opening = first_at[r][start_time[k]] + int'(set_bank[specs[k].bank].open);
+          stream[r][opening+1].dec = !stream[r][opening+1].dec;
+          stream[r][opening+5].dec = !stream[r][opening+5].dec;
+        end
         if (specs[k].flip[r] >= 0) begin
           stream[r][mark_time+specs[k].flip[r]].dec = !stream[r][mark_time+specs[k].flip[r]].dec;
         end
@@ -291,6 +298,19 @@ module sol_sync_tb;
     return -1;
   endfunction
 
+  // 2T phase of a marked reader from the 12 decisions ending 4 bits before its first candidate
+  function automatic int tail_phase(input int r, input int base, input int first);
+    if (first < 32) return -1;
+    for (int phase = 0; phase < 4; phase++) begin
+      int errors = 0;
+      for (int q = first - 32; q < first - 20; q++) begin
+        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+      end
+      if (errors <= 2) return phase;
+    end
+    return -1;
+  endfunction
+
   // Reference model of one sector, written from the unit's rules
   function automatic expect_t model_sector(input int k);
     expect_t result;
@@ -304,6 +324,8 @@ module sol_sync_tb;
     int base[READERS];
     int mark[READERS];
     int distance[READERS];
+    int first_candidate[READERS];
+    int phase[READERS];
     int known[READERS];
     bit has_mark[READERS];
     bit found[READERS];
@@ -351,6 +373,7 @@ module sol_sync_tb;
         end
       end
       if (has_mark[r] && mark[r] > first) early_taken++;
+      first_candidate[r] = first;
       known[r] = (first + BEST_WINDOW < window) ? first + BEST_WINDOW : window;
       if (has_mark[r] && (earliest < 0 || mark[r] < mark[earliest])) earliest = r;
       if (has_mark[r] && (first_clock < 0 || due[r][base[r]+known[r]-1] < first_clock))
@@ -404,6 +427,12 @@ module sol_sync_tb;
         intact_min = spec.skew[r];
     end
 
+    // Read found readers' phases before their marks, and missing readers' after the opening
+    for (int r = 0; r < READERS; r++) begin
+      if (found[r]) phase[r] = tail_phase(r, base[r], first_candidate[r]);
+      else phase[r] = preamble_phase(r, base[r]);
+    end
+
     // Choose the reference reader among the found readers with valid stored skews
     for (int r = 0; r < READERS; r++) begin
       judged[r] = found[r] && stored_valid[r];
@@ -447,9 +476,9 @@ module sol_sync_tb;
     begin
       int predicted[READERS];
       int reference_mark = mark[reference];
-      int phase_k = preamble_phase(reference, base[reference]);
+      int phase_k = phase[reference];
       for (int r = 0; r < READERS; r++) begin
-        int phase_r = preamble_phase(r, base[r]);
+        int phase_r = phase[r];
         int tolerance = (phase_r >= 0 && phase_k >= 0) ? 0 : 1;
         predicted[r] = reference_mark + offset[r] - offset[reference] +
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
@@ -735,6 +764,7 @@ module sol_sync_tb;
     spec.lead = 0;
     spec.fall = FALL_NONE;
     spec.clear = 1'b0;
+    spec.smudge = 1'b0;
     spec.expect_fix = -1;
     spec.expect_exact = 1'b0;
     for (int r = 0; r < READERS; r++) begin
@@ -987,6 +1017,9 @@ module sol_sync_tb;
     spec.flip[0] = 3;
     spec.expect_fix = 1;
     specs.push_back(spec);  // reader 0 one bit late is corrected, the others keep their marks
+    spec.smudge = 1'b1;
+    specs.push_back(spec);  // the same with no phase in the first 8 decisions
+    spec.smudge = 1'b0;
     spec = plain(1);
     spec.expect_fix = 0;
     spec.expect_exact = 1'b1;
