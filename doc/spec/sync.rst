@@ -69,22 +69,22 @@ with ``pattern[15]``, so the mark is sent most significant bit first.
 Candidate ``m`` is acceptable when ``16 <= m <= window`` and its distance is at
 most the threshold.
 
-A noisy mark can make a candidate one or two bits before the true mark
-acceptable, because the preamble bits in front of it happen to match. The
-search therefore looks a little further. Let ``f`` be the reader's first
-acceptable candidate. Its mark ``m`` is the candidate with the smallest
-distance among ``f`` to ``min(f + W, window)``, the earliest one on a tie,
-where ``W`` = 3 (``BEST_WINDOW``). Three bits cover every shift within one
-period of the 2T preamble. The mark is known once the reader has received the
-bit at position ``min(f + W, window) - 1``, and the reader stops searching
-then. Its distance ``dist_r`` is kept for the reference rule below.
+With a pattern that lies close to its own shifts, a noisy mark can make a
+candidate one to three bits before the true mark acceptable. The search
+therefore looks a little further. Let ``f`` be the reader's first acceptable
+candidate. Its mark ``m`` is the candidate with the smallest distance among
+``f`` to ``min(f + W, window)``, the earliest one on a tie, where ``W`` = 3
+(``BEST_WINDOW``). Three bits cover every shift within one period of the 2T
+preamble. The mark is known once the reader has received the bit at position
+``min(f + W, window) - 1``, and the reader stops searching then. Its distance
+``dist_r`` is kept for the reference rule below.
 
-Note that the window changes the mark only for a pattern that lies close to
-its own shifts. Because the distances of two candidates 1 to 3 bits apart add
-up to at least the pattern's distance to itself at that shift, a later
-candidate can only win when that self-distance is below twice the threshold. The default pattern ``0x069D`` differs from its shifts by 1, 2 and 3
-bits in 7, 7 and 6 bits, so with it the window never moves a mark, and the
-window costs only the 3 bits of deadline and ring.
+Note that the distances of two candidates 1 to 3 bits apart add up to at least
+the pattern's distance to itself at that shift, so a later candidate can only
+win when that self-distance is below twice the threshold. The default pattern
+``0x069D`` differs from its shifts by 1, 2 and 3 bits in 7, 7 and 6 bits, so
+with it the window never moves a mark and costs only the 3 bits of deadline
+and ring.
 
 Resolution
 ----------
@@ -207,10 +207,10 @@ would carry the disagreement of the sector that measured it, and in a later
 sector a prediction from it could be two bits or more off.
 
 The unit measures the disagreement from the bit counts. The first mark clock
-of a sector is the clock in which the first of its marks becomes known. At the end
-of that clock, ``c_r`` is the number of bits of the sector that reader ``r``
-has received, counting the bit with the start marker, or 0 if the reader has
-not seen the start marker. The count offset of reader ``r`` is
+of a sector is the clock in which the first of its marks becomes known. At the
+end of that clock, ``c_r`` is the number of bits of the sector that reader
+``r`` has received, counting the bit with the start marker, or 0 if the reader
+has not seen the start marker. The count offset of reader ``r`` is
 ``a_r = sat(c_r - c_0, SKEW_W)``. Under the formatter timing the first mark
 clock comes after every reader's acquisition, so the counts include any bit
 that the kick dropped or repeated.
@@ -233,11 +233,11 @@ whose mark is right. The phase is read from the tentative decisions as
 follows.
 
 * A found reader reads it from the 12 decisions at positions ``f - 32`` to
-  ``f - 21``, where ``f`` is its first acceptable candidate.
-  They lie in the preamble, late in acquisition, and end 4 bits before the
-  candidate's window, so a candidate up to 3 bits late leaves them clear of
-  the mark. The reader has a phase when ``f >= 32`` and some value of ``P_r``
-  disagrees with at most 2 of the 12 decisions. The 2T patterns of two phases
+  ``f - 21``, where ``f`` is its first acceptable candidate. They lie in the
+  preamble, late in acquisition, and end 4 bits before the candidate's window,
+  so a candidate up to 3 bits late leaves them clear of the mark. The reader
+  has a phase when ``f >= 32`` and some value of ``P_r`` disagrees with at
+  most 2 of the 12 decisions. The 2T patterns of two phases
   differ in at least 6 of 12 bits, so that value is unique.
 * A missing reader reads it from the decisions at positions 0 to 7, which lie
   in every reader's preamble under the formatter timing. The reader has a
@@ -383,9 +383,9 @@ Timing
 
 Bits presented on ``bits`` in clock ``c`` are registered at its end and
 written into the ring at the end of ``c + 1``. A mark whose search window
-ends among them is known at the end of ``c + 1``. The bit counts of the count offsets include
-every bit presented in the clock that holds the sector's first mark, and no
-later bit. The resolution condition is tested from the
+ends among them is known at the end of ``c + 1``. The bit counts of the count
+offsets include every bit presented in the clock that completes the sector's
+first mark, and no later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
 clock ``t``, the reference reader is chosen in ``t + 1``, the starts are
 derived and judged in ``t + 2``, and the outcome is registered at the end of
@@ -398,5 +398,5 @@ Reset
 -----
 
 Reset clears every sector in progress, the stored skews with their valid bits
-and the rings' fill state. ``out`` and ``evt`` are zero during reset and in the first clock after
-it. The ring contents are not reset and are never read before being written.
+and the rings' fill state. ``out`` and ``evt`` are zero during reset and in the
+first clock after it. The ring contents are not reset and are never read before being written.
