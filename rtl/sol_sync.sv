@@ -27,7 +27,7 @@ module sol_sync #(
   localparam int unsigned RING_BITS = 168;
   localparam int unsigned RING_W = $clog2(RING_BITS);
   localparam int unsigned OCC_W = RING_W + 2;
-  // Read a marked reader's phase from 12 decisions that end 4 bits before its first candidate
+  // Read a found reader's phase from 12 decisions that end 4 bits before its first candidate
   localparam int unsigned TAIL_BITS = 12;
   localparam int unsigned TAIL_GAP = 4;
   localparam int unsigned TAIL_ERRORS = 2;
@@ -519,7 +519,7 @@ module sol_sync #(
       derived_found[r] = a_found[r] && a_mark[r] <= limit_now[r];
       if (!a_found[r] && a_pos[r] < deadline_now[r]) resolve = 1'b0;
 
-      // Position of reader 0's mark implied by this reader's mark
+      // Imply reader 0's mark from this reader's mark
       implied_now[r] = calc_t'(a_mark[r]) - calc_t'(a_offset[r]) - calc_t'(stored_skew[r]);
     end
   end
@@ -557,7 +557,7 @@ module sol_sync #(
     check_now = judged >= 2;
   end
 
-  // Mark, stored skew, offset and phase of the reference reader
+  // Select the reference reader's mark, skew, offset and phase
   // res_ref always names a reader (a_reference), and the guard keeps the read inside the array for
   // reader counts that are not a power of two.
   logic reference_valid;
@@ -595,7 +595,7 @@ module sol_sync #(
         else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
       end
 
-      // Correct a judged reader off its prediction, by one bit only where both have a phase
+      // Correct a judged reader off its prediction, allowing one bit unless both have a phase
       error = calc_t'(res_mark[r]) - place;
       tolerance = (res_phased[r] && reference_phased) ? calc_t'(0) : calc_t'(1);
       stage2_fix[r] = res_check && res_judged[r] && (error > tolerance || error < -tolerance);
