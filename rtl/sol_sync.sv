@@ -120,12 +120,16 @@ module sol_sync #(
   logic [READERS-1:0] res_fix;
   logic [READER_W-1:0] res_ref;
   logic res_check;
+  apos_t reference_mark;
+  logic [PHASE_W-1:0] reference_phase;
+  logic reference_phased;
+  calc_t reference_origin;
+  calc_t res_lead[READERS];
   logic [DIST_W-1:0] res_dist[READERS];
   calc_t res_implied[READERS];
   apos_t res_mark[READERS];
   logic [PHASE_W-1:0] res_phase[READERS];
   logic [READERS-1:0] res_phased;
-  logic [OWED_W-1:0] res_end[READERS];
 
   // Delivery context
   logic d_active;
@@ -188,6 +192,12 @@ module sol_sync #(
   calc_t implied_now[READERS];
   logic [READER_W-1:0] ref_now;
   logic check_now;
+  apos_t lead_mark;
+  logic [PHASE_W-1:0] lead_phase;
+  logic lead_phased;
+  calc_t lead_origin;
+  calc_t lead_now[READERS];
+  calc_t pair_lead[READERS][READERS];
   calc_t net_min;
   apos_t min_now;
   logic [READER_W-1:0] earliest_now;
@@ -557,36 +567,48 @@ module sol_sync #(
     check_now = judged >= 2;
   end
 
-  // Select the reference reader's mark, skew, offset and phase
-  // res_ref always names a reader (a_reference), and the guard keeps the read inside the array for
+  // Keep every reader's lead over every other reader ready for the reference
+  // The offsets and stored skews settle at least a clock before a resolution, so the register is
+  // current when the reference is chosen and only a selection remains in that clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < READERS; k++) begin
+        for (int r = 0; r < READERS; r++) pair_lead[k][r] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < READERS; k++) begin
+        for (int r = 0; r < READERS; r++) begin
+          calc_t spread;
+          spread = calc_t'(stored_skew[r]) - calc_t'(stored_skew[k]);
+          if (spread > calc_t'(SKEW_LIMIT)) spread = calc_t'(SKEW_LIMIT);
+          if (spread < -calc_t'(SKEW_LIMIT)) spread = -calc_t'(SKEW_LIMIT);
+          pair_lead[k][r] <= calc_t'(a_offset[r]) - calc_t'(a_offset[k]) + spread;
+        end
+      end
+    end
+  end
+
+  // Gather the reference reader's values and each reader's lead over it
+  // ref_now always names a reader (a_reference), and the guard keeps the read inside the array for
   // reader counts that are not a power of two.
-  logic reference_valid;
-  apos_t reference_mark;
-  logic signed [SKEW_W-1:0] reference_skew;
-  logic signed [SKEW_W-1:0] reference_offset;
-  logic [PHASE_W-1:0] reference_phase;
-  logic reference_phased;
-  calc_t reference_origin;
-  assign reference_valid = int'(res_ref) < READERS;
-  assign reference_origin = reference_valid ? res_implied[res_ref] : '0;
-  assign reference_mark = reference_valid ? res_mark[res_ref] : '0;
-  assign reference_skew = reference_valid ? stored_skew[res_ref] : '0;
-  assign reference_offset = reference_valid ? a_offset[res_ref] : '0;
-  assign reference_phase = reference_valid ? res_phase[res_ref] : '0;
-  assign reference_phased = reference_valid ? res_phased[res_ref] : 1'b0;
+  always_comb begin
+    logic chosen;
+    chosen = int'(ref_now) < READERS;
+    lead_mark = chosen ? res_mark[ref_now] : '0;
+    lead_phase = chosen ? res_phase[ref_now] : '0;
+    lead_phased = chosen ? res_phased[ref_now] : 1'b0;
+    lead_origin = chosen ? res_implied[ref_now] : '0;
+    for (int r = 0; r < READERS; r++) lead_now[r] = chosen ? pair_lead[ref_now][r] : '0;
+  end
 
   // Predict every start from the reference and judge the marks
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t offset;
       calc_t place;
       calc_t error;
       calc_t tolerance;
       logic [PHASE_W-1:0] residue;
-      offset = calc_t'(stored_skew[r]) - calc_t'(reference_skew);
-      if (offset > calc_t'(SKEW_LIMIT)) offset = calc_t'(SKEW_LIMIT);
-      if (offset < -calc_t'(SKEW_LIMIT)) offset = -calc_t'(SKEW_LIMIT);
-      place = calc_t'(reference_mark) + calc_t'(a_offset[r]) - calc_t'(reference_offset) + offset;
+      place = calc_t'(reference_mark) + res_lead[r];
 
       // Move the prediction by one bit to the reference reader's preamble phase
       residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
@@ -616,7 +638,8 @@ module sol_sync #(
       end else begin
         measured[r] = calc_t'(stored_skew[r]);
       end
-      owed = calc_t'(res_end[r]) - calc_t'(scan[r].pos);
+      owed = calc_t'(res_mark[r]) + calc_t'(sector_bits_bank[a_bank]) + calc_t'(POST_BITS) -
+          calc_t'(scan[r].pos);
       stage3_owed[r] = (owed < 0) ? '0 : OWED_W'(owed);
     end
 
@@ -686,6 +709,10 @@ module sol_sync #(
       res_earliest <= '0;
       res_ref <= '0;
       res_check <= 1'b0;
+      reference_mark <= '0;
+      reference_phase <= '0;
+      reference_phased <= 1'b0;
+      reference_origin <= '0;
       res_any <= 1'b0;
       res_found <= '0;
       res_judged <= '0;
@@ -706,10 +733,10 @@ module sol_sync #(
         a_window_end[r] <= '0;
         res_dist[r] <= '0;
         res_implied[r] <= '0;
+        res_lead[r] <= '0;
         a_owed[r] <= '0;
         a_first[r] <= '0;
         res_mark[r] <= '0;
-        res_end[r] <= '0;
         res_limit[r] <= '0;
         a_offset[r] <= '0;
         stored_skew[r] <= '0;
@@ -779,16 +806,17 @@ module sol_sync #(
         end
       end
       if (a_stage1) begin
-        res_ref   <= ref_now;
+        res_ref <= ref_now;
         res_check <= check_now;
+        reference_mark <= lead_mark;
+        reference_phase <= lead_phase;
+        reference_phased <= lead_phased;
+        reference_origin <= lead_origin;
+        for (int r = 0; r < READERS; r++) res_lead[r] <= lead_now[r];
       end
       if (a_stage2) begin
         res_fix <= stage2_fix;
-        for (int r = 0; r < READERS; r++) begin
-          res_mark[r] <= stage2_mark[r];
-          res_end[r] <= OWED_W'(stage2_mark[r]) + OWED_W'(sector_bits_bank[a_bank]) +
-              OWED_W'(POST_BITS);
-        end
+        for (int r = 0; r < READERS; r++) res_mark[r] <= stage2_mark[r];
       end
       if (a_stage3 && !a_kill) begin
         a_missing <= ~res_found;
