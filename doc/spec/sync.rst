@@ -163,10 +163,12 @@ choice stays a plain selection. Two readers have no median, and the cleaner
 mark decides.
 
 With two or more judged readers, judged reader ``r`` is corrected when
-``|m_r - q_r| > T``. The tolerance ``T`` is 0 when reader ``r`` and reader
-``k`` both have a preamble phase and 1 otherwise, because the count offsets
-alone can leave one bit between two correct readers. ``q_k = m_k``, so the
-reference reader is never corrected. A corrected reader starts at its derived
+``|m_r - p_r| > 2``, or when reader ``r`` and reader ``k`` both have a
+preamble phase and ``m_r + P_r - m_k - P_k`` is not a multiple of 4. The
+count offsets leave up to one bit in the stored skew and one in this sector's
+offsets, so two correct readers can lie 2 bits apart in ``p_r``, and only the
+preamble phase tells a mark one bit off. ``p_k = m_k``, so the reference
+reader is never corrected. A corrected reader starts at its derived
 start and has its ``skew_fix`` bit set. With fewer than two judged readers no
 reader is corrected.
 
