@@ -606,9 +606,15 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) begin
       calc_t place;
       calc_t error;
-      calc_t tolerance;
       logic [PHASE_W-1:0] residue;
+      logic [PHASE_W-1:0] agreement;
       place = calc_t'(reference_mark) + res_lead[r];
+
+      // Correct a judged reader more than 2 bits off its prediction or off the reference's phase
+      error = calc_t'(res_mark[r]) - place;
+      agreement = PHASE_W'(res_mark[r]) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
+      stage2_fix[r] = res_check && res_judged[r] && (error > calc_t'(2) || error < -calc_t'(2) ||
+          (res_phased[r] && reference_phased && agreement != '0));
 
       // Move the prediction by one bit to the reference reader's preamble phase
       residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
@@ -616,11 +622,6 @@ module sol_sync #(
         if (residue == PHASE_W'(1)) place = place - calc_t'(1);
         else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
       end
-
-      // Correct a judged reader off its prediction, allowing one bit unless both have a phase
-      error = calc_t'(res_mark[r]) - place;
-      tolerance = (res_phased[r] && reference_phased) ? calc_t'(0) : calc_t'(1);
-      stage2_fix[r] = res_check && res_judged[r] && (error > tolerance || error < -tolerance);
 
       if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
