@@ -21,6 +21,7 @@ module sol_sync_tb;
   localparam int REPORT_WORD = 4;
   localparam int PACE = 3;
   localparam int SLIP_AT = 12;
+  localparam int LATE_SLIP_AT = 24;
 
   typedef enum int {
     FALL_NONE,
@@ -59,6 +60,7 @@ module sol_sync_tb;
     int    skew[READERS];
     int    errors[READERS];
     int    slip[READERS];
+    int    late_slip[READERS];
     int    flip[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
@@ -242,6 +244,9 @@ module sol_sync_tb;
           if (t == start_time[k] + SLIP_AT + LANES * i) begin
             if (specs[k].slip[r] > i) copies = 0;
             if (-specs[k].slip[r] > i) copies = 2;
+          end
+          if (t == base[k] + PREAMBLE + LATE_SLIP_AT + LANES * i && specs[k].late_slip[r] > i) begin
+            copies = 0;
           end
         end
         first_at[r].push_back(stream[r].size());
@@ -479,17 +484,19 @@ module sol_sync_tb;
       int phase_k = phase[reference];
       for (int r = 0; r < READERS; r++) begin
         int phase_r = phase[r];
-        int tolerance = (phase_r >= 0 && phase_k >= 0) ? 0 : 1;
+        bit off_phase;
         predicted[r] = reference_mark + offset[r] - offset[reference] +
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
+        off_phase = phase_r >= 0 && phase_k >= 0 &&
+            ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
+        result.fix[r] = judged_count >= 2 && judged[r] && (off_phase ||
+            mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
         if (phase_r >= 0 && phase_k >= 0) begin
           int residue;
           residue = ((predicted[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4;
           if (residue == 1) predicted[r]--;
           else if (residue == 3) predicted[r]++;
         end
-        result.fix[r] = judged_count >= 2 && judged[r] &&
-            (mark[r] - predicted[r] > tolerance || predicted[r] - mark[r] > tolerance);
       end
       for (int r = 0; r < READERS; r++) begin
         if (!found[r] || result.fix[r]) begin
@@ -771,6 +778,7 @@ module sol_sync_tb;
       spec.skew[r] = 0;
       spec.errors[r] = 0;
       spec.slip[r] = 0;
+      spec.late_slip[r] = 0;
       spec.flip[r] = -1;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
@@ -1064,6 +1072,15 @@ module sol_sync_tb;
     if (READERS > 2) specs.push_back(spec);  // reader 1 placed from skews stored without reader 0
     spec.errors[1] = 0;
     if (READERS > 2) specs.push_back(spec);  // and every reader agrees
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    spec.skew[READERS-1] = 48;
+    specs.push_back(spec);  // measure one reader 48 bits late
+    spec.clear = 1'b0;
+    spec.expect_exact = 1'b1;
+    spec.late_slip[READERS-1] = 2;
+    specs.push_back(spec);  // it drops 2 bits after the first mark and keeps its own mark
     ahead_waits = 0;
     run_phase("stored skews and the reference", DRIVE_FULL);
     check(ahead_waits > 0, "delivery waits for a corrected start ahead of the writes");
