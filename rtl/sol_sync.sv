@@ -43,6 +43,8 @@ module sol_sync #(
   // one bit apart after their count offsets are taken out.
   localparam int unsigned SKEW_LIMIT = 65;
   localparam int unsigned BEST_WINDOW = 3;
+  // Allow a bit of count disagreement in the stored skew and another in the sector
+  localparam int unsigned JUDGE_SLACK = 2;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
   localparam int unsigned PHASE_BITS = 8;
@@ -610,11 +612,12 @@ module sol_sync #(
       logic [PHASE_W-1:0] agreement;
       place = calc_t'(reference_mark) + res_lead[r];
 
-      // Correct a judged reader more than 2 bits off its prediction or off the reference's phase
+      // Correct a judged reader off its prediction or off the reference's phase
       error = calc_t'(res_mark[r]) - place;
       agreement = PHASE_W'(res_mark[r]) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
-      stage2_fix[r] = res_check && res_judged[r] && (error > calc_t'(2) || error < -calc_t'(2) ||
-          (res_phased[r] && reference_phased && agreement != '0));
+      stage2_fix[r] = res_check && res_judged[r] &&
+          (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK) ||
+           (res_phased[r] && reference_phased && agreement != '0));
 
       // Move the prediction by one bit to the reference reader's preamble phase
       residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
@@ -623,6 +626,7 @@ module sol_sync #(
         else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
       end
 
+      // Limit the derived start
       if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
       stage2_mark[r] = (res_found[r] && !stage2_fix[r]) ? res_mark[r] : apos_t'(place);
