@@ -12,9 +12,7 @@ module sol_sync #(
     input  bits_t                         bits            [CFG.READERS],
     input  set_t                          set_bank        [          2],
     input  logic     [sol_pkg::POS_W-1:0] sector_bits_bank[          2],
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                          skew_clear,
-    // verilator lint_on UNUSEDSIGNAL
     output aligned_t                      out,
     output evt_t                          evt
 );
@@ -24,10 +22,17 @@ module sol_sync #(
   localparam int unsigned READERS = CFG.READERS;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned ENTRY_W = Y_W + 1;
-  localparam int unsigned RING_BITS = 160;
+  // Hold a placed start 66 bits before the reference, the deadline of 64 + BEST_WINDOW bits, the
+  // resolution latency and two bits of count disagreement
+  localparam int unsigned RING_BITS = 168;
   localparam int unsigned RING_W = $clog2(RING_BITS);
   localparam int unsigned OCC_W = RING_W + 2;
-  localparam int unsigned HIST_W = SYNC_W - 1;
+  // Read a found reader's phase from 12 decisions that end 4 bits before its first candidate
+  localparam int unsigned TAIL_BITS = 12;
+  localparam int unsigned TAIL_GAP = 4;
+  localparam int unsigned TAIL_ERRORS = 2;
+  localparam int unsigned TAIL_SPAN = SYNC_W + TAIL_GAP + TAIL_BITS;
+  localparam int unsigned HIST_W = TAIL_SPAN - 1;
   localparam int unsigned DIST_W = $clog2(SYNC_W + 1);
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned THRESHOLD_MAX = 2;
@@ -37,6 +42,9 @@ module sol_sync #(
   // Allow one bit beyond the 64-bit reader spread, because positions of two readers can still be
   // one bit apart after their count offsets are taken out.
   localparam int unsigned SKEW_LIMIT = 65;
+  localparam int unsigned BEST_WINDOW = 3;
+  // Allow a bit of count disagreement in the stored skew and another in the sector
+  localparam int unsigned JUDGE_SLACK = 2;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
   localparam int unsigned PHASE_BITS = 8;
@@ -60,13 +68,18 @@ module sol_sync #(
     logic [SETTING_W-1:0] skip;
     apos_t                pos;
     logic [HIST_W-1:0]    hist;
+    logic                 seen;
     logic                 found;
     apos_t                mark;
+    logic [DIST_W-1:0]    distance;
+    apos_t                window_end;
     logic [OWED_W-1:0]    owed;
     lane_t                first_lane;
     lane_t                length;
     logic [PHASE_W-1:0]   phase;
     logic                 phased;
+    logic [PHASE_W-1:0]   tail_phase;
+    logic                 tail_phased;
   } scan_t;
 
   // Input register
@@ -81,27 +94,44 @@ module sol_sync #(
   logic [HIST_W-1:0] a_hist[READERS];
   logic [PHASE_W-1:0] a_phase[READERS];
   logic [READERS-1:0] a_phased;
+  logic [PHASE_W-1:0] a_tail_phase[READERS];
+  logic [READERS-1:0] a_tail_phased;
+  logic [READERS-1:0] a_seen;
   logic [READERS-1:0] a_found;
   apos_t a_mark[READERS];
+  logic [DIST_W-1:0] a_dist[READERS];
+  apos_t a_window_end[READERS];
+  logic [READERS-1:0] a_no_estimate;
   logic [OWED_W-1:0] a_owed[READERS];
   apos_t a_first[READERS];
   logic a_stage1;
   logic a_stage2;
+  logic a_stage3;
   logic a_resolved;
   logic [READERS-1:0] a_missing;
+  logic [READERS-1:0] a_fix;
   logic [READERS-1:0][SKEW_W-1:0] a_skew;
   logic signed [SKEW_W-1:0] a_offset[READERS];
 
   // Resolution pipeline
   apos_t res_limit[READERS];
-  apos_t res_min;
   logic [READER_W-1:0] res_earliest;
   logic res_any;
   logic [READERS-1:0] res_found;
+  logic [READERS-1:0] res_judged;
+  logic [READERS-1:0] res_fix;
+  logic [READER_W-1:0] res_ref;
+  logic res_check;
+  apos_t reference_mark;
+  logic [PHASE_W-1:0] reference_phase;
+  logic reference_phased;
+  calc_t reference_origin;
+  calc_t res_lead[READERS];
+  logic [DIST_W-1:0] res_dist[READERS];
+  calc_t res_implied[READERS];
   apos_t res_mark[READERS];
   logic [PHASE_W-1:0] res_phase[READERS];
   logic [READERS-1:0] res_phased;
-  logic [OWED_W-1:0] res_end[READERS];
 
   // Delivery context
   logic d_active;
@@ -114,11 +144,14 @@ module sol_sync #(
   logic [OCC_W-1:0] d_occ[READERS];
   logic [OWED_W-1:0] d_owed[READERS];
   logic [READERS-1:0] d_missing;
+  logic [READERS-1:0] d_fix;
+  logic [READERS-1:0] d_no_estimate;
   logic [READERS-1:0][SKEW_W-1:0] d_skew;
   logic [GAP_W-1:0] gap;
 
   // Stored skews
   logic signed [SKEW_W-1:0] stored_skew[READERS];
+  logic [READERS-1:0] stored_valid;
 
   // Event queue
   logic pend_valid;
@@ -145,6 +178,8 @@ module sol_sync #(
   logic [OCC_W-1:0] d_occ_next[READERS];
   logic [READERS-1:0] d_overflow;
   logic [READERS-1:0] a_overflow;
+  logic [READERS-1:0] mark_kept;
+  logic [READERS-1:0] reached;
   logic [OCC_W-1:0] handover_occ[READERS];
   logic [RING_W-1:0] handover_rd[READERS];
 
@@ -155,6 +190,16 @@ module sol_sync #(
   logic start_bank;
   logic [SETTING_W-1:0] open_new;
   apos_t limit_now[READERS];
+  apos_t deadline_now[READERS];
+  calc_t implied_now[READERS];
+  logic [READER_W-1:0] ref_now;
+  logic check_now;
+  apos_t lead_mark;
+  logic [PHASE_W-1:0] lead_phase;
+  logic lead_phased;
+  calc_t lead_origin;
+  calc_t lead_now[READERS];
+  calc_t pair_lead[READERS][READERS];
   calc_t net_min;
   apos_t min_now;
   logic [READER_W-1:0] earliest_now;
@@ -172,8 +217,10 @@ module sol_sync #(
   calc_t bit_count[READERS];
   logic signed [SKEW_W-1:0] count_offset[READERS];
   apos_t stage2_mark[READERS];
+  logic [READERS-1:0] stage2_fix;
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
+  calc_t measured[READERS];
   logic [OWED_W-1:0] stage3_owed[READERS];
   logic d_evt_valid;
   logic a_evt_valid;
@@ -230,6 +277,23 @@ module sol_sync #(
     return result;
   endfunction
 
+  // Read the 2T phase from the decisions before a first candidate, the newest in bit 0
+  function automatic logic [PHASE_W:0] tail_phase(input logic [TAIL_BITS-1:0] recent,
+                                                  input apos_t first);
+    logic [PHASE_W:0] result;
+    result = '0;
+    for (int phase = 0; phase < PERIOD; phase++) begin
+      logic [TAIL_BITS-1:0] expected;
+      for (int k = 0; k < TAIL_BITS; k++) begin
+        expected[k] = ((int'(first[PHASE_W-1:0]) + phase + PERIOD * TAIL_SPAN -
+                        (SYNC_W + TAIL_GAP + 1 + k)) % PERIOD) < PERIOD / 2;
+      end
+      if ($countones(recent ^ expected) <= TAIL_ERRORS) result = {1'b1, PHASE_W'(phase)};
+    end
+    if (first < apos_t'(TAIL_SPAN)) result = '0;
+    return result;
+  endfunction
+
   // Skip the open region, write and search the rest of one reader's lanes
   function automatic scan_t scan_lanes(
       input lane_t lanes, input lane_t low, input scan_t init, input logic resolved,
@@ -259,13 +323,26 @@ module sol_sync #(
       if (j < int'(result.length)) begin
         lane = int'(result.first_lane) + j;
         history[LANES-1-j] = (lane < LANES) ? dec[lane] : 1'b0;
-        candidate = history[HIST_W+LANES-1-j-:SYNC_W];
+        candidate = history[LANES-1-j+SYNC_W-1-:SYNC_W];
         distance = DIST_W'($countones(candidate ^ mark_pattern));
         mark = init.pos + apos_t'(j + 1);
         if (!result.found && !frozen && !resolved && mark >= apos_t'(SYNC_W) &&
-            mark <= apos_t'(close) && distance <= DIST_W'(limit)) begin
-          result.found = 1'b1;
-          result.mark  = mark;
+            mark <= apos_t'(close)) begin
+          // Open the best-match window at the first acceptable candidate
+          if (!result.seen && distance <= DIST_W'(limit)) begin
+            result.seen  = 1'b1;
+            result.mark  = mark;
+            result.distance = distance;
+            result.window_end = mark + apos_t'(BEST_WINDOW);
+            {result.tail_phased, result.tail_phase} =
+                tail_phase(history[LANES-1-j+TAIL_SPAN-1-:TAIL_BITS], mark);
+          end else if (result.seen && distance < result.distance) begin
+            result.mark = mark;
+            result.distance = distance;
+          end
+          if (result.seen && (mark >= result.window_end || mark >= apos_t'(close))) begin
+            result.found = 1'b1;
+          end
         end
         if (mark == apos_t'(PHASE_BITS)) begin
           {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
@@ -343,11 +420,16 @@ module sol_sync #(
         init.skip = a_skip[r];
         init.pos = a_pos[r];
         init.hist = a_hist[r];
+        init.seen = a_seen[r];
         init.found = a_found[r];
         init.mark = a_mark[r];
+        init.distance = a_dist[r];
+        init.window_end = a_window_end[r];
         init.owed = a_owed[r];
         init.phase = a_phase[r];
         init.phased = a_phased[r];
+        init.tail_phase = a_tail_phase[r];
+        init.tail_phased = a_tail_phased[r];
         init.first_lane = '0;
         init.length = '0;
         scan[r] = scan_lanes(
@@ -355,7 +437,7 @@ module sol_sync #(
           '0,
           init,
           a_resolved,
-          a_stage1 || a_stage2,
+          a_stage1 || a_stage2 || a_stage3,
           bits_q[r].dec,
           window,
           pattern,
@@ -377,7 +459,18 @@ module sol_sync #(
       d_occ_next[r]   = d_occ[r] + OCC_W'(wr_count[r]) - (pop_ready ? OCC_W'(LANES) : '0);
       d_overflow[r]   = d_active && d_occ_next[r] > OCC_W'(RING_BITS);
       handover_occ[r] = OCC_W'(scan[r].pos - a_first[r]);
-      a_overflow[r]   = a_resolved && (scan[r].pos - a_first[r]) > apos_t'(RING_BITS);
+      reached[r] = scan[r].pos >= a_first[r];
+      a_overflow[r] = a_resolved && reached[r] && (scan[r].pos - a_first[r]) > apos_t'(RING_BITS);
+    end
+  end
+
+  // Check that no write passes the first bit still to be delivered
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      logic searching;
+      searching = a_started[r] && a_found[r] && !a_resolved && !a_kill && !fail;
+      mark_kept[r] = !a_overflow[r] && !d_overflow[r] && !(searching &&
+          calc_t'(scan[r].pos) - calc_t'(a_mark[r]) + calc_t'(PRE_BITS) > calc_t'(RING_BITS));
     end
   end
 
@@ -420,54 +513,123 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) begin
       if (int'(earliest_now) == r) net_min = calc_t'(min_now) - calc_t'(a_offset[r]);
     end
-    resolve = a_active && !a_stage1 && !a_stage2 && !a_resolved && &a_started;
+    resolve = a_active && !a_stage1 && !a_stage2 && !a_stage3 && !a_resolved && &a_started;
     for (int r = 0; r < READERS; r++) begin
       calc_t limit;
+      calc_t deadline;
 
       // Shift each limit by the reader's count offset, so every limit falls at the same bit time
       limit = net_min + calc_t'(SKEW_LIMIT) + calc_t'(a_offset[r]);
       if (limit < 0) limit = '0;
       if (!any_now || limit > calc_t'(window)) limit = calc_t'(window);
       limit_now[r] = apos_t'(limit);
+
+      // Wait the best-match window past the limit, so a mark at the limit is complete
+      deadline = limit + calc_t'(BEST_WINDOW);
+      if (deadline > calc_t'(window)) deadline = calc_t'(window);
+      deadline_now[r] = apos_t'(deadline);
       derived_found[r] = a_found[r] && a_mark[r] <= limit_now[r];
-      if (!a_found[r] && a_pos[r] < limit_now[r]) resolve = 1'b0;
+      if (!a_found[r] && a_pos[r] < deadline_now[r]) resolve = 1'b0;
+
+      // Imply reader 0's mark from this reader's mark
+      implied_now[r] = calc_t'(a_mark[r]) - calc_t'(a_offset[r]) - calc_t'(stored_skew[r]);
     end
   end
 
-  // Stored skew of the earliest reader
-  // res_earliest always names a reader (a_earliest), and the guard keeps the read inside the array
-  // for reader counts that are not a power of two.
-  logic signed [SKEW_W-1:0] earliest_skew;
-  logic signed [SKEW_W-1:0] earliest_offset;
-  assign earliest_skew = (int'(res_earliest) < READERS) ? stored_skew[res_earliest] : '0;
-  assign earliest_offset = (int'(res_earliest) < READERS) ? a_offset[res_earliest] : '0;
+  // Choose the reference reader
+  always_comb begin
+    int judged;
+    int middle;
+    int rank;
+    logic picked;
+    logic [DIST_W-1:0] best;
+    judged = $countones(res_judged);
+    middle = (judged - 1) / 2;
+    ref_now = res_earliest;
+    picked = 1'b0;
+    best = '0;
+    for (int r = 0; r < READERS; r++) begin
+      // One or two readers: the smaller distance, the lower number on a tie
+      if (judged <= 2 && res_judged[r] && (!picked || res_dist[r] < best)) begin
+        ref_now = READER_W'(r);
+        best = res_dist[r];
+        picked = 1'b1;
+      end
 
-  // Preamble phase of the earliest reader, guarded the same way
-  logic [PHASE_W-1:0] earliest_phase;
-  logic earliest_phased;
-  assign earliest_phase  = (int'(res_earliest) < READERS) ? res_phase[res_earliest] : '0;
-  assign earliest_phased = (int'(res_earliest) < READERS) ? res_phased[res_earliest] : 1'b0;
+      // Three or four: the median, or the lower middle reader
+      rank = 0;
+      for (int j = 0; j < READERS; j++) begin
+        if (j != r && res_judged[j] && (res_implied[j] < res_implied[r] ||
+            (res_implied[j] == res_implied[r] && (res_dist[j] < res_dist[r] ||
+            (res_dist[j] == res_dist[r] && j < r)))))
+          rank++;
+      end
+      if (judged > 2 && res_judged[r] && rank == middle) ref_now = READER_W'(r);
+    end
+    check_now = judged >= 2;
+  end
 
-  // Place missing readers from the stored skews
+  // Keep every reader's lead over every other reader ready for the reference
+  // The offsets and stored skews settle at least a clock before a resolution, so the register is
+  // current when the reference is chosen and only a selection remains in that clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < READERS; k++) begin
+        for (int r = 0; r < READERS; r++) pair_lead[k][r] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < READERS; k++) begin
+        for (int r = 0; r < READERS; r++) begin
+          calc_t spread;
+          spread = calc_t'(stored_skew[r]) - calc_t'(stored_skew[k]);
+          if (spread > calc_t'(SKEW_LIMIT)) spread = calc_t'(SKEW_LIMIT);
+          if (spread < -calc_t'(SKEW_LIMIT)) spread = -calc_t'(SKEW_LIMIT);
+          pair_lead[k][r] <= calc_t'(a_offset[r]) - calc_t'(a_offset[k]) + spread;
+        end
+      end
+    end
+  end
+
+  // Gather the reference reader's values and each reader's lead over it
+  // ref_now always names a reader (a_reference), and the guard keeps the read inside the array for
+  // reader counts that are not a power of two.
+  always_comb begin
+    logic chosen;
+    chosen = int'(ref_now) < READERS;
+    lead_mark = chosen ? res_mark[ref_now] : '0;
+    lead_phase = chosen ? res_phase[ref_now] : '0;
+    lead_phased = chosen ? res_phased[ref_now] : 1'b0;
+    lead_origin = chosen ? res_implied[ref_now] : '0;
+    for (int r = 0; r < READERS; r++) lead_now[r] = chosen ? pair_lead[ref_now][r] : '0;
+  end
+
+  // Predict every start from the reference and judge the marks
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t offset;
       calc_t place;
+      calc_t error;
       logic [PHASE_W-1:0] residue;
-      offset = calc_t'(stored_skew[r]) - calc_t'(earliest_skew);
-      if (offset > calc_t'(SKEW_LIMIT)) offset = calc_t'(SKEW_LIMIT);
-      if (offset < -calc_t'(SKEW_LIMIT)) offset = -calc_t'(SKEW_LIMIT);
-      place = calc_t'(res_min) + calc_t'(a_offset[r]) - calc_t'(earliest_offset) + offset;
+      logic [PHASE_W-1:0] agreement;
+      place = calc_t'(reference_mark) + res_lead[r];
 
-      // Move the prediction by one bit to the earliest reader's preamble phase
-      residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(res_min) - earliest_phase;
-      if (res_phased[r] && earliest_phased) begin
+      // Correct a judged reader off its prediction or off the reference's phase
+      error = calc_t'(res_mark[r]) - place;
+      agreement = PHASE_W'(res_mark[r]) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
+      stage2_fix[r] = res_check && res_judged[r] &&
+          (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK) ||
+           (res_phased[r] && reference_phased && agreement != '0));
+
+      // Move the prediction by one bit to the reference reader's preamble phase
+      residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
+      if (res_phased[r] && reference_phased) begin
         if (residue == PHASE_W'(1)) place = place - calc_t'(1);
         else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
       end
+
+      // Limit the derived start
       if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
       if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
-      stage2_mark[r] = res_found[r] ? res_mark[r] : apos_t'(place);
+      stage2_mark[r] = (res_found[r] && !stage2_fix[r]) ? res_mark[r] : apos_t'(place);
     end
   end
 
@@ -476,17 +638,28 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) begin
       calc_t owed;
       stage3_skew[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]));
-      stage3_net[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]) - calc_t'(a_offset[r]));
-      owed = calc_t'(res_end[r]) - calc_t'(scan[r].pos);
+      if (res_found[r] && !res_fix[r]) begin
+        measured[r] = calc_t'(res_mark[r]) - calc_t'(a_offset[r]) - reference_origin;
+      end else begin
+        measured[r] = calc_t'(stored_skew[r]);
+      end
+      owed = calc_t'(res_mark[r]) + calc_t'(sector_bits_bank[a_bank]) + calc_t'(POST_BITS) -
+          calc_t'(scan[r].pos);
       stage3_owed[r] = (owed < 0) ? '0 : OWED_W'(owed);
     end
+
+    // Bring reader 0 back to zero, keeping every difference
+    for (int r = 0; r < READERS; r++) stage3_net[r] = sat_skew(measured[r] - measured[0]);
   end
 
   // Decide kills, handover and pop
   always_comb begin
     a_kill = a_marker_kill || |a_overflow;
-    fail = a_stage2 && !res_any && !a_kill;
+    fail = a_stage3 && !res_any && !a_kill;
     handover = a_resolved && !a_kill && !d_active && gap == '0;
+
+    // Wait until every ring reaches its start, since a corrected start can lie ahead of the writes
+    if (!(&reached)) handover = 1'b0;
     d_kill = d_active && |{d_fall_kill, d_start_kill, d_overflow};
     pop = pop_ready && !d_kill;
     final_pop = pop && d_word == d_quarter + WORD_W'(EXTRA_WORDS - 1);
@@ -496,6 +669,8 @@ module sol_sync #(
     d_evt.valid = d_evt_valid;
     d_evt.aborted = d_kill;
     d_evt.missing = d_missing;
+    d_evt.skew_fix = d_fix;
+    d_evt.no_estimate = d_no_estimate;
     d_evt.skew = d_skew;
 
     a_evt_valid = (a_active && a_kill) || fail;
@@ -503,8 +678,10 @@ module sol_sync #(
     a_evt.valid = a_evt_valid;
     a_evt.aborted = a_kill;
     a_evt.sync_fail = fail;
+    a_evt.no_estimate = a_no_estimate;
     if (a_kill && a_resolved) begin
       a_evt.missing = a_missing;
+      a_evt.skew_fix = a_fix;
       a_evt.skew = a_skew;
     end
   end
@@ -524,29 +701,47 @@ module sol_sync #(
       a_active <= 1'b0;
       a_bank <= 1'b0;
       a_started <= '0;
+      a_seen <= '0;
       a_found <= '0;
+      a_no_estimate <= '0;
       a_stage1 <= 1'b0;
       a_stage2 <= 1'b0;
+      a_stage3 <= 1'b0;
       a_resolved <= 1'b0;
       a_missing <= '0;
+      a_fix <= '0;
       a_skew <= '0;
-      res_min <= '0;
       res_earliest <= '0;
+      res_ref <= '0;
+      res_check <= 1'b0;
+      reference_mark <= '0;
+      reference_phase <= '0;
+      reference_phased <= 1'b0;
+      reference_origin <= '0;
       res_any <= 1'b0;
       res_found <= '0;
+      res_judged <= '0;
+      res_fix <= '0;
       res_phased <= '0;
       a_phased <= '0;
+      a_tail_phased <= '0;
+      stored_valid <= '0;
       for (int r = 0; r < READERS; r++) begin
         a_skip[r] <= '0;
         a_phase[r] <= '0;
+        a_tail_phase[r] <= '0;
         res_phase[r] <= '0;
         a_pos[r] <= '0;
         a_hist[r] <= '0;
         a_mark[r] <= '0;
+        a_dist[r] <= '0;
+        a_window_end[r] <= '0;
+        res_dist[r] <= '0;
+        res_implied[r] <= '0;
+        res_lead[r] <= '0;
         a_owed[r] <= '0;
         a_first[r] <= '0;
         res_mark[r] <= '0;
-        res_end[r] <= '0;
         res_limit[r] <= '0;
         a_offset[r] <= '0;
         stored_skew[r] <= '0;
@@ -559,16 +754,28 @@ module sol_sync #(
           a_skip[r] <= scan[r].skip;
           a_pos[r] <= scan[r].pos;
           a_hist[r] <= scan[r].hist;
+          a_seen[r] <= scan[r].seen;
           a_found[r] <= scan[r].found;
           a_mark[r] <= scan[r].mark;
+          a_dist[r] <= scan[r].distance;
+          a_window_end[r] <= scan[r].window_end;
           a_owed[r] <= scan[r].owed;
           a_phase[r] <= scan[r].phase;
           a_phased[r] <= scan[r].phased;
+          a_tail_phase[r] <= scan[r].tail_phase;
+          a_tail_phased[r] <= scan[r].tail_phased;
         end else begin
           a_started[r] <= 1'b0;
+          a_seen[r]    <= 1'b0;
           a_found[r]   <= 1'b0;
           a_phased[r]  <= 1'b0;
+          a_tail_phased[r] <= 1'b0;
         end
+
+        // Collect the reader's missing frequency estimates for its newest sector
+        if (has_start[r]) a_no_estimate[r] <= bits_q[r].no_estimate;
+        else if (a_keep[r]) a_no_estimate[r] <= a_no_estimate[r] | bits_q[r].no_estimate;
+        else a_no_estimate[r] <= 1'b0;
       end
 
       if (first_mark) begin
@@ -583,39 +790,53 @@ module sol_sync #(
         a_active <= 1'b0;
       end
 
-      // Resolve in three clocks
+      // Resolve in four clocks
       a_stage1 <= resolve && !a_kill && !(|has_start);
       a_stage2 <= a_stage1 && !a_kill;
+      a_stage3 <= a_stage2 && !a_kill;
       if (a_kill || fail || handover || |has_start) a_resolved <= 1'b0;
-      else if (a_stage2) a_resolved <= 1'b1;
+      else if (a_stage3) a_resolved <= 1'b1;
       if (resolve) begin
-        res_min <= min_now;
         res_earliest <= earliest_now;
         res_any <= any_now;
         res_found <= derived_found;
-        res_phased <= a_phased;
+        res_judged <= derived_found & stored_valid;
+        res_phased <= (derived_found & a_tail_phased) | (~derived_found & a_phased);
         for (int r = 0; r < READERS; r++) begin
           res_mark[r]  <= a_mark[r];
-          res_phase[r] <= a_phase[r];
+          res_dist[r] <= a_dist[r];
+          res_implied[r] <= implied_now[r];
+          res_phase[r] <= derived_found[r] ? a_tail_phase[r] : a_phase[r];
           res_limit[r] <= limit_now[r];
         end
       end
       if (a_stage1) begin
-        for (int r = 0; r < READERS; r++) begin
-          res_mark[r] <= stage2_mark[r];
-          res_end[r] <= OWED_W'(stage2_mark[r]) + OWED_W'(sector_bits_bank[a_bank]) +
-              OWED_W'(POST_BITS);
-        end
+        res_ref <= ref_now;
+        res_check <= check_now;
+        reference_mark <= lead_mark;
+        reference_phase <= lead_phase;
+        reference_phased <= lead_phased;
+        reference_origin <= lead_origin;
+        for (int r = 0; r < READERS; r++) res_lead[r] <= lead_now[r];
       end
-      if (a_stage2 && !a_kill) begin
+      if (a_stage2) begin
+        res_fix <= stage2_fix;
+        for (int r = 0; r < READERS; r++) res_mark[r] <= stage2_mark[r];
+      end
+      if (a_stage3 && !a_kill) begin
         a_missing <= ~res_found;
+        a_fix <= res_fix;
         a_skew <= stage3_skew;
         for (int r = 0; r < READERS; r++) begin
           a_owed[r]  <= stage3_owed[r];
           a_first[r] <= res_mark[r] - apos_t'(PRE_BITS);
-          if (res_found[r]) stored_skew[r] <= stage3_net[r];
+          stored_skew[r] <= stage3_net[r];
         end
       end
+
+      // Mark measured skews valid, unless firmware clears them in the same clock
+      if (skew_clear) stored_valid <= '0;
+      else if (a_stage3 && !a_kill) stored_valid <= stored_valid | (res_found & ~res_fix);
     end
   end
 
@@ -629,6 +850,8 @@ module sol_sync #(
       d_word <= '0;
       d_quarter <= '0;
       d_missing <= '0;
+      d_fix <= '0;
+      d_no_estimate <= '0;
       d_skew <= '0;
       gap <= '0;
       for (int r = 0; r < READERS; r++) begin
@@ -645,6 +868,8 @@ module sol_sync #(
         d_word <= '0;
         d_quarter <= WORD_W'(sector_bits_bank[a_bank] >> 2);
         d_missing <= a_missing;
+        d_fix <= a_fix;
+        d_no_estimate <= a_no_estimate;
         d_skew <= a_skew;
         for (int r = 0; r < READERS; r++) begin
           d_rd[r]   <= handover_rd[r];
@@ -756,6 +981,10 @@ module sol_sync #(
   assert property (@(posedge clk) disable iff (!rst_n) handover |-> !d_active);
   a_earliest :
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_earliest) < READERS);
+  a_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(res_ref) < READERS);
+  a_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) &mark_kept);
 `endif
 
 endmodule

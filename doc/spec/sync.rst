@@ -5,7 +5,10 @@ One ``sol_sync`` serves every reader. It finds the sync mark in each reader's
 tentative bits, measures the downtrack skew of each reader, and writes each
 reader's bits into a ring. Once the marks are known it pops four bits of every
 reader per clock, starting 8 bits before the first data bit of each reader,
-so that the equalizers see the same bit time from every reader.
+so that the equalizers see the same bit time from every reader. Once the
+stored skews are valid, each reader's mark is also checked against the
+others, and a reader whose mark disagrees is read from the position that the
+others and its stored skew give.
 
 Ports
 -----
@@ -19,6 +22,8 @@ Port                  Dir    Type                                Meaning
                                                                  recovery
 ``set_bank[2]``       in     ``sol_sync_set_t``                  sync settings of banks 0 and 1
 ``sector_bits_bank``  in     ``logic [POS_W-1:0]`` x 2           ``det.sector_bits`` of each bank
+``skew_clear``        in     logic                               one-clock pulse that clears the
+                                                                 stored skews' valid bits
 ``out``               out    ``sol_aligned_t``                   aligned stream, registered
 ``evt``               out    ``sol_sync_evt_t``                  sector outcome, registered
 ====================  =====  ==================================  ================================
@@ -31,6 +36,9 @@ In each clock reader ``r`` delivers ``bits[r].count`` bits (0 to 4) in lanes
 are ignored, including their marker flags. A bit carries ``y`` (the sample),
 ``dec`` (the tentative decision), ``erase``, and the marker flags ``start``
 and ``fall``. ``bank`` is the bank of a start marker in the same clock.
+``no_estimate`` is a one-clock flag of the whole word, not of a lane. Timing
+recovery raises it during acquisition when the reader got no frequency
+estimate.
 
 The bits of each reader are handled one at a time in lane order, except for
 the marker order given under the gate fall rules.
@@ -54,12 +62,29 @@ Mark search
 -----------
 
 A mark that ends at position ``m`` occupies positions ``m - 16`` to ``m - 1``,
-and ``m`` is the position of the first data bit. Candidate ``m`` is accepted
-when ``16 <= m <= window`` and the Hamming distance between the decisions at
-positions ``m - 16 .. m - 1`` and ``pattern`` is at most the threshold. The
-decision at ``m - 16`` is compared with ``pattern[15]``, so the mark is sent
-most significant bit first. A reader's mark is its accepted candidate with the
-smallest ``m``, and the reader stops searching once it has one.
+and ``m`` is the position of the first data bit. The distance of candidate
+``m`` is the Hamming distance between the decisions at positions
+``m - 16 .. m - 1`` and ``pattern``. The decision at ``m - 16`` is compared
+with ``pattern[15]``, so the mark is sent most significant bit first.
+Candidate ``m`` is acceptable when ``16 <= m <= window`` and its distance is at
+most the threshold.
+
+With a pattern that lies close to its own shifts, a noisy mark can make a
+candidate one to three bits before the true mark acceptable. The search
+therefore looks a little further. Let ``f`` be the reader's first acceptable
+candidate. Its mark ``m`` is the candidate with the smallest distance among
+``f`` to ``min(f + W, window)``, the earliest one on a tie, where ``W`` = 3
+(``BEST_WINDOW``). Three bits cover every shift within one period of the 2T
+preamble. The mark is known once the reader has received the bit at position
+``min(f + W, window) - 1``, and the reader stops searching then. Its distance
+``dist_r`` is kept for the reference rule below.
+
+Note that the distances of two candidates 1 to 3 bits apart add up to at least
+the pattern's distance to itself at that shift, so a later candidate can only
+win when that self-distance is below twice the threshold. The default pattern
+``0x069D`` differs from its shifts by 1, 2 and 3 bits in 7, 7 and 6 bits, so
+with it the window never moves a mark and costs only the 3 bits of deadline
+and ring.
 
 Resolution
 ----------
@@ -67,34 +92,110 @@ Resolution
 Let ``m_min`` be the smallest mark position among the readers that have a mark,
 and ``e`` the lowest-numbered reader with that position. The limit of reader
 ``r`` is ``L_r = clamp(m_min + 65 + a_r - a_e, 0, window)``, where ``a`` are
-the count offsets described below, or ``L_r = window`` while no reader has a
-mark. Reader ``r`` is found when its mark satisfies ``m_r <= L_r``.
+the count offsets described below, and its deadline is
+``D_r = min(L_r + W, window)``. While no reader has a mark, both are
+``window``. Reader ``r`` is found when its mark satisfies ``m_r <= L_r``.
 
 The readers lie at most 64 bits apart, but positions of two readers can be one
 bit off even after the count offsets (see below). The limit and the clamp of a
 predicted start therefore allow 65 bits, so that a reader 64 bits behind the
-earliest is still found.
+earliest is still found. A mark at or before ``L_r`` is known by the time the
+reader has written ``D_r`` bits, so the deadline lets the best-match window
+finish for a reader at the limit.
 
 The resolution condition holds once every reader has seen the start marker and
-either has a mark or has written ``L_r`` or more bits. The sector is then
+either has a mark or has written ``D_r`` or more bits. The sector is then
 resolved as follows.
 
 * If no reader has a mark, the sector fails sync.
-* Otherwise each found reader starts at ``m_r``. A reader that is not found is
-  missing. Its start is first predicted as
-  ``p_r = m_min + a_r - a_e + clamp(S_r - S_e, -65, 65)``, where ``S`` are the
-  stored skews, then corrected to the preamble phase as described below, and
-  finally limited to ``m_r = max(8, min(p_r + d_r, L_r))``.
+* Otherwise the reference reader ``k`` is chosen and the found readers are
+  judged against it, as described under stored skews below. Each found reader
+  that is not corrected starts at ``m_r``.
+* A reader that is not found is missing. Missing and corrected readers start
+  at their derived start ``m_r = max(8, min(q_r, L_r))``, where ``q_r`` is the
+  predicted start of the next paragraph.
+
+The start of reader ``r`` is predicted from the reference reader as
+``p_r = m_k + a_r - a_k + clamp(S_r - S_k, -65, 65)``, where ``S`` are the
+stored skews, and then moved to the preamble phase of reader ``k``, which
+gives ``q_r = p_r + d_r`` (see Preamble phase).
 
 The skew of every reader is ``skew_r = sat(m_r - m_0, SKEW_W)``, using the
-derived start for missing readers, and it is the skew that ``evt`` reports. At
-resolution the stored skew of every found reader is set to
-``S_r = sat(m_r - m_0 - a_r, SKEW_W)``, its skew net of the count offset.
-Stored skews of missing readers keep their value. Reset sets every stored skew
-to zero.
+derived start where the reader has one, and it is the skew that ``evt``
+reports. Note that a reader whose mark lies past its limit is missing even
+though it found a mark.
 
-Note that a reader whose mark lies past its limit is missing even though it
-found a mark, and that its stored skew then keeps its old value.
+Stored skews and the reference
+------------------------------
+
+Each reader has a stored skew ``S_r``, net of its count offset, and a valid bit
+``V_r``. Reset sets every ``S_r`` to zero and clears every ``V_r``. A
+``skew_clear`` pulse clears every ``V_r`` at the end of its clock and leaves
+``S_r`` as it is. A valid bit that is clear means that the skew must be
+measured again, after a seek or a zone change for example, so a reader without
+one is used at its own mark. Only differences of stored skews are used, and
+reader 0's stored skew is always zero.
+
+The judged readers of a sector are the found readers whose valid bit is set
+in the clock in which the resolution condition holds. For each of them,
+``h_r = m_r - a_r - S_r`` is the position of reader 0's mark that reader
+``r``'s own mark implies. The reference reader ``k`` is chosen as follows.
+
+=================  ============================================================
+Judged readers     Reference reader ``k``
+=================  ============================================================
+none               ``e``, the earliest reader
+one                the judged reader
+two                the one with the smaller ``dist_r``, the lower-numbered one
+                   on a tie
+three or four      the judged readers are ordered by ``h_r`` (on equal
+                   ``h_r`` the smaller ``dist_r`` and then the lower number
+                   come first), and ``k`` is the one at place ``(J - 1) / 2``
+                   counted from 0 and rounded down, where ``J`` is their
+                   number
+=================  ============================================================
+
+With three judged readers ``k`` is the median. With four it is the lower of the
+two middle readers. The reference must be one reader's own mark, because that
+reader's preamble phase anchors every prediction, so the mean of the two
+middle values is not used, and the lower middle reader is taken so that the
+choice stays a plain selection. Two readers have no median, and the cleaner
+mark decides.
+
+With two or more judged readers, judged reader ``r`` is corrected when
+``|m_r - p_r| > 2``, or when reader ``r`` and reader ``k`` both have a
+preamble phase and ``m_r + P_r - m_k - P_k`` is not a multiple of 4. The
+count offsets leave up to one bit in the stored skew and one in this sector's
+offsets, so two correct readers can lie 2 bits apart in ``p_r``, and only the
+preamble phase tells a mark one bit off. ``p_k = m_k``, so the reference
+reader is never corrected. A corrected reader starts at its derived
+start and has its ``skew_fix`` bit set. With fewer than two judged readers no
+reader is corrected.
+
+At resolution the stored skews are updated in two steps, with
+``h_k = m_k - a_k - S_k`` taken from the reference's stored skew before the
+update.
+
+1. Every found reader that is not corrected measures ``S'_r = m_r - a_r - h_k``,
+   so the reference keeps its value and the new skews agree with the stored
+   skews of the readers that are missing in this sector. Missing and corrected
+   readers take ``S'_r = S_r``.
+2. Every reader stores ``S_r = sat(S'_r - S'_0, SKEW_W)``, which brings
+   reader 0 back to zero without changing a difference.
+
+Found readers that are not corrected then set ``V_r``. Missing and corrected
+readers keep ``V_r``. A ``skew_clear`` pulse in the clock in which a sector
+stores its skews leaves every valid bit clear.
+
+When reader 0 is missing and its stored skew is not valid, its derived start
+is a guess, but the skews stored in that sector are still right relative to
+each other, and a later sector in which reader 0 is found moves them into
+place in step 2.
+
+A missing reader is never judged and is not counted among the judged readers.
+It is placed from the reference reader in the same way as a corrected reader,
+so a single early or late mark among the judged readers does not move it. Its
+stored skew is used even when its valid bit is clear (zero after reset).
 
 Count offsets
 -------------
@@ -108,10 +209,10 @@ would carry the disagreement of the sector that measured it, and in a later
 sector a prediction from it could be two bits or more off.
 
 The unit measures the disagreement from the bit counts. The first mark clock
-of a sector is the clock in which the first of its marks is found. At the end
-of that clock, ``c_r`` is the number of bits of the sector that reader ``r``
-has received, counting the bit with the start marker, or 0 if the reader has
-not seen the start marker. The count offset of reader ``r`` is
+of a sector is the clock in which the first of its marks becomes known. At the
+end of that clock, ``c_r`` is the number of bits of the sector that reader
+``r`` has received, counting the bit with the start marker, or 0 if the reader
+has not seen the start marker. The count offset of reader ``r`` is
 ``a_r = sat(c_r - c_0, SKEW_W)``. Under the formatter timing the first mark
 clock comes after every reader's acquisition, so the counts include any bit
 that the kick dropped or repeated.
@@ -126,16 +227,30 @@ can fall on either side of it, which leaves an error of at most one bit.
 Preamble phase
 --------------
 
-The preamble removes the remaining error of one bit. Each reader keeps the
-decisions at positions 0 to 7, which lie in every reader's preamble under the
-formatter timing. If they are the 2T pattern, the reader's phase ``P_r`` is
-the value in 0 to 3 for which the decision at position ``q`` is 1 exactly
-when ``(q + P_r) mod 4 < 2``. Otherwise the reader has no phase. Because the
-preamble ends in the same way before every reader's mark, ``m_r + P_r`` has
-the same value modulo 4 in every reader. If reader ``r`` and reader ``e`` both
-have a phase, ``d_r`` is the value in -1, 0 and +1 for which
-``p_r + d_r + P_r - m_min - P_e`` is a multiple of 4. If no such value exists,
-or either reader has no phase, ``d_r`` is 0.
+The preamble removes the remaining error of one bit. A reader's phase ``P_r``
+is the value in 0 to 3 for which the decision at position ``q`` is 1 exactly
+when ``(q + P_r) mod 4 < 2``. Because the preamble ends in the same way before
+every reader's mark, ``m_r + P_r`` has the same value modulo 4 in every reader
+whose mark is right. The phase is read from the tentative decisions as
+follows.
+
+* A found reader reads it from the 12 decisions at positions ``f - 32`` to
+  ``f - 21``, where ``f`` is its first acceptable candidate. They lie in the
+  preamble, late in acquisition, and end 4 bits before the candidate's window,
+  so a candidate up to 3 bits late leaves them clear of the mark. The reader
+  has a phase when ``f >= 32`` and some value of ``P_r`` disagrees with at
+  most 2 of the 12 decisions. The 2T patterns of two phases
+  differ in at least 6 of 12 bits, so that value is unique.
+* A missing reader reads it from the decisions at positions 0 to 7, which lie
+  in every reader's preamble under the formatter timing. The reader has a
+  phase when they are exactly the 2T pattern of one value of ``P_r``.
+
+Otherwise the reader has no phase. The decisions just before the mark are
+used where they exist, because timing recovery has settled there, while the
+first 8 decisions after the search opens can still be wrong at low SNR. If
+reader ``r`` and reader ``k`` both have a phase, ``d_r`` is the value in -1, 0
+and +1 for which ``p_r + d_r + P_r - m_k - P_k`` is a multiple of 4. If no
+such value exists, or either reader has no phase, ``d_r`` is 0.
 
 Aligned stream
 --------------
@@ -163,33 +278,46 @@ is aborted, even if the ring holds it. A fall or start marker handled in clock
 clock ``t - 1`` as the sector's last. Gaps between words are therefore normal whenever
 the bit rate is below four bits per clock.
 
-Delivery of a sector starts after resolution, but its first pop is never
-earlier than 18 clocks after the previous sector's final pop or abort. Under
+Delivery of a sector starts after resolution, once every reader has written
+the bit before its start, but its first pop is never earlier than 18 clocks
+after the previous sector's final pop or abort. A corrected start can lie
+ahead of a reader's writes at resolution, and only then does the first
+condition wait. Under
 the formatter timing this wait never delays a sector. It gives the equalizer a
 quiet gap of at least 16 clocks between sectors.
 
 Ring
 ----
 
-Each reader's ring holds 160 bit times (``RING_BITS``). A reader's bit is
+Each reader's ring holds 168 bit times (``RING_BITS``). A reader's bit is
 written into the ring when its current sector is past the open region and
 still needs the bit (position below ``m_r + N + 8``, or any position before
 resolution). Other bits are dropped.
 
-Before resolution a ring keeps the most recent 160 bits. After resolution,
-while the sector waits for delivery, a start position that falls more than 160
+Before resolution a ring keeps the most recent 168 bits. After resolution,
+while the sector waits for delivery, a start position that falls more than 168
 bits behind a reader's write position aborts the sector. During delivery, a
 bit that would overwrite a bit that has not been popped aborts the sector.
 Neither case happens when the skews stay within 64 bits.
 
-The worst case is a missing reader placed 66 bits before ``m_min + a_r - a_e``
-(the clamp plus one bit of phase correction) while the search runs 65 bits
-past it, up to ``L_r``. That reader's ring then holds the 8 bits before its
-start, the 131 bits from its start up to ``L_r`` and up to 19 bits past
-``L_r`` that arrive before the first pop, 158 bits in all at four bits per
-clock. The remaining 2 bits cover the difference in bit count between readers
-at the same moment. Because every limit falls at the same bit time, that
-difference is at most one bit when the readers run at the same bit rate.
+The depth follows from the deadline and the resolution latency. The search
+runs up to ``D_r``, which is 64 + ``W`` bits after the earliest mark plus one
+bit of count disagreement, and up to 23 bits past ``D_r`` arrive before the
+first pop (3 bits of the last search clock and four clocks at four bits). The
+worst case is a missing or corrected reader placed 66 bits before
+``m_k + a_r - a_k`` (the clamp plus one bit of phase correction), with the
+reference mark one bit of count disagreement before the earliest mark. That
+reader's ring then holds the 8 bits before its start, 67 bits up to the
+earliest mark, 68 bits up to ``D_r`` and 23 bits past it, 166 bits in all at
+four bits per clock. The remaining 2 bits cover the difference in bit count
+between readers at the same moment. Because every limit falls at the same bit
+time, that difference is at most one bit when the readers run at the same bit
+rate.
+
+A write must never pass the first bit still to be delivered from a ring (the
+bit at ``m_r - 8`` of a known mark before delivery, the oldest unpopped bit
+during delivery). The abort rules above catch it, and an assertion in the RTL
+checks that it never happens.
 
 Gate fall and new start markers
 -------------------------------
@@ -226,15 +354,24 @@ Events
 Every sector that reaches a start marker produces exactly one event on
 ``evt``, valid for one clock, in sector order.
 
-==============  ==========================================  ===================
+==============  ==========================================  ========================
 Outcome         Clock of ``evt.valid``                      Fields
-==============  ==========================================  ===================
-found           with word 4 of the sector on ``out``        ``missing``, ``skew``
+==============  ==========================================  ========================
+found           with word 4 of the sector on ``out``        ``missing``,
+                                                            ``skew_fix``, ``skew``
 sync failure    the clock after resolution                  ``sync_fail``
 aborted         the clock after the abort, if word 4 has    ``aborted``, and
-                not been popped                             ``missing`` and
+                not been popped                             ``missing``,
+                                                            ``skew_fix`` and
                                                             ``skew`` if resolved
-==============  ==========================================  ===================
+==============  ==========================================  ========================
+
+``no_estimate`` is part of every event. Bit ``r`` is set when reader ``r``
+raised ``no_estimate`` in a clock from the one with its start marker for this
+sector up to the clock before the one in which the sector begins delivery,
+fails or is aborted. A start marker for a newer sector ends the collection
+for this one, and a flag in the clock of that marker counts for the newer
+sector.
 
 The found event waits for word 4 because that word lets the equalizer emit the
 sector's first data word, so the event always reaches the scheduler before the
@@ -247,19 +384,21 @@ Timing
 ------
 
 Bits presented on ``bits`` in clock ``c`` are registered at its end and
-written into the ring at the end of ``c + 1``. A mark found among them is
-known at the end of ``c + 1``. The bit counts of the count offsets include
-every bit presented in the clock that holds the sector's first mark, and no
-later bit. The resolution condition is tested from the
+written into the ring at the end of ``c + 1``. A mark whose search window
+ends among them is known at the end of ``c + 1``. The bit counts of the count
+offsets include every bit presented in the clock that completes the sector's
+first mark, and no later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
-clock ``t``, the outcome is registered at the end of ``t + 2``, which is the
-moment of resolution. The first pop is in ``t + 4`` at the earliest, and each
-popped word is on ``out`` one clock after its pop. A fall that is handled in
-clock ``t + 2`` or earlier counts as before resolution.
+clock ``t``, the reference reader is chosen in ``t + 1``, the starts are
+derived and judged in ``t + 2``, and the outcome is registered at the end of
+``t + 3``, which is the moment of resolution. The first pop is in ``t + 5`` at
+the earliest, and each popped word is on ``out`` one clock after its pop. A
+fall that is handled in clock ``t + 3`` or earlier counts as before
+resolution.
 
 Reset
 -----
 
-Reset clears every sector in progress, the stored skews and the rings' fill
-state. ``out`` and ``evt`` are zero during reset and in the first clock after
-it. The ring contents are not reset and are never read before being written.
+Reset clears every sector in progress, the stored skews with their valid bits
+and the rings' fill state. ``out`` and ``evt`` are zero during reset and in the
+first clock after it. The ring contents are not reset and are never read before being written.
