@@ -17,7 +17,7 @@ BUILDS := default READERS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
   WINDOWS=2 WINDOWS=3 WINDOWS=4 WINDOWS=5 WINDOWS=6 WINDOWS=7 LLR_W=5 LLR_W=7
 
 # Unit testbenches run by make test
-UNITS ?= sync row itc col regs itr fe eq2d
+UNITS ?= sync row itc col regs itr fe eq2d trellis
 
 vdefs = $(if $(filter default,$(1)),,+define+SOL_$(1))
 sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
