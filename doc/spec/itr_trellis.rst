@@ -217,7 +217,8 @@ and 16, with 0 to 4 bits per clock and a random ``tracked`` flag. Every
 segment but the periodic ones begins with 64 aided preamble bits (``1100``
 repeated). Every output lane of every clock is compared with the stream, the
 bit number carried in ``side`` included, and ``out_level`` and ``out_err`` are
-recomputed from the sent decisions. The segments and their limits are these.
+recomputed from the sent decisions. Every decision is also compared with an
+arithmetic model of this section's rules that runs in the testbench. The segments and their limits are these.
 
 =====================  ===========================================  ================================================
 Segment                Stimulus                                     Limit

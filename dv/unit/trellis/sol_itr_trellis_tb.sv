@@ -83,6 +83,17 @@ module sol_trellis_tb;
   logic                 [     NOM_TAPS-1:0][GPR_COEF_W-1:0] nominal_past  [2];
   bit                   [                  1:0] history;
 
+  // Arithmetic model of the unit's decisions, as the specification gives it
+  int                                           model_early   [      8];
+  int                                           model_level   [      8];
+  int                                           model_energy  [      8];
+  int                                           model_count;
+  int                                           model_branch  [  LANES] [8];
+  int                                           model_metric  [      4];
+  longint unsigned                              model_path    [      4];
+  bit                   [        LANES-1:0]     model_dec;
+  int                                           model_mismatches;
+
   sol_itr_trellis #(
       .SIDE_W(SIDE_W),
       .DELAY (DELAY)
@@ -241,6 +252,72 @@ module sol_trellis_tb;
     error = saturate(sample - level, ERR_W);
   endfunction
 
+  // Advance the model by one clock of inputs and give the decisions it sends
+  function automatic void model_clock(int bits);
+    int              best;
+    int              early[8];
+    int              metric[4];
+    longint unsigned path[4];
+
+    // Decide from the best state before this clock's update
+    best = 0;
+    for (int s = 1; s < 4; s++) begin
+      int difference;
+      difference = (model_metric[s] - model_metric[best]) & 32'h7fff;
+      if (difference >= 32'h4000) best = s;
+    end
+    model_dec = '0;
+    for (int k = 0; k < bits; k++) begin
+      int depth;
+      depth = int'(DELAY) - 1 - k - model_count;
+      model_dec[k] = model_path[best][depth];
+    end
+
+    // Apply the bits registered in the clock before
+    metric = model_metric;
+    path   = model_path;
+    for (int i = 0; i < model_count; i++) begin
+      int              next_metric[4];
+      longint unsigned next_path  [4];
+      for (int s = 0; s < 4; s++) begin
+        int candidate[2];
+        int pick;
+        for (int x = 0; x < 2; x++)
+          candidate[x] = (metric[(s>>1)+2*x] + model_branch[i][s+4*x]) & 32'h7fff;
+        pick = ((candidate[0] - candidate[1]) & 32'h7fff) inside {[1 : 32'h3fff]};
+        next_metric[s] = candidate[pick];
+        next_path[s] = ((path[(s>>1)+2*pick] << 1) | longint'(s & 1))
+            & ((64'd1 << DELAY) - 1);
+      end
+      metric = next_metric;
+      path   = next_path;
+    end
+    model_metric = metric;
+    model_path   = path;
+
+    // Branch metrics of this clock's bits
+    model_count = bits;
+    for (int i = 0; i < bits; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        int t;
+        int channel;
+        t = model_energy[b] - 2 * int'($signed(y[i])) * model_level[b] + 16384;
+        channel = erase[i] ? 0 : t >>> 6;
+        model_branch[i][b] = channel + ((aided[i] && (b & 1) != int'(known[i])) ? 2048 : 0);
+      end
+    end
+
+    // Levels from the nominal target, two clocks behind it
+    for (int b = 0; b < 8; b++) begin
+      early[b] = saturate(int'($signed(nominal[0])) * sign(b & 1)
+          + int'($signed(nominal[1])) * sign((b >> 1) & 1)
+          + int'($signed(nominal[2])) * sign((b >> 2) & 1), Y_W);
+      model_energy[b] = model_early[b] * model_early[b];
+    end
+    model_level = model_early;
+    model_early = early;
+  endfunction
+
   // Compare one clock of outputs with the stream
   function automatic void check_outputs(int bits);
     int target[3];
@@ -269,6 +346,12 @@ module sol_trellis_tb;
             && int'($signed(out_level[k])) == level && int'($signed(out_err[k])) == error;
         decision_of.push_back(out_dec[k]);
         history = {history[0], out_dec[k]};
+        if (out_dec[k] != model_dec[k]) begin
+          model_mismatches++;
+          if (model_mismatches <= REPORT_LIMIT)
+            $display("ERROR: bit %0d decided %0d, the model decides %0d", n, out_dec[k],
+                     model_dec[k]);
+        end
       end
       if (!lane_ok) begin
         mismatches++;
@@ -318,6 +401,7 @@ module sol_trellis_tb;
         tracked_of.push_back(tracked);
       end
       for (int t = 0; t < 3; t++) nominal[t] = GPR_COEF_W'(target_now[t]);
+      model_clock(bits);
       @(negedge clk);
       check_outputs(bits);
       nominal_past[1] = nominal_past[0];
@@ -453,6 +537,12 @@ module sol_trellis_tb;
     nominal_past = '{default: nominal};
     history = '0;
     entered = 0;
+    model_early = '{default: 0};
+    model_level = '{default: 0};
+    model_energy = '{default: 0};
+    model_count = 0;
+    model_metric = '{default: 0};
+    model_path = '{default: 0};
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -478,6 +568,7 @@ module sol_trellis_tb;
     failed = 0;
     mismatches = 0;
     sweep_mismatches = 0;
+    model_mismatches = 0;
 
     // Build the stream: a second target first, then the nominal target
     target_now = '{12, 36, 8};
@@ -512,6 +603,8 @@ module sol_trellis_tb;
 
     // Every lane against the stream, levels and errors included
     check(mismatches == 0, $sformatf("%0d output lanes differ from the stream", mismatches));
+    check(model_mismatches == 0,
+          $sformatf("%0d decisions differ from the arithmetic model", model_mismatches));
     check(sweep_mismatches == 0,
           $sformatf("%0d lanes of the other delays out of order", sweep_mismatches));
 
