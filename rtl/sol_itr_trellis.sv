@@ -108,7 +108,7 @@ module sol_itr_trellis
           // verilator lint_on UNUSEDSIGNAL
           logic        [CHANNEL_W-1:0] channel;
           // Drop the sample energy, which every branch of the bit shares, and offset the rest
-          // to keep it positive; the products and the sum map onto one multiplier tree.
+          // to keep it positive. The products and the sum then map onto one multiplier tree.
           total = TOTAL_W'(energy[b]) - TOTAL_W'(2 * $signed(y[i]) * level[b]) + TOTAL_W'(OFFSET);
           channel = erase[i] ? '0 : total[BM_SHIFT+:CHANNEL_W];
           branch_a[i][b] <= BRANCH_W'(channel)
@@ -234,6 +234,7 @@ module sol_itr_trellis
         if (3'(k) < count) begin
           decision = 1'b0;
           if (line[k].valid) begin
+            // Step the depth back by the bits in the branch stage, which the exchange lacks yet
             depth = DEPTH_W'(DELAY - 1 - k) - DEPTH_W'(count_a);
             decision = chosen[depth];
             expected = level[{past, decision}];
