@@ -182,12 +182,12 @@ state 48 bits back. Results of ``make unit-trellis``:
 Decisions           Wrong           Against the reference   Longest error event
 ==================  ==============  ======================  =======================
 reference           831             1.00                    8 bits
-``DELAY`` 8         12,027          14.5                    15 bits
-``DELAY`` 10        2,534           3.05                    10 bits
-``DELAY`` 12        1,282           1.54                    8 bits
-``DELAY`` 13        1,068           1.29                    8 bits
-``DELAY`` 14        958             1.15                    8 bits
-``DELAY`` 16        864             1.04                    8 bits
+``DELAY`` 8         11,959          14.4                    17 bits
+``DELAY`` 10        2,590           3.12                    12 bits
+``DELAY`` 12        1,324           1.59                    10 bits
+``DELAY`` 13        1,066           1.28                    9 bits
+``DELAY`` 14        937             1.13                    7 bits
+``DELAY`` 16        867             1.04                    8 bits
 current slicer      11,493          13.8                    19 bits
 ==================  ==============  ======================  =======================
 
@@ -232,6 +232,8 @@ noisy                  1,000,000 bits, noise 9.3 LSB, 3 or 4 bits   BER at most 
                        periodic bits, noise 9.3 LSB                 BER at most 2e-3
 erasures               20,000 bits, noise 4 LSB, one erased span    no wrong decision outside the spans
                        of 1 to 40 bits every 500 bits
+quiet 110, 100 data    8 bits aided one bit late, then 2,000        at most 8 wrong decisions
+                       periodic bits, noise 0.5 LSB
 =====================  ===========================================  ================================================
 
 An error event is a group of wrong decisions in which each lies at most 4 bits
@@ -240,4 +242,4 @@ symbols in the data, because the target (16, 32, 16) has a null at half the bit
 rate, so the limit of 16 bits allows for runs that one million random bits
 contain. The slicer reference follows the rule of the section "Slicer and loop
 error" of the timing recovery. On the periodic data after the forced stretch
-it makes 444 and 393 wrong decisions, against 7 and 16 of the trellis.
+at 9.3 LSB it makes 444 and 393 wrong decisions, against 7 and 16 of the trellis.

@@ -18,6 +18,9 @@ module sol_trellis_tb;
   localparam real CLEAN_SIGMA = 1.0;
   localparam real NOISY_SIGMA = 9.3;
   localparam real ERASE_SIGMA = 4.0;
+  localparam real QUIET_SIGMA = 0.5;
+  localparam int unsigned QUIET_BITS = 2_000;
+  localparam int unsigned RECOVER_LIMIT = 8;
   localparam int unsigned CLEAN_BITS = 20_000;
   localparam int unsigned NOISY_BITS = 1_000_000;
   localparam int unsigned PERIODIC_BITS = 20_000;
@@ -548,9 +551,9 @@ module sol_trellis_tb;
   endtask
 
   initial begin
-    int first[6];
-    int data_first[6];
-    int last[6];
+    int first[8];
+    int data_first[8];
+    int last[8];
     int wrong;
     int longest_event;
     int longest_run;
@@ -561,9 +564,10 @@ module sol_trellis_tb;
     int slicer_event;
     int slicer_run;
     int noisy_bits;
-    string names[6];
+    string names[8];
 
-    names = '{"other target", "clean", "noisy", "110 data", "100 data", "erasures"};
+    names = '{"other target", "clean", "noisy", "110 data", "100 data", "erasures",
+              "quiet 110 data", "quiet 100 data"};
     passed = 0;
     failed = 0;
     mismatches = 0;
@@ -589,12 +593,16 @@ module sol_trellis_tb;
     last[4] = symbol_of.size();
     add_segment(RANDOM, ERASE_BITS, ERASE_SIGMA, 1'b1, 1'b0, ERASE_GAP, first[5], data_first[5]);
     last[5] = symbol_of.size();
+    add_segment(PERIOD_110, QUIET_BITS, QUIET_SIGMA, 1'b0, 1'b1, 0, first[6], data_first[6]);
+    last[6] = symbol_of.size();
+    add_segment(PERIOD_100, QUIET_BITS, QUIET_SIGMA, 1'b0, 1'b1, 0, first[7], data_first[7]);
+    last[7] = symbol_of.size();
     begin
       int tail_first;
       int tail_data;
       add_segment(RANDOM, TAIL_BITS, CLEAN_SIGMA, 1'b0, 1'b0, 0, tail_first, tail_data);
     end
-    for (int s = 1; s < 6; s++) begin
+    for (int s = 1; s < 8; s++) begin
       $display("segment %s: bits %0d to %0d", names[s], first[s], last[s] - 1);
       drive_to(last[s], s == 2);
     end
@@ -680,6 +688,17 @@ module sol_trellis_tb;
                erased_bits, wrong);
     end
     check(wrong == 0, $sformatf("erasures: %0d wrong decisions outside the spans", wrong));
+
+    // Quiet periodic data after the survivors were forced one bit late, where the slicer has
+    // no margin left
+    for (int s = 6; s < 8; s++) begin
+      score(0, data_first[s], last[s], 1'b0, wrong, longest_event, longest_run);
+      score(2, data_first[s], last[s], 1'b0, slicer_wrong, slicer_event, slicer_run);
+      $display("%s: %0d wrong, longest run %0d; slicer %0d wrong, longest run %0d", names[s],
+               wrong, longest_run, slicer_wrong, slicer_run);
+      check(wrong <= int'(RECOVER_LIMIT),
+            $sformatf("%s: %0d wrong decisions after the forced stretch", names[s], wrong));
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_trellis_tb failed");
