@@ -47,28 +47,16 @@ module sol_itr #(
   localparam int unsigned WIN2_START = (WIN1_LEN - WIN2_LEN) / 2 + SPACING;
   localparam int unsigned WIN2_END = WIN2_START + WIN2_LEN - 1;
   localparam int unsigned MARK_BIT = WIN2_START + WIN2_LEN / 2;
-  localparam int unsigned FREQ_SHIFT = SPACING_LOG2 + 2;
-  localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 10;
-  localparam int unsigned JUMP_DELAY = 12;
   localparam int unsigned AIDED_END = 128;
   localparam int unsigned WINDOW = LANES + 3;
-  localparam int unsigned LEVEL_W = Y_W + 3;
+  localparam int unsigned SIDE_W = 1;
   localparam int unsigned Z_W = 2 * Y_W + 1;
   localparam int unsigned ZSUM_W = Z_W + 2;
   localparam int unsigned ZGAIN = 4;
-  localparam int unsigned ACC_W = 13;
-  localparam int unsigned TH_W = 11;
-  localparam int unsigned PHASE_W = 10;
-  localparam int unsigned HALF_BIT = 1 << (PHASE_W - 1);
-  localparam int unsigned DIST_W = 26;
-  localparam int unsigned TAG_R = 0;
-  localparam int unsigned TAG_W1 = 1;
-  localparam int unsigned TAG_W2 = 2;
 
   typedef logic signed [FE_W-1:0] x_t;
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [PH_W+1:0] ph_t;
-  typedef logic signed [PHASE_W-1:0] phase_t;
 
   // Per-block side information through the interpolator
   typedef struct packed {
@@ -80,7 +68,6 @@ module sol_itr #(
     logic                  tracked;
     logic                  epoch;
     logic                  first;
-    logic [1:0]            offset;
     logic [LANES-1:0]      aided;
     logic [LANES-1:0][1:0] quarter;
     logic [LANES-1:0]      win1;
@@ -92,28 +79,11 @@ module sol_itr #(
   set_t set_in;
   assign set_in = set_bank[in.marker.bank];
 
-  // One when the phase error of window 2 wrapped into the next bit
-  function automatic logic phase_wrapped(logic signed [TH_W-1:0] window_theta,
-                                         logic signed [PHASE_W-1:0] target_theta);
-    logic signed [PHASE_W+2:0] unwrapped;
-    logic signed [PHASE_W+2:0] half;
-    // Keep the half bit signed, because an unsigned operand turns the compare unsigned and a
-    // window angle just below the target's, less half a bit, would then count as wrapped.
-    half = (PHASE_W + 3)'(signed'(HALF_BIT));
-    unwrapped = (PHASE_W + 3)'(window_theta) - (PHASE_W + 3)'(target_theta) + half;
-    return unwrapped >= half;
-  endfunction
-
   // Preamble symbol at a quarter position
   function automatic logic preamble_bit(logic [1:0] position);
     return position < 2'd2;
   endfunction
 
-  // Signed tap for a symbol
-  function automatic logic signed [LEVEL_W-1:0] tap_term(logic signed [LEVEL_W-1:0] tap,
-                                                         logic symbol);
-    return symbol ? tap : -tap;
-  endfunction
 
   logic acq_begin;
   assign acq_begin = in.marker.start && set_in.acq_enable;
@@ -281,7 +251,6 @@ module sol_itr #(
       side.count = nco_count;
       side.bank = in_q.marker.bank;
       side.tracked = !acquiring;
-      side.offset = nco_turn;
       side.epoch = epoch;
       side.first = nco_first;
       for (int i = 0; i < LANES; i++) begin
@@ -385,300 +354,132 @@ module sol_itr #(
   end
 
   // Slicer
-  // history[0] is the symbol before the pending bit and history[1] the one before that
-  logic [1:0] history;
-  y_t         pending_y;
-  logic       pending_erase;
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
-  set_t       set5;
+  set_t set5;
   // verilator lint_on UNUSEDSIGNAL
   assign set5 = set_bank[side5.bank];
 
-  // The detector needs only the tracked flag of the side information
+  // Preamble symbols of the bits at the slicer
+  // They use the newest offset, which block J's NCO clock sets five clocks before its bits arrive,
+  // so the symbols of the bits just before block J already follow its offset.
+  logic [LANES-1:0] known;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) known[i] = preamble_bit(side5.quarter[i] + preamble_turn);
+  end
+
+  logic [            2:0]                  slice_count;
+  logic [      LANES-1:0][    Y_W-1:0]     slice_y;
+  logic [      LANES-1:0]                  slice_dec;
+  logic [      LANES-1:0]                  slice_erase;
+  logic [      LANES-1:0]                  slice_valid;
+  logic [      LANES-1:0][  ERR_W-1:0]     slice_err;
+  logic [      LANES-1:0][    Y_W-1:0]     slice_level;
+  // The slicer keeps the markers on their lanes, so no side information rides with the bits
   // verilator lint_off UNUSEDSIGNAL
-  side_t side6;
+  logic [      LANES-1:0][SIDE_W-1:0]      slice_side;
   // verilator lint_on UNUSEDSIGNAL
-
-  // Slice every lane for all four histories ahead of the decision chain
-  logic [LANES-1:0][3:0] candidate;
+  logic [      LANES-1:0][    Y_W-1:0]     y_lanes;
 
   always_comb begin
-    y_t                        previous_y;
-    logic signed [LEVEL_W-1:0] h1;
-    logic signed [LEVEL_W-1:0] h2;
-    logic signed [LEVEL_W-1:0] slice;
-    h1 = LEVEL_W'($signed(set5.nominal[1]));
-    h2 = LEVEL_W'($signed(set5.nominal[2]));
-    previous_y = pending_y;
-    for (int i = 0; i < LANES; i++) begin
-      for (int guess = 0; guess < 4; guess++) begin
-        slice = LEVEL_W'(y5[i]) + LEVEL_W'(previous_y) - tap_term(h1 + h2, guess[0]) -
-            tap_term(h2, guess[1]);
-        candidate[i][guess] = slice >= 0;
-      end
-      previous_y = y5[i];
-    end
+    for (int i = 0; i < LANES; i++) y_lanes[i] = y5[i];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      history       <= '0;
-      pending_y     <= '0;
-      pending_erase <= 1'b0;
-      out           <= '0;
-      loop_err      <= '0;
-      side6         <= '0;
-    end else begin
-      logic        [        1:0] past;
-      y_t                        held_y;
-      logic                      held_erase;
-      logic        [        1:0] position;
-      logic signed [LEVEL_W-1:0] level;
-      logic signed [LEVEL_W-1:0] error;
-      logic                      decision;
-      logic signed [LEVEL_W-1:0] h0;
-      logic signed [LEVEL_W-1:0] h1;
-      logic signed [LEVEL_W-1:0] h2;
-      h0 = LEVEL_W'($signed(set5.nominal[0]));
-      h1 = LEVEL_W'($signed(set5.nominal[1]));
-      h2 = LEVEL_W'($signed(set5.nominal[2]));
-      past = history;
-      held_y = pending_y;
-      held_erase = pending_erase;
-      out <= '0;
-      loop_err <= '0;
-      out.count <= side5.count;
-      out.bank <= side5.bank;
-      for (int i = 0; i < LANES; i++) begin
-        if (3'(i) < side5.count) begin
-          // Decide the pending bit from its sample and this one, or from the preamble while aided
-          position = side5.quarter[i] + side5.offset;
-          if (side5.aided[i]) begin
-            past[0]  = preamble_bit(position - 2'd2);
-            past[1]  = preamble_bit(position - 2'd3);
-            decision = preamble_bit(position - 2'd1);
-          end else begin
-            decision = candidate[i][past];
-          end
-
-          // Level and error of the pending bit
-          level = tap_term(h0, decision) + tap_term(h1, past[0]) + tap_term(h2, past[1]);
-          if (level > 2 ** (Y_W - 1) - 1) level = LEVEL_W'(2 ** (Y_W - 1) - 1);
-          else if (level < -(2 ** (Y_W - 1))) level = LEVEL_W'(-(2 ** (Y_W - 1)));
-          error = LEVEL_W'(held_y) - level;
-          if (error > 2 ** (ERR_W - 1) - 1) error = LEVEL_W'(2 ** (ERR_W - 1) - 1);
-          else if (error < -(2 ** (ERR_W - 1))) error = LEVEL_W'(-(2 ** (ERR_W - 1)));
-
-          // Send the pending bit in this lane
-          out.y[i] <= held_y;
-          out.dec[i] <= decision;
-          out.erase[i] <= held_erase;
-          out.start[i] <= side5.start[i];
-          out.fall[i] <= side5.fall[i];
-          loop_err.valid[i] <= side5.tracked && !held_erase;
-          loop_err.err[i] <= ERR_W'(error);
-          loop_err.level[i] <= Y_W'(level);
-
-          // Shift the history and hold this bit
-          past = {past[0], decision};
-          held_y = y5[i];
-          held_erase = side5.erase[i];
-        end
-      end
-      history       <= past;
-      pending_y     <= held_y;
-      pending_erase <= held_erase;
-      side6         <= side5;
-    end
-  end
-
-  // Preamble DFT windows
-  logic signed [ACC_W-1:0] acc_i      [2];
-  logic signed [ACC_W-1:0] acc_q      [2];
-  logic                    done1;
-  logic                    done2;
-  logic                    done_epoch;
-  logic                    window_erased;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_i         <= '{default: '0};
-      acc_q         <= '{default: '0};
-      done1         <= 1'b0;
-      done2         <= 1'b0;
-      done_epoch    <= 1'b0;
-      window_erased <= 1'b0;
-    end else begin
-      logic signed [ACC_W-1:0] sum_i  [2];
-      logic signed [ACC_W-1:0] sum_q  [2];
-      logic                    live;
-      logic                    second;
-      logic                    erased;
-      live = side5.epoch == epoch;
-      for (int w = 0; w < 2; w++) begin
-        sum_i[w] = side5.first ? '0 : acc_i[w];
-        sum_q[w] = side5.first ? '0 : acc_q[w];
-      end
-      erased = side5.first ? 1'b0 : window_erased;
-      for (int i = 0; i < LANES; i++) begin
-        second = side5.win2[i];
-        if (live && (side5.win1[i] || side5.win2[i])) begin
-          if (side5.erase[i]) erased = 1'b1;
-          case (side5.quarter[i])
-            2'd0: sum_i[second] = sum_i[second] + ACC_W'(y5[i]);
-            2'd1: sum_q[second] = sum_q[second] - ACC_W'(y5[i]);
-            2'd2: sum_i[second] = sum_i[second] - ACC_W'(y5[i]);
-            default: sum_q[second] = sum_q[second] + ACC_W'(y5[i]);
-          endcase
-        end
-      end
-      acc_i <= sum_i;
-      acc_q <= sum_q;
-      window_erased <= erased;
-      done1 <= live && side5.end1;
-      done2 <= live && side5.end2;
-      done_epoch <= side5.epoch;
-    end
-  end
-
-  // Target tone captured at the start marker
-  logic signed [ACC_W-1:0] target_re;
-  logic signed [ACC_W-1:0] target_im;
-  logic                    target_load;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_re   <= '0;
-      target_im   <= '0;
-      target_load <= 1'b0;
-    end else begin
-      target_load <= acq_begin;
-      if (acq_begin) begin
-        target_re <= ACC_W'($signed(set_in.nominal[0])) - ACC_W'($signed(set_in.nominal[2]));
-        target_im <= -ACC_W'($signed(set_in.nominal[1]));
-      end
-    end
-  end
-
-  // Angle pipeline
-  logic                    angle_in_valid;
-  logic signed [ACC_W-1:0] angle_re;
-  logic signed [ACC_W-1:0] angle_im;
-  logic        [      1:0] angle_in_tag;
-  logic                    angle_valid;
-  logic signed [ TH_W-1:0] angle_theta;
-  logic        [      1:0] angle_tag;
-  logic        [      1:0] angle_quadrant;
-
-  always_comb begin
-    angle_in_valid = target_load || ((done1 || done2) && done_epoch == epoch);
-    angle_re = target_re;
-    angle_im = target_im;
-    angle_in_tag = 2'(TAG_R);
-    // A window that completes as a restart loads the target belongs to the old acquisition
-    if (!target_load && done1) begin
-      angle_re = acc_i[0];
-      angle_im = acc_q[0];
-      angle_in_tag = 2'(TAG_W1);
-    end else if (!target_load && done2) begin
-      angle_re = acc_i[1];
-      angle_im = acc_q[1];
-      angle_in_tag = 2'(TAG_W2);
-    end
-  end
-
-  sol_itr_angle #(
-      .IN_W (ACC_W),
-      .TAG_W(2),
-      .TH_W (TH_W)
-  ) u_angle (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (acq_begin),
-      .in_valid (angle_in_valid && !acq_begin),
-      .re       (angle_re),
-      .im       (angle_im),
-      .in_tag   (angle_in_tag),
-      .out_valid(angle_valid),
-      .theta    (angle_theta),
-      .out_tag  (angle_tag),
-      .quadrant (angle_quadrant)
+  sol_itr_slicer #(
+      .CFG   (CFG),
+      .SIDE_W(SIDE_W)
+  ) u_slicer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .count        (side5.count),
+      .y            (y_lanes),
+      .erase        (side5.erase),
+      .aided        (side5.aided),
+      .known        (known),
+      .side         ('0),
+      .tracked      (side5.tracked),
+      .nominal      (set5.nominal),
+      .out_count    (slice_count),
+      .out_y        (slice_y),
+      .out_dec      (slice_dec),
+      .out_erase    (slice_erase),
+      .out_side     (slice_side),
+      .out_valid_err(slice_valid),
+      .out_err      (slice_err),
+      .out_level    (slice_level)
   );
 
-  // Phase and drift of window 2
-  phase_t                         theta_target;
-  logic        [             1:0] turn_target;
-  logic        [             1:0] data_turn;
-  phase_t                         theta_first;
-  logic signed [      KICK_W+8:0] jump_phase;
-  logic signed [DIST_W+PHASE_W:0] jump_extra;
-  logic signed [        STEP_W:0] step_negated;
-  logic signed [      DIST_W-1:0] jump_dist;
-  logic        [      STEP_W-1:0] acq_step;
-  logic                           skip_estimate;
+  // Keep the markers and the bank with their lanes
+  logic [LANES-1:0] out_start;
+  logic [LANES-1:0] out_fall;
+  logic             out_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      theta_target <= '0;
-      turn_target  <= '0;
-      data_turn    <= '0;
-      theta_first  <= '0;
-      solve_valid  <= 1'b0;
-      jump_phase   <= '0;
-      jump_extra   <= '0;
-      freq_preset  <= '0;
-      step_negated <= '0;
-      jump_dist    <= '0;
-      acq_step     <= '0;
-      skip_estimate <= 1'b0;
+      out_start <= '0;
+      out_fall  <= '0;
+      out_bank  <= 1'b0;
     end else begin
-      logic signed [   IDX_W+1:0] blocks;
-      phase_t                     phase_error;
-      phase_t                     drift;
-      logic signed [F_W+STEP_W:0] preset;
-      if (acq_begin) begin
-        acq_step     <= set_in.step;
-        step_negated <= -(STEP_W + 1)'({1'b0, set_in.step});
+      for (int i = 0; i < LANES; i++) begin
+        out_start[i] <= 3'(i) < side5.count && side5.start[i];
+        out_fall[i]  <= 3'(i) < side5.count && side5.fall[i];
       end
-
-      // Track the distance from window 2 to block J while the windows fill
-      blocks = (IDX_W + 2)'(last_block) - (IDX_W + 2)'(mark_block) + (IDX_W + 2)'(JUMP_DELAY);
-      jump_dist <= (DIST_W'(blocks) <<< (PH_FRAC + 2)) + DIST_W'({1'b0, acq_step})
-          - DIST_W'({1'b0, mark_pos});
-
-      // Form the products of the correction as the angle of window 2 arrives
-      // The rounding constants ride in the products, and the frequency preset uses -step, because
-      // -((x + 64) >> 7) equals (-x + 63) >> 7.
-      solve_valid <= 1'b0;
-      if (angle_valid && !acq_begin) begin
-        if (angle_tag == 2'(TAG_R)) begin
-          theta_target <= PHASE_W'(angle_theta);
-          turn_target  <= angle_quadrant;
-        end
-        if (angle_tag == 2'(TAG_W1)) theta_first <= PHASE_W'(angle_theta);
-        if (angle_tag == 2'(TAG_W2)) begin
-          phase_error = PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
-          drift = PHASE_W'(angle_theta) - theta_first;
-          solve_valid <= 1'b1;
-          jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step})
-              + (KICK_W + 9)'(1 << 9);
-          jump_extra <= (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist)
-              + (DIST_W + PHASE_W + 1)'(1 << (EXTRA_SHIFT - 1));
-          preset = ((F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'(step_negated)
-              + (F_W + STEP_W + 1)'((1 << (FREQ_SHIFT - 1)) - 1)) >>> FREQ_SHIFT;
-          if (preset > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(F_LIMIT);
-          else if (preset < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(-F_LIMIT);
-          else freq_preset <= F_W'(preset);
-
-          // Drop the estimate of a window that holds an erased bit
-          skip_estimate <= window_erased;
-          if (window_erased) freq_preset <= '0;
-          data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
-        end
-      end
+      out_bank <= side5.bank;
     end
   end
+
+  always_comb begin
+    out = '0;
+    out.count = slice_count;
+    out.y = slice_y;
+    out.dec = slice_dec;
+    out.erase = slice_erase;
+    out.start = out_start;
+    out.fall = out_fall;
+    out.bank = out_bank;
+    loop_err.valid = slice_valid;
+    loop_err.err = slice_err;
+    loop_err.level = slice_level;
+  end
+
+  // Acquisition
+  logic signed [KICK_W-1:0] jump_kick;
+  logic        [       1:0] data_turn;
+  logic                     skip_estimate;
+
+  sol_itr_acq #(
+      .IDX_W (IDX_W),
+      .PH_W  (PH_W),
+      .STEP_W(STEP_W),
+      .KICK_W(KICK_W),
+      .F_W   (F_W)
+  ) u_acq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .acq_begin    (acq_begin),
+      .step         (set_in.step),
+      .nominal      (set_in.nominal),
+      .epoch        (epoch),
+      .mark_block   (mark_block),
+      .mark_pos     (mark_pos),
+      .last_block   (last_block),
+      .bits_epoch   (side5.epoch),
+      .bits_first   (side5.first),
+      .win1         (side5.win1),
+      .win2         (side5.win2),
+      .end1         (side5.end1),
+      .end2         (side5.end2),
+      .quarter      (side5.quarter),
+      .erase        (side5.erase),
+      .y            (y_lanes),
+      .solve_valid  (solve_valid),
+      .freq_preset  (freq_preset),
+      .jump_kick    (jump_kick),
+      .jump_shift   (jump_shift),
+      .data_turn    (data_turn),
+      .skip_estimate(skip_estimate)
+  );
 
   // Loop filter and acquisition control
   logic signed [ZSUM_W-1:0] z_sum;
@@ -686,26 +487,6 @@ module sol_itr #(
   set_t                     set_loop;
   // verilator lint_on UNUSEDSIGNAL
   assign set_loop = set_in;
-
-  logic signed [KICK_W-1:0] jump_kick;
-
-  always_comb begin
-    logic signed [KICK_W+8:0] correction;
-    logic signed [KICK_W+8:0] half;
-    correction = (jump_phase >>> 10) + (KICK_W + 9)'(jump_extra >>> EXTRA_SHIFT);
-    half = (KICK_W + 9)'({1'b0, acq_step}) >>> 1;
-    jump_shift = 2'd0;
-    if (correction > half) begin
-      correction = correction - (KICK_W + 9)'({1'b0, acq_step});
-      jump_shift = 2'd1;
-    end else if (correction < -half) begin
-      correction = correction + (KICK_W + 9)'({1'b0, acq_step});
-      jump_shift = 2'd3;
-    end
-    if (correction > (1 << PH_FRAC)) correction = (1 << PH_FRAC);
-    else if (correction < -(1 << PH_FRAC)) correction = -(1 << PH_FRAC);
-    jump_kick = -KICK_W'(correction);
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -778,7 +559,7 @@ module sol_itr #(
       for (int i = 0; i < LANES; i++) begin
         this_y = out.y[i];
         this_level = loop_err.level[i];
-        ok = side6.tracked && !out.erase[i];
+        ok = loop_err.valid[i];
         early = Z_W'(prev_y) * Z_W'(this_level);
         late = Z_W'(this_y) * Z_W'(prev_level);
         z_term[i] <= (3'(i) < out.count && ok && prev_ok) ? early - late : '0;

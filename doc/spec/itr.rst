@@ -10,6 +10,11 @@ sector it acquires phase and frequency feed-forward from two DFT estimates on
 the 2T preamble, so the closed loop only has to track. Until the sync mark can
 arrive, the decisions on the preamble are the known preamble symbols.
 
+The acquisition (DFT windows, angle pipeline, preset and kick) is placed in
+``sol_itr_acq`` and the slicer with its level and loop error in
+``sol_itr_slicer``. The NCO, the interpolators, the loop filter and the timing
+error detector stay in ``sol_itr``.
+
 Ports
 -----
 
@@ -156,6 +161,41 @@ pending bit ``n - 1`` is decided and sent:
 
 ``valid`` of ``loop_err`` is set on a lane when the block of bit ``n`` is
 tracked (see below) and ``ep`` is clear.
+
+``sol_itr_slicer`` has the ports below. The outputs are registered, and in the
+clock after an input clock with ``count`` bits ``out_count`` equals that
+``count``. Lane ``i`` of the outputs carries the pending bit decided at input
+lane ``i``, so the decision delay is one bit.
+
+=================  ===  ==============  =================================================
+Port               Dir  Width           Meaning
+=================  ===  ==============  =================================================
+``count``          in   3               bits in this clock, lanes 0 to ``count - 1``
+``y``              in   4 x s8          interpolated samples
+``erase``          in   4               erasure flags
+``aided``          in   4               the bit is aided
+``known``          in   4               preamble symbol ``P(n + o)`` of the bit (1 is +1)
+``side``           in   4 x ``SIDE_W``  carried with the bit
+``tracked``        in   1               the clock's block is tracked
+``nominal``        in   3 x s8          ``h0, h1, h2``
+``out_count``      out  3               bits in this clock
+``out_y``          out  4 x s8          ``yp`` of the bit sent
+``out_dec``        out  4               decision
+``out_erase``      out  4               ``ep``
+``out_side``       out  4 x ``SIDE_W``  side information of the bit sent
+``out_valid_err``  out  4               ``valid`` of ``loop_err``
+``out_err``        out  4 x s8          ``err``
+``out_level``      out  4 x s8          ``level``
+=================  ===  ==============  =================================================
+
+The slicer keeps the ``known`` symbols of the pending bit and the two before
+it, and step 1 takes ``P(n - 1 + o)``, ``P(n - 2 + o)`` and ``P(n - 3 + o)``
+from them. ``sol_itr`` forms ``known`` with the newest offset ``o``, which the
+NCO sets in the clock of block ``J``, five clocks before the bits of block
+``J`` reach the slicer. The bits just before block ``J`` therefore already
+carry the offset of block ``J``. The markers and the bank stay with their
+lanes outside the slicer (see Markers and output), and ``side`` carries
+nothing.
 
 Timing error detector and loop filter
 -------------------------------------

@@ -344,7 +344,7 @@ module sol_itr_tb;
       if (begin_delay < 0 && u_itr.acq_begin) begin_delay = cycle - PULSE_CLOCK;
       if (window_end < 0 && u_itr.side5.end1 && u_itr.side5.epoch == u_itr.epoch)
         window_end = cycle;
-      if (u_itr.target_load && u_itr.done1) collided = 1'b1;
+      if (u_itr.u_acq.target_load && u_itr.u_acq.done1) collided = 1'b1;
 
       // Phase error of every bit the NCO places, from the last acquisition on
       if (u_itr.nco_first) begin
@@ -387,9 +387,9 @@ module sol_itr_tb;
         pending = decisions.size() - 1;
         shifted = {truth[pending-3], truth[pending-2]};
         if (shifted[0] != truth[pending-1]) begin
-          force u_itr.history = shifted;
-          #1.0 release u_itr.history;
-          check(u_itr.history == shifted, "forced slicer history not held after release");
+          force u_itr.u_slicer.history = shifted;
+          #1.0 release u_itr.u_slicer.history;
+          check(u_itr.u_slicer.history == shifted, "forced slicer history not held after release");
           forced_at = pending;
           $display("slicer history shifted by one bit at bit %0d", pending);
         end
@@ -493,7 +493,7 @@ module sol_itr_tb;
         solve_at = cycle;
         solve_restarted = u_itr.acq_begin;
         epoch_at_solve = u_itr.epoch;
-        theta = u_itr.theta_target;
+        theta = u_itr.u_acq.theta_target;
         preset = u_itr.freq_preset;
         jump = u_itr.jump_kick;
       end
@@ -526,7 +526,7 @@ module sol_itr_tb;
     check(solve_ref > 0 && freq_after == preset_ref && kick_after == jump && !acquiring_after,
           "collisions: block J did not take the preset and kick");
     check(held == 9, $sformatf("collisions: preset held for %0d of 9 clocks", held));
-    check(aided_clocks > 0 && !u_itr.window_erased, "collisions: reference run not aided");
+    check(aided_clocks > 0 && !u_itr.u_acq.window_erased, "collisions: reference run not aided");
 
     // A start marker in block J restarts acquisition with no kick and no preset
     collide(solve_ref - delay, 1'b1, begin_at, solve_at, restarted, theta, preset, jump,
@@ -556,7 +556,7 @@ module sol_itr_tb;
     collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
             acquiring_after, held);
     asperity_from = 0;
-    check(u_itr.window_erased && solve_at == solve_ref, "asperity: window 2 not erased");
+    check(u_itr.u_acq.window_erased && solve_at == solve_ref, "asperity: window 2 not erased");
     check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0,
           $sformatf("asperity: frequency %0d, kick %0d, %0d aided clocks after block J",
                     freq_after, kick_after, aided_clocks));

@@ -1,0 +1,271 @@
+// Timing acquisition on the preamble
+
+module sol_itr_acq
+  import sol_pkg::*;
+#(
+    parameter int unsigned IDX_W  = 8,
+    parameter int unsigned PH_W   = 19,
+    parameter int unsigned STEP_W = 18,
+    parameter int unsigned KICK_W = 20,
+    parameter int unsigned F_W    = 24
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   acq_begin,
+    input  logic        [      STEP_W-1:0]         step,
+    input  logic        [    NOM_TAPS-1:0][GPR_COEF_W-1:0] nominal,
+    input  logic                                   epoch,
+    input  logic        [       IDX_W-1:0]         mark_block,
+    input  logic        [        PH_W-1:0]         mark_pos,
+    input  logic        [       IDX_W-1:0]         last_block,
+    input  logic                                   bits_epoch,
+    input  logic                                   bits_first,
+    input  logic        [       LANES-1:0]         win1,
+    input  logic        [       LANES-1:0]         win2,
+    input  logic                                   end1,
+    input  logic                                   end2,
+    input  logic        [       LANES-1:0][1:0]    quarter,
+    input  logic        [       LANES-1:0]         erase,
+    input  logic        [       LANES-1:0][Y_W-1:0] y,
+    output logic                                   solve_valid,
+    output logic signed [         F_W-1:0]         freq_preset,
+    output logic signed [      KICK_W-1:0]         jump_kick,
+    output logic        [             1:0]         jump_shift,
+    output logic        [             1:0]         data_turn,
+    output logic                                   skip_estimate
+);
+
+  localparam int unsigned PH_FRAC = 16;
+  localparam int signed F_LIMIT = 1 << 20;
+  localparam int unsigned SPACING_LOG2 = 5;
+  localparam int unsigned FREQ_SHIFT = SPACING_LOG2 + 2;
+  localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 10;
+  localparam int unsigned JUMP_DELAY = 12;
+  localparam int unsigned ACC_W = 13;
+  localparam int unsigned TH_W = 11;
+  localparam int unsigned PHASE_W = 10;
+  localparam int unsigned HALF_BIT = 1 << (PHASE_W - 1);
+  localparam int unsigned DIST_W = 26;
+  localparam int unsigned TAG_R = 0;
+  localparam int unsigned TAG_W1 = 1;
+  localparam int unsigned TAG_W2 = 2;
+
+  typedef logic signed [PHASE_W-1:0] phase_t;
+
+  // One when the phase error of window 2 wrapped into the next bit
+  function automatic logic phase_wrapped(logic signed [TH_W-1:0] window_theta,
+                                         logic signed [PHASE_W-1:0] target_theta);
+    logic signed [PHASE_W+2:0] unwrapped;
+    logic signed [PHASE_W+2:0] half;
+    // Keep the half bit signed, because an unsigned operand turns the compare unsigned and a
+    // window angle just below the target's, less half a bit, would then count as wrapped.
+    half = (PHASE_W + 3)'(signed'(HALF_BIT));
+    unwrapped = (PHASE_W + 3)'(window_theta) - (PHASE_W + 3)'(target_theta) + half;
+    return unwrapped >= half;
+  endfunction
+
+  // Preamble DFT windows
+  logic signed [ACC_W-1:0] acc_i         [2];
+  logic signed [ACC_W-1:0] acc_q         [2];
+  logic                    done1;
+  logic                    done2;
+  logic                    done_epoch;
+  logic                    window_erased;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_i         <= '{default: '0};
+      acc_q         <= '{default: '0};
+      done1         <= 1'b0;
+      done2         <= 1'b0;
+      done_epoch    <= 1'b0;
+      window_erased <= 1'b0;
+    end else begin
+      logic signed [ACC_W-1:0] sum_i  [2];
+      logic signed [ACC_W-1:0] sum_q  [2];
+      logic                    live;
+      logic                    second;
+      logic                    erased;
+      live = bits_epoch == epoch;
+      for (int w = 0; w < 2; w++) begin
+        sum_i[w] = bits_first ? '0 : acc_i[w];
+        sum_q[w] = bits_first ? '0 : acc_q[w];
+      end
+      erased = bits_first ? 1'b0 : window_erased;
+      for (int i = 0; i < LANES; i++) begin
+        second = win2[i];
+        if (live && (win1[i] || win2[i])) begin
+          if (erase[i]) erased = 1'b1;
+          case (quarter[i])
+            2'd0: sum_i[second] = sum_i[second] + ACC_W'($signed(y[i]));
+            2'd1: sum_q[second] = sum_q[second] - ACC_W'($signed(y[i]));
+            2'd2: sum_i[second] = sum_i[second] - ACC_W'($signed(y[i]));
+            default: sum_q[second] = sum_q[second] + ACC_W'($signed(y[i]));
+          endcase
+        end
+      end
+      acc_i <= sum_i;
+      acc_q <= sum_q;
+      window_erased <= erased;
+      done1 <= live && end1;
+      done2 <= live && end2;
+      done_epoch <= bits_epoch;
+    end
+  end
+
+  // Target tone captured at the start marker
+  logic signed [ACC_W-1:0] target_re;
+  logic signed [ACC_W-1:0] target_im;
+  logic                    target_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_re   <= '0;
+      target_im   <= '0;
+      target_load <= 1'b0;
+    end else begin
+      target_load <= acq_begin;
+      if (acq_begin) begin
+        target_re <= ACC_W'($signed(nominal[0])) - ACC_W'($signed(nominal[2]));
+        target_im <= -ACC_W'($signed(nominal[1]));
+      end
+    end
+  end
+
+  // Angle pipeline
+  logic                    angle_in_valid;
+  logic signed [ACC_W-1:0] angle_re;
+  logic signed [ACC_W-1:0] angle_im;
+  logic        [      1:0] angle_in_tag;
+  logic                    angle_valid;
+  logic signed [ TH_W-1:0] angle_theta;
+  logic        [      1:0] angle_tag;
+  logic        [      1:0] angle_quadrant;
+
+  always_comb begin
+    angle_in_valid = target_load || ((done1 || done2) && done_epoch == epoch);
+    angle_re = target_re;
+    angle_im = target_im;
+    angle_in_tag = 2'(TAG_R);
+    // A window that completes as a restart loads the target belongs to the old acquisition
+    if (!target_load && done1) begin
+      angle_re = acc_i[0];
+      angle_im = acc_q[0];
+      angle_in_tag = 2'(TAG_W1);
+    end else if (!target_load && done2) begin
+      angle_re = acc_i[1];
+      angle_im = acc_q[1];
+      angle_in_tag = 2'(TAG_W2);
+    end
+  end
+
+  sol_itr_angle #(
+      .IN_W (ACC_W),
+      .TAG_W(2),
+      .TH_W (TH_W)
+  ) u_angle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (acq_begin),
+      .in_valid (angle_in_valid && !acq_begin),
+      .re       (angle_re),
+      .im       (angle_im),
+      .in_tag   (angle_in_tag),
+      .out_valid(angle_valid),
+      .theta    (angle_theta),
+      .out_tag  (angle_tag),
+      .quadrant (angle_quadrant)
+  );
+
+  // Phase and drift of window 2
+  phase_t                         theta_target;
+  logic        [             1:0] turn_target;
+  phase_t                         theta_first;
+  logic signed [      KICK_W+8:0] jump_phase;
+  logic signed [DIST_W+PHASE_W:0] jump_extra;
+  logic signed [        STEP_W:0] step_negated;
+  logic signed [      DIST_W-1:0] jump_dist;
+  logic        [      STEP_W-1:0] acq_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta_target  <= '0;
+      turn_target   <= '0;
+      data_turn     <= '0;
+      theta_first   <= '0;
+      solve_valid   <= 1'b0;
+      jump_phase    <= '0;
+      jump_extra    <= '0;
+      freq_preset   <= '0;
+      step_negated  <= '0;
+      jump_dist     <= '0;
+      acq_step      <= '0;
+      skip_estimate <= 1'b0;
+    end else begin
+      logic signed [   IDX_W+1:0] blocks;
+      phase_t                     phase_error;
+      phase_t                     drift;
+      logic signed [F_W+STEP_W:0] preset;
+      if (acq_begin) begin
+        acq_step     <= step;
+        step_negated <= -(STEP_W + 1)'({1'b0, step});
+      end
+
+      // Track the distance from window 2 to block J while the windows fill
+      blocks = (IDX_W + 2)'(last_block) - (IDX_W + 2)'(mark_block) + (IDX_W + 2)'(JUMP_DELAY);
+      jump_dist <= (DIST_W'(blocks) <<< (PH_FRAC + 2)) + DIST_W'({1'b0, acq_step})
+          - DIST_W'({1'b0, mark_pos});
+
+      // Form the products of the correction as the angle of window 2 arrives
+      // The rounding constants ride in the products, and the frequency preset uses -step, because
+      // -((x + 64) >> 7) equals (-x + 63) >> 7.
+      solve_valid <= 1'b0;
+      if (angle_valid && !acq_begin) begin
+        if (angle_tag == 2'(TAG_R)) begin
+          theta_target <= PHASE_W'(angle_theta);
+          turn_target  <= angle_quadrant;
+        end
+        if (angle_tag == 2'(TAG_W1)) theta_first <= PHASE_W'(angle_theta);
+        if (angle_tag == 2'(TAG_W2)) begin
+          phase_error = PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
+          drift = PHASE_W'(angle_theta) - theta_first;
+          solve_valid <= 1'b1;
+          jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step})
+              + (KICK_W + 9)'(1 << 9);
+          jump_extra <= (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist)
+              + (DIST_W + PHASE_W + 1)'(1 << (EXTRA_SHIFT - 1));
+          preset = ((F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'(step_negated)
+              + (F_W + STEP_W + 1)'((1 << (FREQ_SHIFT - 1)) - 1)) >>> FREQ_SHIFT;
+          if (preset > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(F_LIMIT);
+          else if (preset < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(-F_LIMIT);
+          else freq_preset <= F_W'(preset);
+
+          // Drop the estimate of a window that holds an erased bit
+          skip_estimate <= window_erased;
+          if (window_erased) freq_preset <= '0;
+          data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
+        end
+      end
+    end
+  end
+
+  // Kick of block J, within half a bit
+  always_comb begin
+    logic signed [KICK_W+8:0] correction;
+    logic signed [KICK_W+8:0] half;
+    correction = (jump_phase >>> 10) + (KICK_W + 9)'(jump_extra >>> EXTRA_SHIFT);
+    half = (KICK_W + 9)'({1'b0, acq_step}) >>> 1;
+    jump_shift = 2'd0;
+    if (correction > half) begin
+      correction = correction - (KICK_W + 9)'({1'b0, acq_step});
+      jump_shift = 2'd1;
+    end else if (correction < -half) begin
+      correction = correction + (KICK_W + 9)'({1'b0, acq_step});
+      jump_shift = 2'd3;
+    end
+    if (correction > (1 << PH_FRAC)) correction = (1 << PH_FRAC);
+    else if (correction < -(1 << PH_FRAC)) correction = -(1 << PH_FRAC);
+    jump_kick = -KICK_W'(correction);
+  end
+
+endmodule
