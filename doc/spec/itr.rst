@@ -39,17 +39,19 @@ lane 0).
 Settings
 --------
 
-===============  ======  ==========================================================
-Field            Format  Meaning
-===============  ======  ==========================================================
-``step``         u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
-``nominal``      3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
-                         in ``y`` units, ``h0 > 0``
-``kp_shift``     u4      proportional gain, larger is smaller
-``ki_shift``     u4      integral gain, larger is smaller
-``loop_freeze``  1       holds the loop filter
-``acq_enable``   1       runs acquisition at a start marker
-===============  ======  ==========================================================
+================  ======  ==========================================================
+Field             Format  Meaning
+================  ======  ==========================================================
+``step``          u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
+``nominal``       3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
+                          in ``y`` units, ``h0 > 0``
+``kp_shift``      u4      proportional gain, larger is smaller
+``ki_shift``      u4      integral gain, larger is smaller
+``kp_pre_shift``  u4      proportional gain on the aided preamble
+``ki_pre_shift``  u4      integral gain on the aided preamble
+``loop_freeze``   1       holds the loop filter
+``acq_enable``    1       runs acquisition at a start marker
+================  ======  ==========================================================
 
 The bank of block ``c`` is ``in.marker.bank`` of that block, and every setting
 that acts on the block's bits is read from that bank. The ideal sample of bit
@@ -211,14 +213,29 @@ which is positive when the bits are sampled late. ``z`` counts only if both
 lanes are tracked and neither carries an erased bit. ``Z`` is the sum of the counted ``z``
 of a block (19 bits, signed).
 
-The ``Z`` of block ``c`` is used in clock ``c + 9``, and at the end of that
-clock the loop filter updates the kick register and the frequency integrator
-``F`` (signed 24 bits, Q24, in samples per bit):
+On the aided preamble the detector does not wait for the slicer. The
+unit keeps, for every bit ``n`` at the slicer input, its ``y`` and the level
+``L = sat(h0*P(n + o) + h1*P(n - 1 + o) + h2*P(n - 2 + o), Y_W)`` from the
+preamble symbols (with ``h`` of the block's bank and the symbols the slicer
+receives on ``known``), and forms the same ``z`` from bit ``n - 1`` and bit
+``n``. This ``z`` counts only if both bits are aided and neither is erased.
+Its sum ``Za`` over the block's bits reaches the loop filter one clock before
+the slicer's would. The slicer's ``z`` of a block that holds an aided bit does
+not count, so each pair of bits counts once, and ``Z`` below is ``Za`` for a
+block with an aided bit and the slicer's sum otherwise. The decision delay
+therefore does not enter the loop while the samples are preamble.
 
-* ``K = clamp(-((Z * 16) >> kp_shift), -2^15, 2^15)``
-* ``F = clamp(F - ((Z * 16) >> ki_shift), -2^20, 2^20)``
+The ``Z`` of block ``c`` is used in clock ``c + 9`` (``c + 8`` for ``Za``),
+and at the end of that clock the loop filter updates the kick register and the
+frequency integrator ``F`` (signed 24 bits, Q24, in samples per bit):
 
-The settings are those of the bank of block ``c + 9``. The filter updates only
+* ``K = clamp(-((Z * 16) >> kp), -2^15, 2^15)``
+* ``F = clamp(F - ((Z * 16) >> ki), -2^20, 2^20)``
+
+The shifts ``kp`` and ``ki`` are ``kp_pre_shift`` and ``ki_pre_shift`` when
+``Z`` is ``Za`` and ``kp_shift`` and ``ki_shift`` otherwise, so the gain
+shifts down when the aided bits end at bit 128, before the sync search opens.
+The settings are those of the bank of the block in the clock of the update. The filter updates only
 in the tracking state and when ``loop_freeze`` is clear; otherwise ``K``
 becomes 0 and ``F`` holds. The kick from block ``c`` therefore acts on block
 ``c + 9`` and the frequency on block ``c + 10`` (loop latency 9 clocks).
@@ -300,8 +317,9 @@ included, and the slicer take the new bank's fields.
 In clock ``c0 + J`` the preset and the acquisition kick take the place of the
 loop filter's update, whatever ``loop_freeze`` is. The first update in the
 tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
-``J - 8``, which holds no tracked bit, so ``F`` keeps the preset until the
-``Z`` of block ``J`` arrives in clock ``c0 + J + 9``.
+``J - 8`` (``Za`` of block ``J - 7``), which holds no tracked bit, so ``F``
+keeps the preset until the ``Za`` of block ``J`` arrives in clock
+``c0 + J + 8``.
 
 The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
 of the bits from block ``J`` on follow from the estimate. The angle function
@@ -323,6 +341,29 @@ still preamble. Bit 128 lies at least 14 bits before the earliest reader's
 sync mark under the formatter timing rules, even when the acquisition kick has
 moved the instants by a bit. After reset, and in the blocks of an acquisition
 before ``J``, no bit is aided.
+
+Acquisition budget
+~~~~~~~~~~~~~~~~~~
+
+A run is acquired when the phase error stays within 0.05 bit, and this must
+happen within 100 bits of bit 0. The budget is the sum of these steps:
+
+==================================  ==================  ==================
+Step                                Ratio 0.5           Ratio 0.94
+==================================  ==================  ==================
+Windows 1 and 2 (bits 0 to 53)      54 bits             54 bits
+Pipeline, bit 53 to block ``J``     12 blocks, 24 bits  12 blocks, 45 bits
+Decision delay (aided preamble)     0 bits              0 bits
+Settling                            22 bits             1 bit
+Total                               100 bits            100 bits
+==================================  ==================  ==================
+
+The pipeline is the interpolator (five clocks), the window sum (one clock),
+the angle function (four clocks), the products of the correction and the kick
+register (one clock each). At a ratio of 0.94 no time is left to settle, so
+the preset and the kick of block ``J`` must place the phase within 0.05 bit,
+and the aided loop then holds it there. It responds eight clocks (30 bits)
+after block ``J``.
 
 Angle function
 --------------
