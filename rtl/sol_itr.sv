@@ -483,6 +483,7 @@ module sol_itr #(
 
   // Loop filter and acquisition control
   logic signed [ZSUM_W-1:0] z_sum;
+  logic                     z_preamble;
   // verilator lint_off UNUSEDSIGNAL
   set_t                     set_loop;
   // verilator lint_on UNUSEDSIGNAL
@@ -502,8 +503,9 @@ module sol_itr #(
       logic signed [         F_W:0] freq_next;
       acquiring_q <= acquiring;
       scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
-      kick_next = -(scaled >>> set_loop.kp_shift);
-      freq_next = (F_W + 1)'(freq) - (F_W + 1)'(scaled >>> set_loop.ki_shift);
+      kick_next = -(scaled >>> (z_preamble ? set_loop.kp_pre_shift : set_loop.kp_shift));
+      freq_next = (F_W + 1)'(freq)
+          - (F_W + 1)'(scaled >>> (z_preamble ? set_loop.ki_pre_shift : set_loop.ki_shift));
       if (acq_begin) begin
         freq      <= '0;
         kick      <= '0;
@@ -530,6 +532,81 @@ module sol_itr #(
     end
   end
 
+  // Preamble levels of the next block's bank
+  // The table is formed a clock ahead, so that the aided detector only selects a level before its
+  // products.
+  logic signed [Y_W-1:0] preamble_level[8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preamble_level <= '{default: '0};
+    end else begin
+      logic signed [Y_W+2:0] h0;
+      logic signed [Y_W+2:0] h1;
+      logic signed [Y_W+2:0] h2;
+      logic signed [Y_W+2:0] level;
+      h0 = (Y_W + 3)'($signed(set_bank[side4.bank].nominal[0]));
+      h1 = (Y_W + 3)'($signed(set_bank[side4.bank].nominal[1]));
+      h2 = (Y_W + 3)'($signed(set_bank[side4.bank].nominal[2]));
+      for (int pattern = 0; pattern < 8; pattern++) begin
+        level = (pattern[0] ? h0 : -h0) + (pattern[1] ? h1 : -h1) + (pattern[2] ? h2 : -h2);
+        if (level > 2 ** (Y_W - 1) - 1) level = (Y_W + 3)'(2 ** (Y_W - 1) - 1);
+        else if (level < -(2 ** (Y_W - 1))) level = (Y_W + 3)'(-(2 ** (Y_W - 1)));
+        preamble_level[pattern] <= Y_W'(level);
+      end
+    end
+  end
+
+  // Aided Mueller-Muller detector on the preamble symbols
+  logic                  aided_clock;
+  logic                  aided_any;
+  logic [1:0]            aided_known;
+  y_t                    aided_y;
+  y_t                    aided_level;
+  logic                  aided_ok;
+  logic signed [Z_W-1:0] aided_term [LANES];
+
+  assign aided_any = side5.aided != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aided_clock <= 1'b0;
+      aided_known <= '0;
+      aided_y     <= '0;
+      aided_level <= '0;
+      aided_ok    <= 1'b0;
+      aided_term  <= '{default: '0};
+    end else begin
+      logic [1:0] past;
+      y_t         prev_y;
+      y_t         prev_level;
+      logic       prev_ok;
+      y_t         level;
+      logic       ok;
+      past = aided_known;
+      prev_y = aided_y;
+      prev_level = aided_level;
+      prev_ok = aided_ok;
+      for (int i = 0; i < LANES; i++) begin
+        level = preamble_level[{past, known[i]}];
+        ok = side5.aided[i] && !side5.erase[i];
+        aided_term[i] <= (3'(i) < side5.count && ok && prev_ok) ?
+            Z_W'(prev_y) * Z_W'(level) - Z_W'(y5[i]) * Z_W'(prev_level) : '0;
+        if (3'(i) < side5.count) begin
+          past = {past[0], known[i]};
+          prev_y = y5[i];
+          prev_level = level;
+          prev_ok = ok;
+        end
+      end
+      aided_known <= past;
+      aided_y <= prev_y;
+      aided_level <= prev_level;
+      aided_ok <= prev_ok;
+      aided_clock <= aided_any;
+    end
+  end
+
   // Mueller-Muller detector
   y_t                    last_y;
   y_t                    last_level;
@@ -543,6 +620,7 @@ module sol_itr #(
       last_ok    <= 1'b0;
       z_term     <= '{default: '0};
       z_sum      <= '0;
+      z_preamble <= 1'b0;
     end else begin
       y_t                       prev_y;
       y_t                       prev_level;
@@ -562,7 +640,7 @@ module sol_itr #(
         ok = loop_err.valid[i];
         early = Z_W'(prev_y) * Z_W'(this_level);
         late = Z_W'(this_y) * Z_W'(prev_level);
-        z_term[i] <= (3'(i) < out.count && ok && prev_ok) ? early - late : '0;
+        z_term[i] <= (3'(i) < out.count && ok && prev_ok && !aided_clock) ? early - late : '0;
         if (3'(i) < out.count) begin
           prev_y = this_y;
           prev_level = this_level;
@@ -572,9 +650,13 @@ module sol_itr #(
       last_y <= prev_y;
       last_level <= prev_level;
       last_ok <= prev_ok;
+      // Take the aided sum of a preamble block and the slicer's sum otherwise
       total = '0;
-      for (int i = 0; i < LANES; i++) total = total + ZSUM_W'(z_term[i]);
+      for (int i = 0; i < LANES; i++) begin
+        total = total + ZSUM_W'(aided_clock ? aided_term[i] : z_term[i]);
+      end
       z_sum <= total;
+      z_preamble <= aided_clock;
     end
   end
 

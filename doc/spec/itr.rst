@@ -246,7 +246,10 @@ a pulse of PW50 2 bits, data of period six (111000) gives the detector more
 than twice the gain of random data, the most of any short periodic pattern.
 You must choose ``kp_shift`` and ``ki_shift`` so that the loop stays stable at
 that gain with its latency of nine clocks. At a rate of 0.94 bits per sample
-this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. With ``kp_shift`` 4 and
+this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. The aided
+preamble has a fixed pattern and one clock less latency, so it takes larger
+gains, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 (the reset values) hold
+it at 0.94. With ``kp_shift`` 4 and
 ``ki_shift`` 3 the phase on 111000 data swings with a growing amplitude until
 the NCO slips bits, and every tentative decision from then on is unreliable.
 At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
@@ -446,7 +449,9 @@ and loop state must stay known.
 
 The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
-(16, 32, 16). At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
+(16, 32, 16). On the aided preamble it uses ``kp_pre_shift`` 3 with
+``ki_pre_shift`` 1 at 0.5, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 at
+0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
 a disturbance, and a ``kp_shift`` of 3 is unstable with the loop latency of
 nine clocks. The results of ``make unit-itr`` over the 16 start phases are
 given below.
@@ -454,21 +459,22 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   13 of 16         120 bits           0.0093 bit
-0.5    +0.5 %   15 of 16         103 bits           0.0109 bit
-0.94   -0.5 %   13 of 16         177 bits           0.0144 bit
-0.94   +0.5 %   12 of 16         165 bits           0.0173 bit
+0.5    -0.5 %   16 of 16         100 bits           0.0116 bit
+0.5    +0.5 %   16 of 16         76 bits            0.0094 bit
+0.94   -0.5 %   14 of 16         147 bits           0.0143 bit
+0.94   +0.5 %   13 of 16         135 bits           0.0178 bit
 =====  =======  ===============  =================  ==============
 
 The RMS target is met in every run, and no decision from bit 128 on is wrong.
-The acquisition target is met in 53 of the 64 runs. A run that meets it
-acquires at block ``J``, which is bit 76 at a ratio of 0.5 and bit 98 at 0.94.
-In the late runs the phase error leaves the 0.05 bit band after block ``J``
-and returns within about 80 bits. Two errors add up there. The kick carries
-the noise of the two phase estimates, extrapolated from the centre of window 2
-to block ``J`` (about 30 bits at 0.5 and 52 bits at 0.94). The frequency
-preset carries the noise of their difference, and the phase error integrates
-it over the nine clocks of loop latency before the loop can respond. Window 2
-cannot end later at a ratio of 0.94, because block ``J`` must stay within 100
-bits, so a larger margin needs less latency from bit 53 to block ``J`` or a
-higher preamble SNR than that of the test.
+The acquisition target is met in 59 of the 64 runs. Block ``J`` is bit 76 at
+a ratio of 0.5 and bit 98 at 0.94. At 0.5 the aided loop has 24 bits to pull
+in what the preset and the kick leave, and every run makes it. At 0.94 the
+budget leaves no time to settle, so a run meets the target only if the kick
+places block ``J`` within 0.05 bit and the frequency preset keeps it there
+until the aided loop responds 30 bits later. In the five late runs the phase
+error at block ``J`` is 0.04 to 0.07 bit. It comes from the noise of the two
+window phases, extrapolated over the 52 bits from the centre of window 2 to
+block ``J``, and the frequency preset carries the noise of their difference.
+A least-squares fit over all of bits 0 to 53 would lower this error by about
+a tenth. Meeting the target in every run at 0.94 needs a shorter path from bit
+53 to block ``J`` or a higher preamble SNR than that of the test.

@@ -36,6 +36,7 @@ module sol_itr_tb;
   localparam int NOMINAL_H2 = 16;
   localparam int unsigned ZERO_CLOCKS = 1500;
   localparam int unsigned PHASE_LIMIT = 4 << 16;
+  localparam int unsigned PRESET_CLOCKS = 8;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -56,6 +57,8 @@ module sol_itr_tb;
   bit                                   zero_input;
   int                                   asperity_from;
   int                                   aided_clocks;
+  int                                   kp_pre_shifts[2] = '{3, 4};
+  int                                   ki_pre_shifts[2] = '{1, 3};
 
   // Stimulus state of the current run
   real                                  bit_period;
@@ -217,7 +220,7 @@ module sol_itr_tb;
     read_gate = 1'b1;
   endtask
 
-  task automatic configure(real ratio, int kp, int ki);
+  task automatic configure(real ratio, int kp, int ki, int kp_pre, int ki_pre);
     for (int b = 0; b < 2; b++) begin
       fe_set[b] = '0;
       fe_set[b].gain = 12'd1024;
@@ -233,6 +236,8 @@ module sol_itr_tb;
       itr_set[b].nominal[2] = 8'(NOMINAL_H2);
       itr_set[b].kp_shift = 4'(kp);
       itr_set[b].ki_shift = 4'(ki);
+      itr_set[b].kp_pre_shift = 4'(kp_pre);
+      itr_set[b].ki_pre_shift = 4'(ki_pre);
     end
     fe_set[0].gain_freeze = 1'b1;
     fe_set[0].baseline_freeze = 1'b1;
@@ -250,7 +255,7 @@ module sol_itr_tb;
     int markers;
 
     $display("zero input: reset without a clock edge, sector pulse at cycle %0d", PULSE_CLOCK);
-    configure(0.94, 4, 3);
+    configure(0.94, 4, 3, 4, 3);
     zero_input = 1'b1;
     sector_pulse = 1'b0;
     read_gate = 1'b0;
@@ -288,7 +293,8 @@ module sol_itr_tb;
   endtask
 
   // One acquisition run
-  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, bit disturb,
+  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, int kp_pre,
+                     int ki_pre, bit disturb,
                      int restart_at, output int acquired, output real rms, output int wrong,
                      output int window_end, output int begin_delay);
     real errors[$];
@@ -306,7 +312,7 @@ module sol_itr_tb;
     real square_sum;
     int square_count;
 
-    configure(ratio, kp, ki);
+    configure(ratio, kp, ki, kp_pre, ki_pre);
 
     // Acquire first on bank 0 with another target, so that a restart must load bank 1's target
     if (restart_at > 0) begin
@@ -453,7 +459,7 @@ module sol_itr_tb;
                          output logic signed [23:0] freq_after, output logic signed [19:0] kick_after,
                          output bit acquiring_after, output int preset_held);
     bit epoch_at_solve;
-    configure(0.94, 5, 4);
+    configure(0.94, 5, 4, kp_pre_shifts[1], ki_pre_shifts[1]);
     if (asperity_from > 0) begin
       fe_set[0].ta_threshold = 10'd150;
       fe_set[1].ta_threshold = 10'd150;
@@ -525,7 +531,8 @@ module sol_itr_tb;
     $display("collisions: block J in clock %0d, marker delay %0d clocks", solve_ref, delay);
     check(solve_ref > 0 && freq_after == preset_ref && kick_after == jump && !acquiring_after,
           "collisions: block J did not take the preset and kick");
-    check(held == 9, $sformatf("collisions: preset held for %0d of 9 clocks", held));
+    check(held == PRESET_CLOCKS, $sformatf("collisions: preset held for %0d of %0d clocks", held,
+          PRESET_CLOCKS));
     check(aided_clocks > 0 && !u_itr.u_acq.window_erased, "collisions: reference run not aided");
 
     // A start marker in block J restarts acquisition with no kick and no preset
@@ -578,6 +585,11 @@ module sol_itr_tb;
     // Take a looser acquisition bound where the mutant runs ask for one
     if (!$value$plusargs("acq_limit=%d", acq_limit)) acq_limit = ACQ_LIMIT;
     if (acq_limit != ACQ_LIMIT) $display("acquisition bound %0d bits", acq_limit);
+    // Take other preamble gains at a ratio of 0.5 or 0.94 where asked
+    void'($value$plusargs("kp_pre_low=%d", kp_pre_shifts[0]));
+    void'($value$plusargs("ki_pre_low=%d", ki_pre_shifts[0]));
+    void'($value$plusargs("kp_pre_high=%d", kp_pre_shifts[1]));
+    void'($value$plusargs("ki_pre_high=%d", ki_pre_shifts[1]));
     worst_acquired = 0;
     acquired_runs = 0;
     worst_rms = 0.0;
@@ -594,7 +606,8 @@ module sol_itr_tb;
           int  wrong;
           int  window_end;
           int  begin_delay;
-          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], p == 0, 0, acquired, rms, wrong,
+          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], kp_pre_shifts[r],
+              ki_pre_shifts[r], p == 0, 0, acquired, rms, wrong,
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
@@ -621,7 +634,8 @@ module sol_itr_tb;
       int  window_end;
       int  begin_delay;
       $display("restart: second sector pulse at cycle %0d", restart_at);
-      run(0.94, 0.005, RESTART_PHASE, kp_shifts[1], ki_shifts[1], 1'b0, restart_at, acquired, rms,
+      run(0.94, 0.005, RESTART_PHASE, kp_shifts[1], ki_shifts[1], kp_pre_shifts[1],
+          ki_pre_shifts[1], 1'b0, restart_at, acquired, rms,
           wrong, window_end, begin_delay);
       $display("restart: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions", acquired, rms,
                wrong);
