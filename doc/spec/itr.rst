@@ -25,6 +25,8 @@ Port               Dir  Type                                 Meaning
 ``rst_n``          in   logic                                asynchronous reset, active low
 ``in``             in   ``in_t`` (``sol_fe_out_t``)          four samples per clock from ``sol_fe``
 ``set_bank[2]``    in   ``set_t`` (``sol_itr_set_t``)        timing settings of banks 0 and 1
+``peer[READERS]``  in   ``corr_t`` (``sol_itr_corr_t``)     every reader's ``corr``, one clock old
+``corr``           out  ``corr_t`` (``sol_itr_corr_t``)     this reader's loop corrections
 ``out``            out  ``bits_t`` (``sol_bits_t``)          0 to 4 bits, registered
 ``loop_err``       out  ``err_t`` (``sol_loop_err_t``)       slicer error and level per bit, registered
 =================  ===  ===================================  ===========================================
@@ -300,11 +302,58 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
-An erased bit makes the phase of its window meaningless. If any bit of
-window 1 or window 2 carries an erasure flag, block ``J`` takes ``F = 0`` and
-``K = 0``, no bit of the acquisition is aided, and the loop has to pull in the
-phase from block ``J`` on. The unit does not mark such a sector on its
-outputs.
+An erased bit makes the phase of its window meaningless, and so does a
+window without signal. The acquisition gives no estimate of its own if any bit
+of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
+either window is below 32 (a tenth of the preamble's level in the unit test).
+Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
+loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
+taken from the first of these that applies, with ``peer`` as it is in the
+clock of block ``J``:
+
+1. ``peer[s].freq``, where ``s`` is this reader's ``source``, if ``s`` is
+   another reader and ``peer[s].estimate`` is set.
+2. ``peer[r].freq`` of the lowest-numbered other reader ``r`` with
+   ``peer[r].estimate`` set.
+3. The last sector's frequency, which is ``F`` as it was when this
+   acquisition started (0 after reset).
+
+The unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for
+one clock, and the sector's statistics record it.
+
+Leaders and followers
+~~~~~~~~~~~~~~~~~~~~~
+
+A reader whose ``source`` (the field of its own index in ``source`` of the
+bank of the block on ``in``) is its own index leads, and runs its own loop as
+above. Any other value names its leader. A follower runs its own acquisition
+with its own windows, kick, preset and aided bits. From the clock after block
+``J`` on, and while it stays in the tracking state, it no longer updates its
+loop filter from its own ``Z``. In every clock it instead loads
+
+* ``K = peer[s].kick`` and ``F = peer[s].freq``, if ``peer[s].tracking`` and
+  ``peer[s].estimate`` are both set and ``loop_freeze`` is clear,
+* ``K = 0`` with ``F`` held, otherwise.
+
+A leader's kick and frequency therefore act on the follower's NCO two clocks
+after they act on the leader's own (one clock in the top-level register that
+forms ``peer`` and one in the follower's kick and frequency registers). A
+follower whose leader has no estimate of its own, or is still acquiring, holds
+its frequency like a leader whose bits are erased. Its own detector still
+runs, and its slicer error still goes to the front end.
+
+Every reader offers its loop on ``corr``:
+
+============  ======  ============================================================
+Field         Format  Meaning
+============  ======  ============================================================
+``estimate``  1       this sector's acquisition gave an estimate of its own, set
+                      from the clock after block ``J`` to the next acquisition
+``tracking``  1       the unit is in the tracking state
+``kick``      s17     ``K`` in Q16 samples, 0 in the clock after block ``J``, in
+                      which ``K`` holds the acquisition kick
+``freq``      s24     ``F``
+============  ======  ============================================================
 
 ``step`` in these formulas and the target whose angle gives ``thR`` are those
 of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
