@@ -25,6 +25,8 @@ Port               Dir  Type                                 Meaning
 ``rst_n``          in   logic                                asynchronous reset, active low
 ``in``             in   ``in_t`` (``sol_fe_out_t``)          four samples per clock from ``sol_fe``
 ``set_bank[2]``    in   ``set_t`` (``sol_itr_set_t``)        timing settings of banks 0 and 1
+``peer[READERS]``  in   ``corr_t`` (``sol_itr_corr_t``)     every reader's ``corr``, one clock old
+``corr``           out  ``corr_t`` (``sol_itr_corr_t``)     this reader's loop corrections
 ``out``            out  ``bits_t`` (``sol_bits_t``)          0 to 4 bits, registered
 ``loop_err``       out  ``err_t`` (``sol_loop_err_t``)       slicer error and level per bit, registered
 =================  ===  ===================================  ===========================================
@@ -39,17 +41,19 @@ lane 0).
 Settings
 --------
 
-===============  ======  ==========================================================
-Field            Format  Meaning
-===============  ======  ==========================================================
-``step``         u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
-``nominal``      3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
-                         in ``y`` units, ``h0 > 0``
-``kp_shift``     u4      proportional gain, larger is smaller
-``ki_shift``     u4      integral gain, larger is smaller
-``loop_freeze``  1       holds the loop filter
-``acq_enable``   1       runs acquisition at a start marker
-===============  ======  ==========================================================
+================  ======  ==========================================================
+Field             Format  Meaning
+================  ======  ==========================================================
+``step``          u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
+``nominal``       3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
+                          in ``y`` units, ``h0 > 0``
+``kp_shift``      u4      proportional gain, larger is smaller
+``ki_shift``      u4      integral gain, larger is smaller
+``kp_pre_shift``  u4      proportional gain on the aided preamble
+``ki_pre_shift``  u4      integral gain on the aided preamble
+``loop_freeze``   1       holds the loop filter
+``acq_enable``    1       runs acquisition at a start marker
+================  ======  ==========================================================
 
 The bank of block ``c`` is ``in.marker.bank`` of that block, and every setting
 that acts on the block's bits is read from that bank. The ideal sample of bit
@@ -211,14 +215,29 @@ which is positive when the bits are sampled late. ``z`` counts only if both
 lanes are tracked and neither carries an erased bit. ``Z`` is the sum of the counted ``z``
 of a block (19 bits, signed).
 
-The ``Z`` of block ``c`` is used in clock ``c + 9``, and at the end of that
-clock the loop filter updates the kick register and the frequency integrator
-``F`` (signed 24 bits, Q24, in samples per bit):
+On the aided preamble the detector does not wait for the slicer. The
+unit keeps, for every bit ``n`` at the slicer input, its ``y`` and the level
+``L = sat(h0*P(n + o) + h1*P(n - 1 + o) + h2*P(n - 2 + o), Y_W)`` from the
+preamble symbols (with ``h`` of the block's bank and the symbols the slicer
+receives on ``known``), and forms the same ``z`` from bit ``n - 1`` and bit
+``n``. This ``z`` counts only if both bits are aided and neither is erased.
+Its sum ``Za`` over the block's bits reaches the loop filter one clock before
+the slicer's would. The slicer's ``z`` of a block that holds an aided bit does
+not count, so each pair of bits counts once, and ``Z`` below is ``Za`` for a
+block with an aided bit and the slicer's sum otherwise. The decision delay
+therefore does not enter the loop while the samples are preamble.
 
-* ``K = clamp(-((Z * 16) >> kp_shift), -2^15, 2^15)``
-* ``F = clamp(F - ((Z * 16) >> ki_shift), -2^20, 2^20)``
+The ``Z`` of block ``c`` is used in clock ``c + 9`` (``c + 8`` for ``Za``),
+and at the end of that clock the loop filter updates the kick register and the
+frequency integrator ``F`` (signed 24 bits, Q24, in samples per bit):
 
-The settings are those of the bank of block ``c + 9``. The filter updates only
+* ``K = clamp(-((Z * 16) >> kp), -2^15, 2^15)``
+* ``F = clamp(F - ((Z * 16) >> ki), -2^20, 2^20)``
+
+The shifts ``kp`` and ``ki`` are ``kp_pre_shift`` and ``ki_pre_shift`` when
+``Z`` is ``Za`` and ``kp_shift`` and ``ki_shift`` otherwise, so the gain
+shifts down when the aided bits end at bit 128, before the sync search opens.
+The settings are those of the bank of the block in the clock of the update. The filter updates only
 in the tracking state and when ``loop_freeze`` is clear; otherwise ``K``
 becomes 0 and ``F`` holds. The kick from block ``c`` therefore acts on block
 ``c + 9`` and the frequency on block ``c + 10`` (loop latency 9 clocks).
@@ -229,7 +248,10 @@ a pulse of PW50 2 bits, data of period six (111000) gives the detector more
 than twice the gain of random data, the most of any short periodic pattern.
 You must choose ``kp_shift`` and ``ki_shift`` so that the loop stays stable at
 that gain with its latency of nine clocks. At a rate of 0.94 bits per sample
-this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. With ``kp_shift`` 4 and
+this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. The aided
+preamble has a fixed pattern and one clock less latency, so it takes larger
+gains, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 (the reset values) hold
+it at 0.94. With ``kp_shift`` 4 and
 ``ki_shift`` 3 the phase on 111000 data swings with a growing amplitude until
 the NCO slips bits, and every tentative decision from then on is unreliable.
 At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
@@ -280,11 +302,58 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
-An erased bit makes the phase of its window meaningless. If any bit of
-window 1 or window 2 carries an erasure flag, block ``J`` takes ``F = 0`` and
-``K = 0``, no bit of the acquisition is aided, and the loop has to pull in the
-phase from block ``J`` on. The unit does not mark such a sector on its
-outputs.
+An erased bit makes the phase of its window meaningless, and so does a
+window without signal. The acquisition gives no estimate of its own if any bit
+of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
+either window is below 32 (a tenth of the preamble's level in the unit test).
+Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
+loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
+taken from the first of these that applies, with ``peer`` as it is in the
+clock of block ``J``:
+
+1. ``peer[s].freq``, where ``s`` is this reader's ``source``, if ``s`` is
+   another reader and ``peer[s].estimate`` is set.
+2. ``peer[r].freq`` of the lowest-numbered other reader ``r`` with
+   ``peer[r].estimate`` set.
+3. The last sector's frequency, which is ``F`` as it was when this
+   acquisition started (0 after reset).
+
+The unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for
+one clock, and the sector's statistics record it.
+
+Leaders and followers
+~~~~~~~~~~~~~~~~~~~~~
+
+A reader whose ``source`` (the field of its own index in ``source`` of the
+bank of the block on ``in``) is its own index leads, and runs its own loop as
+above. Any other value names its leader. A follower runs its own acquisition
+with its own windows, kick, preset and aided bits. From the clock after block
+``J`` on, and while it stays in the tracking state, it no longer updates its
+loop filter from its own ``Z``. In every clock it instead loads
+
+* ``K = peer[s].kick`` and ``F = peer[s].freq``, if ``peer[s].tracking`` and
+  ``peer[s].estimate`` are both set and ``loop_freeze`` is clear,
+* ``K = 0`` with ``F`` held, otherwise.
+
+A leader's kick and frequency therefore act on the follower's NCO two clocks
+after they act on the leader's own (one clock in the top-level register that
+forms ``peer`` and one in the follower's kick and frequency registers). A
+follower whose leader has no estimate of its own, or is still acquiring, holds
+its frequency like a leader whose bits are erased. Its own detector still
+runs, and its slicer error still goes to the front end.
+
+Every reader offers its loop on ``corr``:
+
+============  ======  ============================================================
+Field         Format  Meaning
+============  ======  ============================================================
+``estimate``  1       this sector's acquisition gave an estimate of its own, set
+                      from the clock after block ``J`` to the next acquisition
+``tracking``  1       the unit is in the tracking state
+``kick``      s17     ``K`` in Q16 samples, 0 in the clock after block ``J``, in
+                      which ``K`` holds the acquisition kick
+``freq``      s24     ``F``
+============  ======  ============================================================
 
 ``step`` in these formulas and the target whose angle gives ``thR`` are those
 of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
@@ -300,8 +369,9 @@ included, and the slicer take the new bank's fields.
 In clock ``c0 + J`` the preset and the acquisition kick take the place of the
 loop filter's update, whatever ``loop_freeze`` is. The first update in the
 tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
-``J - 8``, which holds no tracked bit, so ``F`` keeps the preset until the
-``Z`` of block ``J`` arrives in clock ``c0 + J + 9``.
+``J - 8`` (``Za`` of block ``J - 7``), which holds no tracked bit, so ``F``
+keeps the preset until the ``Za`` of block ``J`` arrives in clock
+``c0 + J + 8``.
 
 The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
 of the bits from block ``J`` on follow from the estimate. The angle function
@@ -323,6 +393,29 @@ still preamble. Bit 128 lies at least 14 bits before the earliest reader's
 sync mark under the formatter timing rules, even when the acquisition kick has
 moved the instants by a bit. After reset, and in the blocks of an acquisition
 before ``J``, no bit is aided.
+
+Acquisition budget
+~~~~~~~~~~~~~~~~~~
+
+A run is acquired when the phase error stays within 0.05 bit, and this must
+happen within 100 bits of bit 0. The budget is the sum of these steps:
+
+==================================  ==================  ==================
+Step                                Ratio 0.5           Ratio 0.94
+==================================  ==================  ==================
+Windows 1 and 2 (bits 0 to 53)      54 bits             54 bits
+Pipeline, bit 53 to block ``J``     12 blocks, 24 bits  12 blocks, 45 bits
+Decision delay (aided preamble)     0 bits              0 bits
+Settling                            22 bits             1 bit
+Total                               100 bits            100 bits
+==================================  ==================  ==================
+
+The pipeline is the interpolator (five clocks), the window sum (one clock),
+the angle function (four clocks), the products of the correction and the kick
+register (one clock each). At a ratio of 0.94 no time is left to settle, so
+the preset and the kick of block ``J`` must place the phase within 0.05 bit,
+and the aided loop then holds it there. It responds eight clocks (30 bits)
+after block ``J``.
 
 Angle function
 --------------
@@ -405,7 +498,9 @@ and loop state must stay known.
 
 The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
-(16, 32, 16). At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
+(16, 32, 16). On the aided preamble it uses ``kp_pre_shift`` 3 with
+``ki_pre_shift`` 1 at 0.5, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 at
+0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
 a disturbance, and a ``kp_shift`` of 3 is unstable with the loop latency of
 nine clocks. The results of ``make unit-itr`` over the 16 start phases are
 given below.
@@ -413,21 +508,22 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   13 of 16         120 bits           0.0093 bit
-0.5    +0.5 %   15 of 16         103 bits           0.0109 bit
-0.94   -0.5 %   13 of 16         177 bits           0.0144 bit
-0.94   +0.5 %   12 of 16         165 bits           0.0173 bit
+0.5    -0.5 %   16 of 16         100 bits           0.0116 bit
+0.5    +0.5 %   16 of 16         76 bits            0.0094 bit
+0.94   -0.5 %   14 of 16         147 bits           0.0143 bit
+0.94   +0.5 %   13 of 16         135 bits           0.0178 bit
 =====  =======  ===============  =================  ==============
 
 The RMS target is met in every run, and no decision from bit 128 on is wrong.
-The acquisition target is met in 53 of the 64 runs. A run that meets it
-acquires at block ``J``, which is bit 76 at a ratio of 0.5 and bit 98 at 0.94.
-In the late runs the phase error leaves the 0.05 bit band after block ``J``
-and returns within about 80 bits. Two errors add up there. The kick carries
-the noise of the two phase estimates, extrapolated from the centre of window 2
-to block ``J`` (about 30 bits at 0.5 and 52 bits at 0.94). The frequency
-preset carries the noise of their difference, and the phase error integrates
-it over the nine clocks of loop latency before the loop can respond. Window 2
-cannot end later at a ratio of 0.94, because block ``J`` must stay within 100
-bits, so a larger margin needs less latency from bit 53 to block ``J`` or a
-higher preamble SNR than that of the test.
+The acquisition target is met in 59 of the 64 runs. Block ``J`` is bit 76 at
+a ratio of 0.5 and bit 98 at 0.94. At 0.5 the aided loop has 24 bits to pull
+in what the preset and the kick leave, and every run makes it. At 0.94 the
+budget leaves no time to settle, so a run meets the target only if the kick
+places block ``J`` within 0.05 bit and the frequency preset keeps it there
+until the aided loop responds 30 bits later. In the five late runs the phase
+error at block ``J`` is 0.04 to 0.07 bit. It comes from the noise of the two
+window phases, extrapolated over the 52 bits from the centre of window 2 to
+block ``J``, and the frequency preset carries the noise of their difference.
+A least-squares fit over all of bits 0 to 53 would lower this error by about
+a tenth. Meeting the target in every run at 0.94 needs a shorter path from bit
+53 to block ``J`` or a higher preamble SNR than that of the test.
