@@ -49,7 +49,8 @@ module sol_itr #(
   localparam int unsigned MARK_BIT = WIN2_START + WIN2_LEN / 2;
   localparam int unsigned AIDED_END = 128;
   localparam int unsigned WINDOW = LANES + 3;
-  localparam int unsigned SIDE_W = 1;
+  localparam int unsigned SIDE_W = 3;
+  localparam int unsigned DECISION_DELAY = 14;
   localparam int unsigned Z_W = 2 * Y_W + 1;
   localparam int unsigned ZSUM_W = Z_W + 2;
   localparam int unsigned ZGAIN = 4;
@@ -353,14 +354,14 @@ module sol_itr #(
     end
   end
 
-  // Slicer
+  // Tentative decisions
   // Each stage reads only its own fields of a bank
   // verilator lint_off UNUSEDSIGNAL
   set_t set5;
   // verilator lint_on UNUSEDSIGNAL
   assign set5 = set_bank[side5.bank];
 
-  // Preamble symbols of the bits at the slicer
+  // Preamble symbols of the bits at the trellis
   // They use the newest offset, which block J's NCO clock sets five clocks before its bits arrive,
   // so the symbols of the bits just before block J already follow its offset.
   logic [LANES-1:0] known;
@@ -376,20 +377,25 @@ module sol_itr #(
   logic [      LANES-1:0]                  slice_valid;
   logic [      LANES-1:0][  ERR_W-1:0]     slice_err;
   logic [      LANES-1:0][    Y_W-1:0]     slice_level;
-  // The slicer keeps the markers on their lanes, so no side information rides with the bits
-  // verilator lint_off UNUSEDSIGNAL
   logic [      LANES-1:0][SIDE_W-1:0]      slice_side;
-  // verilator lint_on UNUSEDSIGNAL
   logic [      LANES-1:0][    Y_W-1:0]     y_lanes;
+  logic [      LANES-1:0][SIDE_W-1:0]      markers;
 
+  // Carry the markers and the aided flag with their bits through the decision delay, so that a
+  // fall marker keeps its distance to the last bits of a sector and the detector counts an
+  // aided bit only once
   always_comb begin
-    for (int i = 0; i < LANES; i++) y_lanes[i] = y5[i];
+    for (int i = 0; i < LANES; i++) begin
+      y_lanes[i] = y5[i];
+      markers[i] = {side5.aided[i], side5.fall[i], side5.start[i]};
+    end
   end
 
-  sol_itr_slicer #(
+  sol_itr_trellis #(
       .CFG   (CFG),
-      .SIDE_W(SIDE_W)
-  ) u_slicer (
+      .SIDE_W(SIDE_W),
+      .DELAY (DECISION_DELAY)
+  ) u_trellis (
       .clk          (clk),
       .rst_n        (rst_n),
       .count        (side5.count),
@@ -397,7 +403,7 @@ module sol_itr #(
       .erase        (side5.erase),
       .aided        (side5.aided),
       .known        (known),
-      .side         ('0),
+      .side         (markers),
       .tracked      (side5.tracked),
       .nominal      (set5.nominal),
       .out_count    (slice_count),
@@ -410,23 +416,23 @@ module sol_itr #(
       .out_level    (slice_level)
   );
 
-  // Keep the markers and the bank with their lanes
+  // Keep the bank with its clock
   logic [LANES-1:0] out_start;
   logic [LANES-1:0] out_fall;
+  logic [LANES-1:0] out_aided;
   logic             out_bank;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_start <= '0;
-      out_fall  <= '0;
-      out_bank  <= 1'b0;
-    end else begin
-      for (int i = 0; i < LANES; i++) begin
-        out_start[i] <= 3'(i) < side5.count && side5.start[i];
-        out_fall[i]  <= 3'(i) < side5.count && side5.fall[i];
-      end
-      out_bank <= side5.bank;
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      out_start[i] = slice_side[i][0];
+      out_fall[i]  = slice_side[i][1];
+      out_aided[i] = slice_side[i][2];
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_bank <= 1'b0;
+    else out_bank <= side5.bank;
   end
 
   always_comb begin
@@ -640,7 +646,8 @@ module sol_itr #(
         ok = loop_err.valid[i];
         early = Z_W'(prev_y) * Z_W'(this_level);
         late = Z_W'(this_y) * Z_W'(prev_level);
-        z_term[i] <= (3'(i) < out.count && ok && prev_ok && !aided_clock) ? early - late : '0;
+        z_term[i] <= (3'(i) < out.count && ok && prev_ok && !aided_clock && !out_aided[i]) ?
+            early - late : '0;
         if (3'(i) < out.count) begin
           prev_y = this_y;
           prev_level = this_level;
@@ -677,8 +684,8 @@ module sol_itr #(
       != '0)
   else $error("sol_itr: marker on a clock without bits");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (out.start & ~4'b0001) == '0)
-  else $error("sol_itr: start marker off lane 0");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out.start))
+  else $error("sol_itr: two start markers in a clock");
 
   assert property (@(posedge clk) disable iff (!rst_n) phase < PH_W'(PH_FOUR))
   else $error("sol_itr: NCO phase out of range");
