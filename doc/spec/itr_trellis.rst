@@ -167,6 +167,51 @@ as a decision of 0). For each sent bit, in lane order,
 and then ``d2`` becomes ``d1`` and ``d1`` becomes ``dec``. ``L`` is the table of the clock in which the
 bit is sent.
 
+Use in the timing recovery
+--------------------------
+
+Each ``sol_itr`` holds one instance, ``u_trellis``, with ``SIDE_W`` 3 and
+``DELAY`` 14 (``DECISION_DELAY``). It takes the bits where the slicer took
+them, at the interpolator output, and its outputs form ``out`` and
+``loop_err``.
+
+==============  ===========================================================================
+Input           Driven with
+==============  ===========================================================================
+``count``       ``count`` of the block
+``y``           interpolated sample of each bit
+``erase``       erasure flag of each bit
+``aided``       the bit is aided (see Acquisition in the timing recovery)
+``known``       preamble symbol of the bit itself, ``P(n + o)``, for every bit
+``side``        ``{aided, fall, start}`` of each bit, with bit 0 the start marker
+``tracked``     the block is tracked
+``nominal``     nominal target of the block's bank
+==============  ===========================================================================
+
+``out.count``, ``out.y``, ``out.dec``, ``out.erase`` and the three fields of
+``loop_err`` are the unit's outputs. ``out.start`` and ``out.fall`` are bits 0
+and 1 of ``out_side``. ``out.bank`` is the bank of the block, registered beside
+the unit, so it stays with the clock and not with the bits.
+
+In clock ``c + 7`` the outputs carry as many bits as block ``c`` produced, as
+with the slicer, and lane ``k`` holds bit ``E - 14 + k``, where ``E`` is the
+number of bits before the first bit of block ``c``. The stream therefore runs 14
+bits behind the NCO, 13 bits more than with the slicer, and the timing loop
+sees every error that much later.
+
+A start or fall marker rides with the bit it was set on, which is the first
+bit of its block, or of the next block that has a bit. It leaves the unit 14
+bits later on the lane that this bit then takes, which need not be lane 0. The
+bit that carries a start marker is thus the first bit of the marker's block,
+where with the slicer it was the bit before. Because the marker keeps its bit,
+a fall marker keeps its distance to the last bits of the sector, and the bank
+of a start marker's clock is already the new bank.
+
+The Mueller-Muller detector counts the ``z`` of an output lane only if the bit
+of that lane was not aided (bit 2 of ``out_side`` clear), in addition to the
+other conditions of the detector. An aided bit has already given its ``z`` to
+the aided detector when it entered the unit, so each bit counts once.
+
 Decision delay
 --------------
 
