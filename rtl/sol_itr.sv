@@ -10,17 +10,13 @@ module sol_itr #(
     parameter type bits_t = sol_pkg::sol_bits_t,
     parameter type err_t = sol_pkg::sol_loop_err_t,
     parameter type corr_t = sol_pkg::sol_itr_corr_t,
-    // verilator lint_off UNUSEDPARAM
     parameter int unsigned READER = 0
-    // verilator lint_on UNUSEDPARAM
 ) (
     input  logic  clk,
     input  logic  rst_n,
     input  in_t   in,
     input  set_t  set_bank[2],
-    // verilator lint_off UNUSEDSIGNAL
     input  corr_t peer    [CFG.READERS],
-    // verilator lint_on UNUSEDSIGNAL
     output corr_t corr,
     output bits_t out,
     output err_t  loop_err
@@ -124,7 +120,11 @@ module sol_itr #(
   logic signed [F_W-1:0] freq_step;
   logic signed [F_W-1:0] freq_preset;
   logic                  solve_valid;
-  assign freq_step = acquiring && solve_valid ? freq_preset : freq;
+  logic signed [F_W-1:0] freq_start;
+  logic signed [F_W-1:0] last_freq;
+  logic                  estimate;
+  logic                  missed;
+  assign freq_step = acquiring && solve_valid ? freq_start : freq;
   logic [PH_W+1:0] step_mult[LANES+2];
   logic            epoch;
 
@@ -431,6 +431,7 @@ module sol_itr #(
 
   always_comb begin
     out = '0;
+    out.no_estimate = missed;
     out.count = slice_count;
     out.y = slice_y;
     out.dec = slice_dec;
@@ -489,6 +490,31 @@ module sol_itr #(
   // verilator lint_on UNUSEDSIGNAL
   assign set_loop = set_in;
 
+  // Timing source
+  logic [1:0] source;
+  logic       follow;
+  logic       leader_ok;
+  corr_t      leader;
+
+  always_comb begin
+    source = set_loop.source[READER];
+    follow = source != 2'(READER) && 32'(source) < CFG.READERS;
+    leader = '0;
+    for (int r = 0; r < CFG.READERS; r++) if (2'(r) == source) leader = peer[r];
+    leader_ok = follow && leader.tracking && leader.estimate && !set_loop.loop_freeze;
+  end
+
+  // Frequency of block J without an estimate of its own
+  // The source's estimate wins, then the lowest-numbered reader's, then the last sector's.
+  always_comb begin
+    freq_start = last_freq;
+    for (int r = CFG.READERS - 1; r >= 0; r--) begin
+      if (r != int'(READER) && peer[r].estimate) freq_start = peer[r].freq;
+    end
+    if (follow && leader.estimate) freq_start = leader.freq;
+    if (!skip_estimate) freq_start = freq_preset;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq        <= '0;
@@ -497,6 +523,9 @@ module sol_itr #(
       acquiring_q <= 1'b0;
       seed_turn   <= '0;
       aid_enable  <= 1'b0;
+      estimate    <= 1'b0;
+      last_freq   <= '0;
+      missed      <= 1'b0;
     end else begin
       logic signed [ZSUM_W+ZGAIN:0] scaled;
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
@@ -506,19 +535,28 @@ module sol_itr #(
       kick_next = -(scaled >>> (z_preamble ? set_loop.kp_pre_shift : set_loop.kp_shift));
       freq_next = (F_W + 1)'(freq)
           - (F_W + 1)'(scaled >>> (z_preamble ? set_loop.ki_pre_shift : set_loop.ki_shift));
+      missed <= 1'b0;
       if (acq_begin) begin
         freq      <= '0;
         kick      <= '0;
         acquiring <= 1'b1;
+        estimate  <= 1'b0;
+        last_freq <= freq;
       end else if (acquiring) begin
         kick <= '0;
         if (solve_valid) begin
-          freq       <= freq_preset;
+          freq       <= freq_start;
           kick       <= skip_estimate ? '0 : jump_kick;
           seed_turn  <= data_turn + jump_shift;
           aid_enable <= !skip_estimate;
           acquiring  <= 1'b0;
+          estimate   <= !skip_estimate;
+          missed     <= skip_estimate;
         end
+      end else if (follow) begin
+        // Apply the leader's corrections in place of this reader's own
+        kick <= leader_ok ? KICK_W'(leader.kick) : '0;
+        if (leader_ok) freq <= leader.freq;
       end else if (!set_loop.loop_freeze) begin
         if (kick_next > (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(KICK_LIMIT);
         else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(-KICK_LIMIT);
@@ -663,8 +701,9 @@ module sol_itr #(
   // Offer the loop corrections to the other readers
   always_comb begin
     corr = '0;
+    corr.estimate = estimate;
     corr.tracking = !acquiring;
-    corr.kick = 17'(kick);
+    corr.kick = acquiring_done ? '0 : 17'(kick);
     corr.freq = freq;
   end
 

@@ -49,6 +49,7 @@ module sol_itr_acq
   localparam int unsigned TAG_R = 0;
   localparam int unsigned TAG_W1 = 1;
   localparam int unsigned TAG_W2 = 2;
+  localparam logic signed [ACC_W-1:0] FLOOR = 32;
 
   typedef logic signed [PHASE_W-1:0] phase_t;
 
@@ -110,6 +111,24 @@ module sol_itr_acq
       done1 <= live && end1;
       done2 <= live && end2;
       done_epoch <= bits_epoch;
+    end
+  end
+
+  // Windows below the magnitude floor
+  logic window_weak;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_weak <= 1'b0;
+    end else begin
+      logic faint_first;
+      logic faint_second;
+      faint_first = acc_i[0] > -FLOOR && acc_i[0] < FLOOR
+          && acc_q[0] > -FLOOR && acc_q[0] < FLOOR;
+      faint_second = acc_i[1] > -FLOOR && acc_i[1] < FLOOR
+          && acc_q[1] > -FLOOR && acc_q[1] < FLOOR;
+      if (bits_first) window_weak <= 1'b0;
+      else if (done_epoch == epoch && (done1 && faint_first || done2 && faint_second)) window_weak <= 1'b1;
     end
   end
 
@@ -241,8 +260,8 @@ module sol_itr_acq
           else freq_preset <= F_W'(preset);
 
           // Drop the estimate of a window that holds an erased bit
-          skip_estimate <= window_erased;
-          if (window_erased) freq_preset <= '0;
+          skip_estimate <= window_erased || window_weak;
+          if (window_erased || window_weak) freq_preset <= '0;
           data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
         end
       end

@@ -305,7 +305,7 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 An erased bit makes the phase of its window meaningless, and so does a
 window without signal. The acquisition gives no estimate of its own if any bit
 of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
-either window is below 32 (a tenth of the preamble's level in the unit test).
+either window is below 32. In the unit test window 2 gives about 250 to 370.
 Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
 loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
 taken from the first of these that applies, with ``peer`` as it is in the
@@ -327,9 +327,9 @@ Leaders and followers
 A reader whose ``source`` (the field of its own index in ``source`` of the
 bank of the block on ``in``) is its own index leads, and runs its own loop as
 above. Any other value names its leader. A follower runs its own acquisition
-with its own windows, kick, preset and aided bits. From the clock after block
-``J`` on, and while it stays in the tracking state, it no longer updates its
-loop filter from its own ``Z``. In every clock it instead loads
+with its own windows, kick, preset and aided bits. In the tracking state (from
+the clock after block ``J`` on, and after reset) it does not update its loop
+filter from its own ``Z``. In every clock it instead loads
 
 * ``K = peer[s].kick`` and ``F = peer[s].freq``, if ``peer[s].tracking`` and
   ``peer[s].estimate`` are both set and ``loop_freeze`` is clear,

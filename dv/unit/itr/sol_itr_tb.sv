@@ -57,6 +57,13 @@ module sol_itr_tb;
   bit                                   zero_input;
   int                                   asperity_from;
   int                                   aided_clocks;
+  int                                   follow_source;
+  logic signed [16:0]                   offered_kick;
+  bit                                   peer_drive;
+  int                                   follow_clocks;
+  int                                   follow_errors;
+  int                                   held_clocks;
+  int                                   missed_pulses;
   int                                   kp_pre_shifts[2] = '{3, 4};
   int                                   ki_pre_shifts[2] = '{1, 3};
 
@@ -80,7 +87,7 @@ module sol_itr_tb;
       .out         (fe_out)
   );
 
-  // The unit runs alone, on its own loop
+  // The unit runs as reader 0, and the testbench drives the other readers' corrections
   sol_itr_corr_t peer[NREADERS] = '{default: '0};
   // verilator lint_off UNUSEDSIGNAL
   sol_itr_corr_t corr;
@@ -201,6 +208,38 @@ module sol_itr_tb;
     cycle <= rst_n ? cycle + 1 : 0;
   end
 
+  // Drive reader 1 as a leader, with a stretch in which it still acquires
+  always @(negedge clk) begin
+    if (peer_drive) begin
+      peer[1].estimate <= 1'b1;
+      peer[1].tracking <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
+      peer[1].kick <= 17'(int'(draw(0, 600)) - 300);
+      peer[1].freq <= peer[1].freq + 24'(int'(draw(0, 40)) - 20);
+    end
+  end
+
+  // Check every clock that a following unit loaded the leader's corrections of the clock before
+  // The driver's updates land after this block reads peer, which still holds what the last edge saw.
+  logic signed [23:0] seen_own_freq;
+  bit                 seen_follow;
+  bit                 seen_freeze;
+
+  always @(negedge clk) begin
+    if (peer_drive && seen_follow) begin
+      follow_clocks++;
+      if (peer[1].tracking && peer[1].estimate && !seen_freeze) begin
+        if (u_itr.kick != 20'(peer[1].kick) || u_itr.freq != peer[1].freq) follow_errors++;
+      end else begin
+        held_clocks++;
+        if (u_itr.kick != '0 || u_itr.freq != seen_own_freq) follow_errors++;
+      end
+    end
+    if (bits.no_estimate) missed_pulses++;
+    seen_own_freq = u_itr.freq;
+    seen_freeze = u_itr.set_loop.loop_freeze;
+    seen_follow = rst_n && u_itr.follow && !u_itr.acquiring && !u_itr.acq_begin;
+  end
+
   task automatic check(input bit condition, input string what);
     if (condition) passed++;
     else begin
@@ -239,6 +278,9 @@ module sol_itr_tb;
       itr_set[b].kp_pre_shift = 4'(kp_pre);
       itr_set[b].ki_pre_shift = 4'(ki_pre);
     end
+    if (follow_source >= 0) begin
+      for (int b = 0; b < 2; b++) itr_set[b].source[0] = 2'(follow_source);
+    end
     fe_set[0].gain_freeze = 1'b1;
     fe_set[0].baseline_freeze = 1'b1;
     itr_set[0].loop_freeze = 1'b1;
@@ -266,6 +308,7 @@ module sol_itr_tb;
     read_gate = 1'b1;
 
     bad_phase = 0;
+    missed_pulses = 0;
     unknown_out = 0;
     markers = 0;
     for (int c = 0; c < ZERO_CLOCKS; c++) begin
@@ -285,6 +328,7 @@ module sol_itr_tb;
     check(unknown_out == 0, $sformatf(
           "zero input: unknown outputs or loop state in %0d clocks", unknown_out));
     check(markers == 1, $sformatf("zero input: %0d start markers", markers));
+    check(missed_pulses == 1, $sformatf("zero input: no estimate flagged %0d times", missed_pulses));
 
     // Clear the cycle count in reset before noise returns, so the later runs draw the same stimulus
     rst_n = 1'b0;
@@ -490,6 +534,7 @@ module sol_itr_tb;
         freq_after = u_itr.freq;
         kick_after = u_itr.kick;
         acquiring_after = u_itr.acquiring;
+        offered_kick = u_itr.corr.kick;
         solve_restarted = solve_restarted && u_itr.epoch != epoch_at_solve;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
@@ -531,6 +576,9 @@ module sol_itr_tb;
     $display("collisions: block J in clock %0d, marker delay %0d clocks", solve_ref, delay);
     check(solve_ref > 0 && freq_after == preset_ref && kick_after == jump && !acquiring_after,
           "collisions: block J did not take the preset and kick");
+    check(offered_kick == '0 && u_itr.corr.estimate, $sformatf(
+          "collisions: acquisition kick offered as %0d, estimate %0b", offered_kick,
+          u_itr.corr.estimate));
     check(held == PRESET_CLOCKS, $sformatf("collisions: preset held for %0d of %0d clocks", held,
           PRESET_CLOCKS));
     check(aided_clocks > 0 && !u_itr.u_acq.window_erased, "collisions: reference run not aided");
@@ -569,6 +617,70 @@ module sol_itr_tb;
                     freq_after, kick_after, aided_clocks));
   endtask
 
+  // Leaders, followers and readers without an estimate of their own
+  task automatic follow_runs();
+    int begin_at;
+    int solve_at;
+    int held;
+    bit restarted;
+    bit acquiring_after;
+    logic [9:0] theta;
+    logic signed [23:0] preset;
+    logic signed [23:0] freq_after;
+    logic signed [19:0] jump;
+    logic signed [19:0] kick_after;
+
+    // A follower takes its own preset and kick in block J, then its leader's corrections
+    $display("follower: reader 0 follows reader 1");
+    follow_source = 1;
+    follow_clocks = 0;
+    follow_errors = 0;
+    held_clocks = 0;
+    peer[1] = '0;
+    peer[1].freq = 24'(-5000);
+    peer_drive = 1'b1;
+    collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
+            acquiring_after, held);
+    peer_drive = 1'b0;
+    follow_source = -1;
+    check(freq_after == preset && kick_after == jump && !acquiring_after,
+          "follower: block J did not take its own preset and kick");
+    $display("follower: %0d clocks checked, %0d held, %0d wrong", follow_clocks, held_clocks,
+             follow_errors);
+    check(follow_clocks > 100 && held_clocks >= 10 && follow_errors == 0, $sformatf(
+          "follower: %0d of %0d clocks did not follow the leader (%0d held)", follow_errors,
+          follow_clocks, held_clocks));
+    check(u_itr.corr.estimate && u_itr.corr.tracking, "follower: corrections not offered");
+
+    // Without an estimate the unit takes the lowest-numbered reader's, or its source's
+    for (int choice = 0; choice < 3; choice++) begin
+      int expected;
+      peer = '{default: '0};
+      peer[1].estimate = 1'b1;
+      peer[1].freq = 24'(-3000);
+      if (NREADERS > 2) begin
+        peer[2].estimate = 1'b1;
+        peer[2].freq = 24'(7000);
+      end
+      if (choice == 2) peer[1].estimate = 1'b0;
+      follow_source = choice == 1 && NREADERS > 2 ? 2 : 0;
+      expected = choice == 1 && NREADERS > 2 ? 7000 : choice == 2 ? (NREADERS > 2 ? 7000 : 0) : -3000;
+      missed_pulses = 0;
+      asperity_from = PULSE_CLOCK + 11;
+      collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after,
+              kick_after, acquiring_after, held);
+      asperity_from = 0;
+      $display("no estimate: source %0d, frequency %0d, expected %0d", follow_source, freq_after,
+               expected);
+      follow_source = -1;
+      check(freq_after == 24'(expected) && kick_after == '0 && missed_pulses == 1
+            && !u_itr.corr.estimate, $sformatf(
+            "no estimate: frequency %0d against %0d, kick %0d, %0d flags", freq_after, expected,
+            kick_after, missed_pulses));
+    end
+    peer = '{default: '0};
+  endtask
+
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
@@ -581,6 +693,8 @@ module sol_itr_tb;
 
     passed = 0;
     failed = 0;
+    follow_source = -1;
+    peer_drive = 1'b0;
 
     // Take a looser acquisition bound where the mutant runs ask for one
     if (!$value$plusargs("acq_limit=%d", acq_limit)) acq_limit = ACQ_LIMIT;
@@ -644,6 +758,7 @@ module sol_itr_tb;
 
     // Run the collisions last, so that their draws leave the stimulus of the runs above alone
     collision_runs();
+    follow_runs();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
