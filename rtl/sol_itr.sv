@@ -501,7 +501,7 @@ module sol_itr #(
     follow = source != 2'(READER) && 32'(source) < CFG.READERS;
     leader = '0;
     for (int r = 0; r < CFG.READERS; r++) if (2'(r) == source) leader = peer[r];
-    leader_ok = follow && leader.tracking && leader.estimate && !set_loop.loop_freeze;
+    leader_ok = follow && leader.tracking && leader.estimate;
   end
 
   // Frequency of block J without an estimate of its own
@@ -553,10 +553,10 @@ module sol_itr #(
           estimate   <= !skip_estimate;
           missed     <= skip_estimate;
         end
-      end else if (follow) begin
+      end else if (leader_ok) begin
         // Apply the leader's corrections in place of this reader's own
-        kick <= leader_ok ? KICK_W'(leader.kick) : '0;
-        if (leader_ok) freq <= leader.freq;
+        kick <= set_loop.loop_freeze ? '0 : KICK_W'(leader.kick);
+        if (!set_loop.loop_freeze) freq <= leader.freq;
       end else if (!set_loop.loop_freeze) begin
         if (kick_next > (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(KICK_LIMIT);
         else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(-KICK_LIMIT);

@@ -328,19 +328,21 @@ A reader whose ``source`` (the field of its own index in ``source`` of the
 bank of the block on ``in``) is its own index leads, and runs its own loop as
 above. Any other value names its leader. A follower runs its own acquisition
 with its own windows, kick, preset and aided bits. In the tracking state (from
-the clock after block ``J`` on, and after reset) it does not update its loop
-filter from its own ``Z``. In every clock it instead loads
-
-* ``K = peer[s].kick`` and ``F = peer[s].freq``, if ``peer[s].tracking`` and
-  ``peer[s].estimate`` are both set and ``loop_freeze`` is clear,
-* ``K = 0`` with ``F`` held, otherwise.
+the clock after block ``J`` on, and after reset), and in every clock in which
+``peer[s].tracking`` and ``peer[s].estimate`` are both set, it does not update
+its loop filter from its own ``Z``. It loads ``K = peer[s].kick`` and
+``F = peer[s].freq`` instead, or ``K = 0`` with ``F`` held while
+``loop_freeze`` is set.
 
 A leader's kick and frequency therefore act on the follower's NCO two clocks
 after they act on the leader's own (one clock in the top-level register that
-forms ``peer`` and one in the follower's kick and frequency registers). A
-follower whose leader has no estimate of its own, or is still acquiring, holds
-its frequency like a leader whose bits are erased. Its own detector still
-runs, and its slicer error still goes to the front end.
+forms ``peer`` and one in the follower's kick and frequency registers). While
+the leader's bits are erased its loop holds, so the follower holds its
+frequency too. While the leader is still acquiring, or has no estimate of its
+own in this sector, the follower runs its own loop like a leader, because the
+leader's kicks then pull in the leader's own acquisition error. Its own
+detector runs in every case, and its slicer error always goes to the front
+end.
 
 Every reader offers its loop on ``corr``:
 

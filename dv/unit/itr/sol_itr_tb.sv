@@ -63,6 +63,7 @@ module sol_itr_tb;
   int                                   follow_clocks;
   int                                   follow_errors;
   int                                   held_clocks;
+  int                                   own_clocks;
   int                                   missed_pulses;
   int                                   kp_pre_shifts[2] = '{3, 4};
   int                                   ki_pre_shifts[2] = '{1, 3};
@@ -211,7 +212,7 @@ module sol_itr_tb;
   // Drive reader 1 as a leader, with a stretch in which it still acquires
   always @(negedge clk) begin
     if (peer_drive) begin
-      peer[1].estimate <= 1'b1;
+      peer[1].estimate <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
       peer[1].tracking <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
       peer[1].kick <= 17'(int'(draw(0, 600)) - 300);
       peer[1].freq <= peer[1].freq + 24'(int'(draw(0, 40)) - 20);
@@ -227,7 +228,9 @@ module sol_itr_tb;
   always @(negedge clk) begin
     if (peer_drive && seen_follow) begin
       follow_clocks++;
-      if (peer[1].tracking && peer[1].estimate && !seen_freeze) begin
+      if (!peer[1].tracking || !peer[1].estimate) begin
+        own_clocks++;
+      end else if (!seen_freeze) begin
         if (u_itr.kick != 20'(peer[1].kick) || u_itr.freq != peer[1].freq) follow_errors++;
       end else begin
         held_clocks++;
@@ -636,6 +639,7 @@ module sol_itr_tb;
     follow_clocks = 0;
     follow_errors = 0;
     held_clocks = 0;
+    own_clocks = 0;
     peer[1] = '0;
     peer[1].freq = 24'(-5000);
     peer_drive = 1'b1;
@@ -645,11 +649,11 @@ module sol_itr_tb;
     follow_source = -1;
     check(freq_after == preset && kick_after == jump && !acquiring_after,
           "follower: block J did not take its own preset and kick");
-    $display("follower: %0d clocks checked, %0d held, %0d wrong", follow_clocks, held_clocks,
-             follow_errors);
-    check(follow_clocks > 100 && held_clocks >= 10 && follow_errors == 0, $sformatf(
-          "follower: %0d of %0d clocks did not follow the leader (%0d held)", follow_errors,
-          follow_clocks, held_clocks));
+    $display("follower: %0d clocks checked, %0d held, %0d on its own loop, %0d wrong",
+             follow_clocks, held_clocks, own_clocks, follow_errors);
+    check(follow_clocks > 100 && held_clocks > 0 && own_clocks == 10 && follow_errors == 0,
+          $sformatf("follower: %0d of %0d clocks did not follow the leader", follow_errors,
+                    follow_clocks));
     check(u_itr.corr.estimate && u_itr.corr.tracking, "follower: corrections not offered");
 
     // Without an estimate the unit takes the lowest-numbered reader's, or its source's
