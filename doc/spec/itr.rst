@@ -451,7 +451,9 @@ marker of block ``c`` is set on lane 0 of block ``c``, or, if that block has
 no bit, on lane 0 of the next block that has one. The marker stays with the
 lane, so the bit that carries a start marker is the bit before the first bit
 of the marker's block.
-``out.bank`` is the bank of the block.
+``out.bank`` is the bank of the block. ``out.no_estimate`` is set for one
+clock when an acquisition gives no estimate of its own (see Acquisition),
+whatever ``out.count`` is in that clock.
 
 Performance
 -----------
@@ -483,8 +485,8 @@ RMS phase error and decisions must meet the limits above.
 
 The test ends with five short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
-preset and the kick in its clock and the preset unchanged for the nine clocks
-after it. A second sector pulse then brings a start marker into block ``J``,
+preset and the kick in its clock, the preset unchanged for the eight clocks
+after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it. A second sector pulse then brings a start marker into block ``J``,
 which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
@@ -493,10 +495,22 @@ kick. A last run drives the ADC to full scale for eight samples over window 2,
 with a threshold that flags them, and block ``J`` must then take no kick and
 no preset and no bit may be aided.
 
+The test then runs the unit as reader 0 with ``source`` 1 and drives
+``peer[1]`` itself as a leader, with a random kick and a frequency that walks
+in every clock, and with ten clocks in which the leader acquires. Block ``J``
+must take the unit's own preset and kick. In every later clock ``K`` and ``F``
+must equal the leader's of the clock before, or be 0 and held while the
+bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
+loop. Three runs with window 2 flagged then check the substitute frequency of
+block ``J``: the lowest-numbered reader's, the source's over a lower-numbered
+reader's, and the next reader's when reader 1 has no estimate. Each must
+raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
+
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
 clocks the NCO phase must stay known and below ``4 * 2^16``, and every output
-and loop state must stay known.
+and loop state must stay known. The windows of this run are below the floor,
+so ``out.no_estimate`` must be raised once.
 
 The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
