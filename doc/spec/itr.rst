@@ -305,7 +305,7 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 An erased bit makes the phase of its window meaningless, and so does a
 window without signal. The acquisition gives no estimate of its own if any bit
 of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
-either window is below 32 (a tenth of the preamble's level in the unit test).
+either window is below 32. In the unit test window 2 gives about 250 to 370.
 Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
 loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
 taken from the first of these that applies, with ``peer`` as it is in the
@@ -327,20 +327,22 @@ Leaders and followers
 A reader whose ``source`` (the field of its own index in ``source`` of the
 bank of the block on ``in``) is its own index leads, and runs its own loop as
 above. Any other value names its leader. A follower runs its own acquisition
-with its own windows, kick, preset and aided bits. From the clock after block
-``J`` on, and while it stays in the tracking state, it no longer updates its
-loop filter from its own ``Z``. In every clock it instead loads
-
-* ``K = peer[s].kick`` and ``F = peer[s].freq``, if ``peer[s].tracking`` and
-  ``peer[s].estimate`` are both set and ``loop_freeze`` is clear,
-* ``K = 0`` with ``F`` held, otherwise.
+with its own windows, kick, preset and aided bits. In the tracking state (from
+the clock after block ``J`` on, and after reset), and in every clock in which
+``peer[s].tracking`` and ``peer[s].estimate`` are both set, it does not update
+its loop filter from its own ``Z``. It loads ``K = peer[s].kick`` and
+``F = peer[s].freq`` instead, or ``K = 0`` with ``F`` held while
+``loop_freeze`` is set.
 
 A leader's kick and frequency therefore act on the follower's NCO two clocks
 after they act on the leader's own (one clock in the top-level register that
-forms ``peer`` and one in the follower's kick and frequency registers). A
-follower whose leader has no estimate of its own, or is still acquiring, holds
-its frequency like a leader whose bits are erased. Its own detector still
-runs, and its slicer error still goes to the front end.
+forms ``peer`` and one in the follower's kick and frequency registers). While
+the leader's bits are erased its loop holds, so the follower holds its
+frequency too. While the leader is still acquiring, or has no estimate of its
+own in this sector, the follower runs its own loop like a leader, because the
+leader's kicks then pull in the leader's own acquisition error. Its own
+detector runs in every case, and its slicer error always goes to the front
+end.
 
 Every reader offers its loop on ``corr``:
 
@@ -449,7 +451,9 @@ marker of block ``c`` is set on lane 0 of block ``c``, or, if that block has
 no bit, on lane 0 of the next block that has one. The marker stays with the
 lane, so the bit that carries a start marker is the bit before the first bit
 of the marker's block.
-``out.bank`` is the bank of the block.
+``out.bank`` is the bank of the block. ``out.no_estimate`` is set for one
+clock when an acquisition gives no estimate of its own (see Acquisition),
+whatever ``out.count`` is in that clock.
 
 Performance
 -----------
@@ -481,8 +485,8 @@ RMS phase error and decisions must meet the limits above.
 
 The test ends with five short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
-preset and the kick in its clock and the preset unchanged for the nine clocks
-after it. A second sector pulse then brings a start marker into block ``J``,
+preset and the kick in its clock, the preset unchanged for the eight clocks
+after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it. A second sector pulse then brings a start marker into block ``J``,
 which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
@@ -491,10 +495,22 @@ kick. A last run drives the ADC to full scale for eight samples over window 2,
 with a threshold that flags them, and block ``J`` must then take no kick and
 no preset and no bit may be aided.
 
+The test then runs the unit as reader 0 with ``source`` 1 and drives
+``peer[1]`` itself as a leader, with a random kick and a frequency that walks
+in every clock, and with ten clocks in which the leader acquires. Block ``J``
+must take the unit's own preset and kick. In every later clock ``K`` and ``F``
+must equal the leader's of the clock before, or be 0 and held while the
+bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
+loop. Three runs with window 2 flagged then check the substitute frequency of
+block ``J``: the lowest-numbered reader's, the source's over a lower-numbered
+reader's, and the next reader's when reader 1 has no estimate. Each must
+raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
+
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
 clocks the NCO phase must stay known and below ``4 * 2^16``, and every output
-and loop state must stay known.
+and loop state must stay known. The windows of this run are below the floor,
+so ``out.no_estimate`` must be raised once.
 
 The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
