@@ -5,7 +5,6 @@ rtl/sol_fe.sv
 rtl/sol_itr_farrow.sv
 rtl/sol_itr_angle.sv
 rtl/sol_itr_acq.sv
-rtl/sol_itr_slicer.sv
 rtl/sol_itr_trellis.sv
 rtl/sol_itr.sv
 rtl/sol_sync_ring.sv

@@ -14,14 +14,14 @@ module sol_itr_tb;
   localparam int unsigned PREAMBLE_AFTER = 144;
   localparam int unsigned DECIDED_FROM = 128;
   localparam int unsigned FORCE_BIT = 600;
-  localparam int unsigned RECOVER_BITS = 8;
+  localparam int unsigned RECOVER_BITS = 24;
+  localparam int unsigned UPSET_METRIC = 1024;
   localparam int unsigned JUMP_BLOCKS = 12;
   localparam int unsigned RESTART_PHASE = 3;
   localparam int OTHER_H0 = 8;
   localparam int OTHER_H2 = 24;
   localparam int unsigned IDX_W = 8;
   localparam int unsigned NCO_DELAY = 7;
-  localparam int unsigned MARKER_DELAY = 13;
   localparam int unsigned PULSE_SPAN = 10;
   localparam int unsigned FALL_AFTER = 200;
   localparam int unsigned TABLE_RES = 256;
@@ -424,28 +424,43 @@ module sol_itr_tb;
         end
       end
 
-      // Decisions, one bit behind the NCO from the start marker's lane on
-      if (bits.start[0]) begin
-        sending = 1'b1;
-        decisions.delete();
-      end
-      if (sending) begin
-        for (int i = 0; i < int'(bits.count); i++) decisions.push_back(bits.dec[i]);
+      // Decisions from the start marker's bit on, whatever lane it takes
+      for (int i = 0; i < int'(bits.count); i++) begin
+        if (bits.start[i]) begin
+          sending = 1'b1;
+          decisions.delete();
+        end
+        if (sending) decisions.push_back(bits.dec[i]);
       end
 
-      // Shift the slicer history by one bit once, where that makes it wrong
+      // Give the state opposite the best one the lowest metric once, which the trellis must
+      // recover from within its decision delay
       if (disturb && forced_at < 0 && decisions.size() >= FORCE_BIT + 3) begin
-        int pending;
-        logic [1:0] shifted;
-        pending = decisions.size() - 1;
-        shifted = {truth[pending-3], truth[pending-2]};
-        if (shifted[0] != truth[pending-1]) begin
-          force u_itr.u_slicer.history = shifted;
-          #1.0 release u_itr.u_slicer.history;
-          check(u_itr.u_slicer.history == shifted, "forced slicer history not held after release");
-          forced_at = pending;
-          $display("slicer history shifted by one bit at bit %0d", pending);
-        end
+        logic [1:0] opposite;
+        logic [14:0] lowered;
+        opposite = ~u_itr.u_trellis.best;
+        lowered = u_itr.u_trellis.metric[u_itr.u_trellis.best] - 15'(UPSET_METRIC);
+        case (opposite)
+          2'd0: begin
+            force u_itr.u_trellis.metric[0] = lowered;
+            #1.0 release u_itr.u_trellis.metric[0];
+          end
+          2'd1: begin
+            force u_itr.u_trellis.metric[1] = lowered;
+            #1.0 release u_itr.u_trellis.metric[1];
+          end
+          2'd2: begin
+            force u_itr.u_trellis.metric[2] = lowered;
+            #1.0 release u_itr.u_trellis.metric[2];
+          end
+          default: begin
+            force u_itr.u_trellis.metric[3] = lowered;
+            #1.0 release u_itr.u_trellis.metric[3];
+          end
+        endcase
+        check(u_itr.u_trellis.best == opposite, "forced trellis metric not held after release");
+        forced_at = decisions.size() - 1;
+        $display("trellis state upset after bit %0d", forced_at);
       end
 
       // Count and marker invariants
@@ -456,8 +471,7 @@ module sol_itr_tb;
       if (bits.start != '0) begin
         markers++;
         check(
-            bits.start == 4'b0001 && (cycle == PULSE_CLOCK + MARKER_DELAY ||
-                                        cycle == restart_at + MARKER_DELAY),
+            $onehot(bits.start),
             $sformatf("start marker at cycle %0d lanes %b", cycle - 1, bits.start));
         check(bits.bank == (restart_at == 0 || markers == 2), "start marker without its bank");
       end
@@ -481,17 +495,17 @@ module sol_itr_tb;
     end
     rms   = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
 
-    // Compare the decisions with the true symbols, allowing the recovery bits after the shift
+    // Compare the decisions with the true symbols, allowing the recovery bits after the upset
     wrong = 0;
     for (int k = DECIDED_FROM + 1; k < decisions.size() && k - 1 < truth.size(); k++) begin
-      if (forced_at >= 0 && k - 1 >= forced_at && k - 1 < forced_at + RECOVER_BITS) continue;
-      if (decisions[k] != truth[k-1]) begin
+      if (forced_at >= 0 && k - 1 > forced_at && k - 1 <= forced_at + RECOVER_BITS) continue;
+      if (decisions[k-1] != truth[k-1]) begin
         if (wrong < 4) $display("ERROR: wrong decision at bit %0d", k - 1);
         wrong++;
       end
     end
     check(wrong == 0, $sformatf("%0d wrong decisions from bit %0d", wrong, DECIDED_FROM));
-    if (disturb) check(forced_at >= 0, "slicer history never shifted");
+    if (disturb) check(forced_at >= 0, "trellis state never upset");
     if ($test$plusargs("trace")) begin
       for (int b = 0; b < errors.size(); b += 4) $display("trace %0d %0.4f", b, errors[b]);
     end
