@@ -19,6 +19,7 @@ in ``doc/interface.rst``.
 
    spec/fe
    spec/itr
+   spec/itr_trellis
    spec/sync
    spec/eq2d
    spec/sbuf

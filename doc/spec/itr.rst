@@ -3,40 +3,38 @@ Timing recovery (sol_itr)
 
 Each reader has one ``sol_itr``. It resamples the front end's output at the
 bit rate with an NCO and four cubic Farrow interpolators, takes tentative
-decisions one bit late from two samples against a 3-tap nominal target, and
-closes a
-second-order loop on a Mueller-Muller timing error detector. At the start of a
+decisions from a four-state trellis over a 3-tap nominal target with a delay of
+14 bits, and closes a second-order loop on a Mueller-Muller timing error detector. At the start of a
 sector it acquires phase and frequency feed-forward from two DFT estimates on
 the 2T preamble, so the closed loop only has to track. Until the sync mark can
 arrive, the decisions on the preamble are the known preamble symbols.
 
 The acquisition (DFT windows, angle pipeline, preset and kick) is placed in
-``sol_itr_acq`` and the slicer with its level and loop error in
-``sol_itr_slicer``. The NCO, the interpolators, the loop filter and the timing
+``sol_itr_acq`` and the trellis with its level and loop error in
+``sol_itr_trellis``. The NCO, the interpolators, the loop filter and the timing
 error detector stay in ``sol_itr``.
 
 Ports
 -----
 
-=================  ===  ===================================  ===========================================
-Port               Dir  Type                                 Meaning
-=================  ===  ===================================  ===========================================
-``clk``            in   logic
-``rst_n``          in   logic                                asynchronous reset, active low
-``in``             in   ``in_t`` (``sol_fe_out_t``)          four samples per clock from ``sol_fe``
-``set_bank[2]``    in   ``set_t`` (``sol_itr_set_t``)        timing settings of banks 0 and 1
-``peer[READERS]``  in   ``corr_t`` (``sol_itr_corr_t``)     every reader's ``corr``, one clock old
-``corr``           out  ``corr_t`` (``sol_itr_corr_t``)     this reader's loop corrections
-``out``            out  ``bits_t`` (``sol_bits_t``)          0 to 4 bits, registered
-``loop_err``       out  ``err_t`` (``sol_loop_err_t``)       slicer error and level per bit, registered
-=================  ===  ===================================  ===========================================
+==================  ===  ====================================  ===========================================
+Port                Dir  Type                                  Meaning
+==================  ===  ====================================  ===========================================
+``clk``             in   logic
+``rst_n``           in   logic                                 asynchronous reset, active low
+``in``              in   ``in_t`` (``sol_fe_out_t``)           four samples per clock from ``sol_fe``
+``set_bank[2]``     in   ``set_t`` (``sol_itr_set_t``)         timing settings of banks 0 and 1
+``peer[READERS]``   in   ``corr_t`` (``sol_itr_corr_t``)       every reader's ``corr``, one clock old
+``corr``            out  ``corr_t`` (``sol_itr_corr_t``)       this reader's loop corrections
+``out``             out  ``bits_t`` (``sol_bits_t``)           0 to 4 bits, registered
+``loop_err``        out  ``err_t`` (``sol_loop_err_t``)        loop error and level per bit, registered
+==================  ===  ====================================  ===========================================
 
 The samples on ``in`` in clock ``c`` are called block ``c``. Sample ``j`` of
 block ``c`` (lane ``j``) lies at time ``4c + j`` in sample units. The output
-stream runs one bit behind the NCO. In clock ``c + 7``, ``out`` and
+stream runs 14 bits behind the NCO. In clock ``c + 7``, ``out`` and
 ``loop_err`` carry as many bits as block ``c`` produced, and lane ``i`` holds
-the bit before bit ``i`` of block ``c`` (the last bit of an earlier block for
-lane 0).
+the bit 14 bits before bit ``i`` of block ``c``.
 
 Settings
 --------
@@ -121,110 +119,46 @@ This is the Lagrange cubic through the four samples in Farrow form, with the
 factor 1/6 folded into ``mu6``. The bit's erasure flag is the OR of the flags
 of ``x[0]`` and ``x[1]``.
 
-Slicer and loop error
----------------------
+Tentative decisions and loop error
+----------------------------------
 
-The slicer decides each bit from its own sample and the sample of the bit
-after it. Once the two symbols before it are known, the two samples without
-their known parts are ``h0*a[n-1]`` and ``h0*a[n] + h1*a[n-1]``, and their sum
-``(h0 + h1)*a[n-1] + h0*a[n]`` has the sign of ``a[n-1]`` whatever ``a[n]``
-is, with a margin of ``h1``. Every nominal target in use has ``h1 > 0``. A
-wrong ``s1`` makes the next decision wrong only where the two symbols before
-that bit differ, so an error burst ends at the first repeated symbol. A wrong
-``s2`` takes ``2*h2`` from the margin. For a channel shaped like (16, 32, 16)
-nothing is left, so on 110 or 100-periodic data the noise decides each bit
-after a wrong ``s2`` and the decisions can run one bit late for a stretch. A
-nominal target with ``h1 > 2*|h2|`` does not help on such a channel, because
-the part of the channel's response that the target leaves out takes the rest
-of the margin.
-
-The slicer handles the bits in lane order across blocks and keeps this state:
-
-=========  ====================================================  ===========
-State      Meaning                                               After reset
-=========  ====================================================  ===========
-``s1``     symbol of the bit before the pending bit              -1
-``s2``     symbol of the bit before that                         -1
-``yp``     ``y`` of the pending bit, the last bit not decided    0
-``ep``     erasure flag of the pending bit                       0
-=========  ====================================================  ===========
-
-For each bit ``n`` of the block with sample ``y`` and erasure flag ``e``, the
-pending bit ``n - 1`` is decided and sent:
-
-1. If bit ``n`` is aided (see Acquisition), ``s1`` and ``s2`` are replaced by
-   ``P(n - 2 + o)`` and ``P(n - 3 + o)`` and the symbol is
-   ``a = P(n - 1 + o)``.
-2. Otherwise ``v = (y - h2*s1) + (yp - h1*s1 - h2*s2)`` and the decision is
-   ``dec = (v >= 0)``, with symbol ``a = 2*dec - 1``.
-3. ``level = sat(h0*a + h1*s1 + h2*s2, Y_W)`` and
-   ``err = sat(yp - level, ERR_W)``.
-4. The lane of bit ``n`` carries ``yp``, ``dec`` (``a = 1``), ``ep``,
-   ``err`` and ``level``.
-5. The state becomes ``s2 = s1``, ``s1 = a``, ``yp = y`` and ``ep = e``.
-
-``valid`` of ``loop_err`` is set on a lane when the block of bit ``n`` is
-tracked (see below) and ``ep`` is clear.
-
-``sol_itr_slicer`` has the ports below. The outputs are registered, and in the
-clock after an input clock with ``count`` bits ``out_count`` equals that
-``count``. Lane ``i`` of the outputs carries the pending bit decided at input
-lane ``i``, so the decision delay is one bit.
-
-=================  ===  ==============  =================================================
-Port               Dir  Width           Meaning
-=================  ===  ==============  =================================================
-``count``          in   3               bits in this clock, lanes 0 to ``count - 1``
-``y``              in   4 x s8          interpolated samples
-``erase``          in   4               erasure flags
-``aided``          in   4               the bit is aided
-``known``          in   4               preamble symbol ``P(n + o)`` of the bit (1 is +1)
-``side``           in   4 x ``SIDE_W``  carried with the bit
-``tracked``        in   1               the clock's block is tracked
-``nominal``        in   3 x s8          ``h0, h1, h2``
-``out_count``      out  3               bits in this clock
-``out_y``          out  4 x s8          ``yp`` of the bit sent
-``out_dec``        out  4               decision
-``out_erase``      out  4               ``ep``
-``out_side``       out  4 x ``SIDE_W``  side information of the bit sent
-``out_valid_err``  out  4               ``valid`` of ``loop_err``
-``out_err``        out  4 x s8          ``err``
-``out_level``      out  4 x s8          ``level``
-=================  ===  ==============  =================================================
-
-The slicer keeps the ``known`` symbols of the pending bit and the two before
-it, and step 1 takes ``P(n - 1 + o)``, ``P(n - 2 + o)`` and ``P(n - 3 + o)``
-from them. ``sol_itr`` forms ``known`` with the newest offset ``o``, which the
-NCO sets in the clock of block ``J``, five clocks before the bits of block
-``J`` reach the slicer. The bits just before block ``J`` therefore already
-carry the offset of block ``J``. The markers and the bank stay with their
-lanes outside the slicer (see Markers and output), and ``side`` carries
-nothing.
+The tentative decisions, their levels and the loop error come from
+``sol_itr_trellis``, a four-state trellis over the nominal target of the
+block's bank with a decision delay of 14 bits. Its rules, its inputs from this
+unit and the timing of its outputs are given in the section "Tentative
+decision trellis". The trellis takes the preamble symbol ``P(n + o)`` of every
+bit on ``known`` and prunes the other symbol of every aided bit, so its
+decisions on the aided preamble are the preamble symbols. ``sol_itr`` forms
+``known`` with the newest offset ``o``, which the NCO sets in the clock of
+block ``J``, five clocks before the bits of block ``J`` reach the trellis. The
+bits just before block ``J`` therefore already carry the offset of block ``J``.
 
 Timing error detector and loop filter
 -------------------------------------
 
 The detector works on the output stream, so it sees every bit with the
-decision delay of the slicer. For each output lane ``i`` with previous output
+decision delay of the trellis. For each output lane ``i`` with previous output
 lane ``i - 1`` (the last lane with a bit of an earlier clock for lane 0), with
 ``y`` and ``level`` as sent on ``out`` and ``loop_err``, it forms
 
 ``z = y[i-1] * level[i] - y[i] * level[i-1]``
 
 which is positive when the bits are sampled late. ``z`` counts only if both
-lanes are tracked and neither carries an erased bit. ``Z`` is the sum of the counted ``z``
+lanes are tracked, neither carries an erased bit and the bit of lane ``i`` was
+not aided (the aided flag travels with the bit through the trellis). ``Z`` is the sum of the counted ``z``
 of a block (19 bits, signed).
 
-On the aided preamble the detector does not wait for the slicer. The
-unit keeps, for every bit ``n`` at the slicer input, its ``y`` and the level
+On the aided preamble the detector does not wait for the trellis. The
+unit keeps, for every bit ``n`` at the trellis input, its ``y`` and the level
 ``L = sat(h0*P(n + o) + h1*P(n - 1 + o) + h2*P(n - 2 + o), Y_W)`` from the
-preamble symbols (with ``h`` of the block's bank and the symbols the slicer
+preamble symbols (with ``h`` of the block's bank and the symbols the trellis
 receives on ``known``), and forms the same ``z`` from bit ``n - 1`` and bit
 ``n``. This ``z`` counts only if both bits are aided and neither is erased.
 Its sum ``Za`` over the block's bits reaches the loop filter one clock before
-the slicer's would. The slicer's ``z`` of a block that holds an aided bit does
-not count, so each pair of bits counts once, and ``Z`` below is ``Za`` for a
-block with an aided bit and the slicer's sum otherwise. The decision delay
+the output stream's sum would. In a clock whose input block holds an aided bit
+no ``z`` of the output stream counts, and the output stream's ``z`` of an aided
+bit never counts, so each pair of bits counts once. ``Z`` below is ``Za`` for
+a block with an aided bit and the output stream's sum otherwise. The decision delay
 therefore does not enter the loop while the samples are preamble.
 
 The ``Z`` of block ``c`` is used in clock ``c + 9`` (``c + 8`` for ``Za``),
@@ -341,7 +275,7 @@ the leader's bits are erased its loop holds, so the follower holds its
 frequency too. While the leader is still acquiring, or has no estimate of its
 own in this sector, the follower runs its own loop like a leader, because the
 leader's kicks then pull in the leader's own acquisition error. Its own
-detector runs in every case, and its slicer error always goes to the front
+detector runs in every case, and its loop error always goes to the front
 end.
 
 Every reader offers its loop on ``corr``:
@@ -366,7 +300,7 @@ aided bit, and becomes block ``c0`` of the new acquisition.
 A start marker whose bank has ``acq_enable`` clear only switches the bank,
 also during an acquisition. The acquisition goes on with the step and target
 of its own block ``c0``, while the NCO step of every block, block ``J``
-included, and the slicer take the new bank's fields.
+included, and the trellis take the new bank's fields.
 
 In clock ``c0 + J`` the preset and the acquisition kick take the place of the
 loop filter's update, whatever ``loop_freeze`` is. The first update in the
@@ -388,8 +322,8 @@ The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
 the next acquisition.
 
 A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
-same acquisition, ``n < 128`` and the estimate was not dropped. The slicer
-then takes the preamble symbols instead of its own decisions (see Slicer and
+same acquisition, ``n < 128`` and the estimate was not dropped. The trellis
+then keeps only the preamble symbols of these bits (see Tentative decisions and
 loop error), so the loop tracks with an exact reference while the samples are
 still preamble. Bit 128 lies at least 14 bits before the earliest reader's
 sync mark under the formatter timing rules, even when the acquisition kick has
@@ -445,12 +379,13 @@ Markers and output
 ------------------
 
 ``out.count`` is the ``count`` of the block, and lanes at or above ``count``
-carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of the
-pending bit decided at bit ``i`` (see Slicer and loop error). A start or fall
-marker of block ``c`` is set on lane 0 of block ``c``, or, if that block has
-no bit, on lane 0 of the next block that has one. The marker stays with the
-lane, so the bit that carries a start marker is the bit before the first bit
-of the marker's block.
+carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of the bit
+14 bits before bit ``i`` of the block (see Tentative decisions and loop error).
+A start or fall marker of block ``c`` is set on the first bit of block ``c``,
+or, if that block has no bit, on the first bit of the next block that has one.
+The marker travels with that bit through the trellis, so it leaves the unit 14
+bits later on whatever lane the bit then takes, and the bit that carries a
+start marker is the first bit of the marker's block.
 ``out.bank`` is the bank of the block. ``out.no_estimate`` is set for one
 clock when an acquisition gives no estimate of its own (see Acquisition),
 whatever ``out.count`` is in that clock.
@@ -471,11 +406,11 @@ every phase error stays within 0.05 bit, and this must happen within 100 bits.
 The RMS phase error from bit 400 on must stay under 0.02 bit. Every decision on
 ``out`` from bit 128 on must equal the symbol of the nearest true bit.
 
-In one run of every ratio and offset the test forces the slicer's two history
-symbols to those of the bit before, at bit 600 of the acquisition. The decisions must
-be correct again within 8 bits and stay correct, and the phase error must stay
-within 0.05 bit. An error burst ends at the first bit whose symbol equals
-that of the bit before it.
+In one run of every ratio and offset the test upsets the trellis once, after
+about bit 600 of the acquisition, by forcing the path metric of the state
+opposite the best one 1,024 below the best metric for one clock. The
+decisions must be correct again within 24 bits of the last bit sent before the
+upset and stay correct, and the phase error must stay within 0.05 bit.
 
 A last run at 0.94 and +0.5 % acquires first on a bank with another target
 and restarts on a second sector pulse timed so that the new start marker
@@ -524,22 +459,34 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   16 of 16         100 bits           0.0116 bit
-0.5    +0.5 %   16 of 16         76 bits            0.0094 bit
-0.94   -0.5 %   14 of 16         147 bits           0.0143 bit
-0.94   +0.5 %   13 of 16         135 bits           0.0178 bit
+0.5    -0.5 %   16 of 16         98 bits            0.0119 bit
+0.5    +0.5 %   16 of 16         76 bits            0.0166 bit
+0.94   -0.5 %   14 of 16         147 bits           0.0194 bit
+0.94   +0.5 %   11 of 16         700 bits           0.0270 bit
 =====  =======  ===============  =================  ==============
 
-The RMS target is met in every run, and no decision from bit 128 on is wrong.
-The acquisition target is met in 59 of the 64 runs. Block ``J`` is bit 76 at
-a ratio of 0.5 and bit 98 at 0.94. At 0.5 the aided loop has 24 bits to pull
+No decision from bit 128 on is wrong outside the 24 bits after the upset. The
+acquisition target is met in 57 of the 64 runs and the RMS target in 62. Block
+``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. With the slicer, whose
+decision delay was one bit, 59 runs met the acquisition target and all 64 the
+RMS target (worst 0.0178 bit). The trellis adds 13 bits to the loop latency,
+which at 0.94 is about three and a half clocks. Two runs at 0.94 and +0.5 %
+miss the RMS target. The run with the upset (start phase 0) leaves the 0.05
+bit band at bit 699 and has an RMS error of 0.0270 bit, because the wrong
+decisions of the upset reach the detector. The other (start phase 1) has an
+RMS error of 0.0217 bit without a disturbance, and shorter decision delays do
+not bring it under 0.02 bit (0.0201 bit at 10, 0.0215 bit at 12). The gains
+were left as they are.
+
+At 0.5 the aided loop has 24 bits to pull
 in what the preset and the kick leave, and every run makes it. At 0.94 the
 budget leaves no time to settle, so a run meets the target only if the kick
 places block ``J`` within 0.05 bit and the frequency preset keeps it there
-until the aided loop responds 30 bits later. In the five late runs the phase
-error at block ``J`` is 0.04 to 0.07 bit. It comes from the noise of the two
-window phases, extrapolated over the 52 bits from the centre of window 2 to
-block ``J``, and the frequency preset carries the noise of their difference.
+until the aided loop responds 30 bits later. In the five runs that are late
+without an upset, the phase error at block ``J`` is 0.04 to 0.07 bit. It comes
+from the noise of the two window phases, extrapolated over the 52 bits from
+the centre of window 2 to block ``J``, and the frequency preset carries the
+noise of their difference.
 A least-squares fit over all of bits 0 to 53 would lower this error by about
 a tenth. Meeting the target in every run at 0.94 needs a shorter path from bit
 53 to block ``J`` or a higher preamble SNR than that of the test.

@@ -188,6 +188,11 @@ Input           Driven with
 ``nominal``     nominal target of the block's bank
 ==============  ===========================================================================
 
+The trellis runs in every clock from reset on, with a ``count`` of 0 while
+the interpolator pipeline fills. The bits of block ``c`` reach it in clock
+``c + 6``, so even the bits of block 0 meet level tables loaded from the
+nominal target of bank 0.
+
 ``out.count``, ``out.y``, ``out.dec``, ``out.erase`` and the three fields of
 ``loop_err`` are the unit's outputs. ``out.start`` and ``out.fall`` are bits 0
 and 1 of ``out_side``. ``out.bank`` is the bank of the block, registered beside
