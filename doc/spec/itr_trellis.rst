@@ -171,9 +171,8 @@ Use in the timing recovery
 --------------------------
 
 Each ``sol_itr`` holds one instance, ``u_trellis``, with ``SIDE_W`` 3 and
-``DELAY`` 14 (``DECISION_DELAY``). It takes the bits where the slicer took
-them, at the interpolator output, and its outputs form ``out`` and
-``loop_err``.
+``DELAY`` 14 (``DECISION_DELAY``). It takes the bits at the interpolator
+output, and its outputs form ``out`` and ``loop_err``.
 
 ==============  ===========================================================================
 Input           Driven with
@@ -198,17 +197,17 @@ nominal target of bank 0.
 and 1 of ``out_side``. ``out.bank`` is the bank of the block, registered beside
 the unit, so it stays with the clock and not with the bits.
 
-In clock ``c + 7`` the outputs carry as many bits as block ``c`` produced, as
-with the slicer, and lane ``k`` holds bit ``E - 14 + k``, where ``E`` is the
-number of bits before the first bit of block ``c``. The stream therefore runs 14
-bits behind the NCO, 13 bits more than with the slicer, and the timing loop
-sees every error that much later.
+In clock ``c + 7`` the outputs carry as many bits as block ``c`` produced,
+and lane ``k`` holds bit ``E - 14 + k``, where ``E`` is the number of bits
+before the first bit of block ``c``. The stream therefore runs 14 bits behind
+the NCO, and the timing loop sees the error of every tracked bit that much
+later.
 
 A start or fall marker rides with the bit it was set on, which is the first
 bit of its block, or of the next block that has a bit. It leaves the unit 14
 bits later on the lane that this bit then takes, which need not be lane 0. The
-bit that carries a start marker is thus the first bit of the marker's block,
-where with the slicer it was the bit before. Because the marker keeps its bit,
+bit that carries a start marker is thus the first bit of the marker's block.
+Because the marker keeps its bit,
 a fall marker keeps its distance to the last bits of the sector, and the bank
 of a start marker's clock is already the new bank.
 
@@ -238,7 +237,7 @@ reference           831             1.00                    8 bits
 ``DELAY`` 13        1,066           1.28                    9 bits
 ``DELAY`` 14        937             1.13                    7 bits
 ``DELAY`` 16        867             1.04                    8 bits
-current slicer      11,493          13.8                    19 bits
+slicer rule         11,493          13.8                    19 bits
 ==================  ==============  ======================  =======================
 
 ``DELAY`` 14 is the default. Its loss is within the test's limit of 1.25 times
@@ -290,6 +289,9 @@ An error event is a group of wrong decisions in which each lies at most 4 bits
 after the one before. Its length may reach the longest run of alternating
 symbols in the data, because the target (16, 32, 16) has a null at half the bit
 rate, so the limit of 16 bits allows for runs that one million random bits
-contain. The slicer reference follows the rule of the section "Slicer and loop
-error" of the timing recovery. On the periodic data after the forced stretch
-at 9.3 LSB it makes 444 and 393 wrong decisions, against 7 and 16 of the trellis.
+contain. The slicer rule is that of the decision-feedback slicer that the trellis
+replaced. At bit ``n`` it decides bit ``n - 1`` as ``+1`` when
+``(y[n] - h2*s1) + (y[n-1] - h1*s1 - h2*s2) >= 0``, with ``s1`` and ``s2`` its
+own two previous decisions, and it takes the known symbols while bit ``n`` is
+aided. On the periodic data after the forced stretch at 9.3 LSB it makes 444
+and 393 wrong decisions, against 7 and 16 of the trellis.

@@ -413,7 +413,7 @@ module sol_trellis_tb;
     end
   endtask
 
-  // Decisions of the current slicer rule on the same samples
+  // Decisions of the former slicer rule on the same samples
   function automatic void slicer_reference();
     int s1;
     int s2;
