@@ -255,7 +255,9 @@ and the 9-bit error subtraction. The unit alone meets 2.5 ns at the slow corner
 in ``make synth-unit-itr_trellis``, with 1 ps of slack after repair (12,874
 cells, 1,041 registers, 1,733 um2). Synthesis reports that a build for speed
 would leave about 577 ps, so the chain can be brought forward if the margin is
-needed in layout.
+needed in layout. With the trellis inside, ``sol_itr`` meets 2.5 ns in ``make
+synth-unit-itr`` with 18 ps of slack after repair, and its latest path does
+not pass through the trellis.
 
 Verification
 ------------
