@@ -3,48 +3,55 @@ Timing recovery (sol_itr)
 
 Each reader has one ``sol_itr``. It resamples the front end's output at the
 bit rate with an NCO and four cubic Farrow interpolators, takes tentative
-decisions one bit late from two samples against a 3-tap nominal target, and
-closes a
-second-order loop on a Mueller-Muller timing error detector. At the start of a
+decisions from a four-state trellis over a 3-tap nominal target with a delay of
+14 bits, and closes a second-order loop on a Mueller-Muller timing error detector. At the start of a
 sector it acquires phase and frequency feed-forward from two DFT estimates on
 the 2T preamble, so the closed loop only has to track. Until the sync mark can
 arrive, the decisions on the preamble are the known preamble symbols.
 
+The acquisition (DFT windows, angle pipeline, preset and kick) is placed in
+``sol_itr_acq`` and the trellis with its level and loop error in
+``sol_itr_trellis``. The NCO, the interpolators, the loop filter and the timing
+error detector stay in ``sol_itr``.
+
 Ports
 -----
 
-=================  ===  ===================================  ===========================================
-Port               Dir  Type                                 Meaning
-=================  ===  ===================================  ===========================================
-``clk``            in   logic
-``rst_n``          in   logic                                asynchronous reset, active low
-``in``             in   ``in_t`` (``sol_fe_out_t``)          four samples per clock from ``sol_fe``
-``set_bank[2]``    in   ``set_t`` (``sol_itr_set_t``)        timing settings of banks 0 and 1
-``out``            out  ``bits_t`` (``sol_bits_t``)          0 to 4 bits, registered
-``loop_err``       out  ``err_t`` (``sol_loop_err_t``)       slicer error and level per bit, registered
-=================  ===  ===================================  ===========================================
+==================  ===  ====================================  ===========================================
+Port                Dir  Type                                  Meaning
+==================  ===  ====================================  ===========================================
+``clk``             in   logic
+``rst_n``           in   logic                                 asynchronous reset, active low
+``in``              in   ``in_t`` (``sol_fe_out_t``)           four samples per clock from ``sol_fe``
+``set_bank[2]``     in   ``set_t`` (``sol_itr_set_t``)         timing settings of banks 0 and 1
+``peer[READERS]``   in   ``corr_t`` (``sol_itr_corr_t``)       every reader's ``corr``, one clock old
+``corr``            out  ``corr_t`` (``sol_itr_corr_t``)       this reader's loop corrections
+``out``             out  ``bits_t`` (``sol_bits_t``)           0 to 4 bits, registered
+``loop_err``        out  ``err_t`` (``sol_loop_err_t``)        loop error and level per bit, registered
+==================  ===  ====================================  ===========================================
 
 The samples on ``in`` in clock ``c`` are called block ``c``. Sample ``j`` of
 block ``c`` (lane ``j``) lies at time ``4c + j`` in sample units. The output
-stream runs one bit behind the NCO. In clock ``c + 7``, ``out`` and
+stream runs 14 bits behind the NCO. In clock ``c + 7``, ``out`` and
 ``loop_err`` carry as many bits as block ``c`` produced, and lane ``i`` holds
-the bit before bit ``i`` of block ``c`` (the last bit of an earlier block for
-lane 0).
+the bit 14 bits before bit ``i`` of block ``c``.
 
 Settings
 --------
 
-===============  ======  ==========================================================
-Field            Format  Meaning
-===============  ======  ==========================================================
-``step``         u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
-``nominal``      3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
-                         in ``y`` units, ``h0 > 0``
-``kp_shift``     u4      proportional gain, larger is smaller
-``ki_shift``     u4      integral gain, larger is smaller
-``loop_freeze``  1       holds the loop filter
-``acq_enable``   1       runs acquisition at a start marker
-===============  ======  ==========================================================
+================  ======  ==========================================================
+Field             Format  Meaning
+================  ======  ==========================================================
+``step``          u18     samples per bit, Q2.16, from 69,730 (1.064) to 131,072 (2.0)
+``nominal``       3 x s8  nominal target ``h0, h1, h2`` (``nominal[0]`` is ``h0``),
+                          in ``y`` units, ``h0 > 0``
+``kp_shift``      u4      proportional gain, larger is smaller
+``ki_shift``      u4      integral gain, larger is smaller
+``kp_pre_shift``  u4      proportional gain on the aided preamble
+``ki_pre_shift``  u4      integral gain on the aided preamble
+``loop_freeze``   1       holds the loop filter
+``acq_enable``    1       runs acquisition at a start marker
+================  ======  ==========================================================
 
 The bank of block ``c`` is ``in.marker.bank`` of that block, and every setting
 that acts on the block's bits is read from that bank. The ideal sample of bit
@@ -112,73 +119,59 @@ This is the Lagrange cubic through the four samples in Farrow form, with the
 factor 1/6 folded into ``mu6``. The bit's erasure flag is the OR of the flags
 of ``x[0]`` and ``x[1]``.
 
-Slicer and loop error
----------------------
+Tentative decisions and loop error
+----------------------------------
 
-The slicer decides each bit from its own sample and the sample of the bit
-after it. Once the two symbols before it are known, the two samples without
-their known parts are ``h0*a[n-1]`` and ``h0*a[n] + h1*a[n-1]``, and their sum
-``(h0 + h1)*a[n-1] + h0*a[n]`` has the sign of ``a[n-1]`` whatever ``a[n]``
-is, with a margin of ``h1``. Every nominal target in use has ``h1 > 0``. A
-wrong ``s1`` makes the next decision wrong only where the two symbols before
-that bit differ, so an error burst ends at the first repeated symbol. A wrong
-``s2`` takes ``2*h2`` from the margin. For a channel shaped like (16, 32, 16)
-nothing is left, so on 110 or 100-periodic data the noise decides each bit
-after a wrong ``s2`` and the decisions can run one bit late for a stretch. A
-nominal target with ``h1 > 2*|h2|`` does not help on such a channel, because
-the part of the channel's response that the target leaves out takes the rest
-of the margin.
-
-The slicer handles the bits in lane order across blocks and keeps this state:
-
-=========  ====================================================  ===========
-State      Meaning                                               After reset
-=========  ====================================================  ===========
-``s1``     symbol of the bit before the pending bit              -1
-``s2``     symbol of the bit before that                         -1
-``yp``     ``y`` of the pending bit, the last bit not decided    0
-``ep``     erasure flag of the pending bit                       0
-=========  ====================================================  ===========
-
-For each bit ``n`` of the block with sample ``y`` and erasure flag ``e``, the
-pending bit ``n - 1`` is decided and sent:
-
-1. If bit ``n`` is aided (see Acquisition), ``s1`` and ``s2`` are replaced by
-   ``P(n - 2 + o)`` and ``P(n - 3 + o)`` and the symbol is
-   ``a = P(n - 1 + o)``.
-2. Otherwise ``v = (y - h2*s1) + (yp - h1*s1 - h2*s2)`` and the decision is
-   ``dec = (v >= 0)``, with symbol ``a = 2*dec - 1``.
-3. ``level = sat(h0*a + h1*s1 + h2*s2, Y_W)`` and
-   ``err = sat(yp - level, ERR_W)``.
-4. The lane of bit ``n`` carries ``yp``, ``dec`` (``a = 1``), ``ep``,
-   ``err`` and ``level``.
-5. The state becomes ``s2 = s1``, ``s1 = a``, ``yp = y`` and ``ep = e``.
-
-``valid`` of ``loop_err`` is set on a lane when the block of bit ``n`` is
-tracked (see below) and ``ep`` is clear.
+The tentative decisions, their levels and the loop error come from
+``sol_itr_trellis``, a four-state trellis over the nominal target of the
+block's bank with a decision delay of 14 bits. Its rules, its inputs from this
+unit and the timing of its outputs are given in the section "Tentative
+decision trellis". The trellis takes the preamble symbol ``P(n + o)`` of every
+bit on ``known`` and prunes the other symbol of every aided bit, so its
+decisions on the aided preamble are the preamble symbols. ``sol_itr`` forms
+``known`` with the newest offset ``o``, which the NCO sets in the clock of
+block ``J``, five clocks before the bits of block ``J`` reach the trellis. The
+bits just before block ``J`` therefore already carry the offset of block ``J``.
 
 Timing error detector and loop filter
 -------------------------------------
 
 The detector works on the output stream, so it sees every bit with the
-decision delay of the slicer. For each output lane ``i`` with previous output
+decision delay of the trellis. For each output lane ``i`` with previous output
 lane ``i - 1`` (the last lane with a bit of an earlier clock for lane 0), with
 ``y`` and ``level`` as sent on ``out`` and ``loop_err``, it forms
 
 ``z = y[i-1] * level[i] - y[i] * level[i-1]``
 
 which is positive when the bits are sampled late. ``z`` counts only if both
-lanes are tracked and neither carries an erased bit. ``Z`` is the sum of the counted ``z``
+lanes are tracked, neither carries an erased bit and the bit of lane ``i`` was
+not aided (the aided flag travels with the bit through the trellis). ``Z`` is the sum of the counted ``z``
 of a block (19 bits, signed).
 
-The ``Z`` of block ``c`` is used in clock ``c + 9``, and at the end of that
-clock the loop filter updates the kick register and the frequency integrator
-``F`` (signed 24 bits, Q24, in samples per bit):
+On the aided preamble the detector does not wait for the trellis. The
+unit keeps, for every bit ``n`` at the trellis input, its ``y`` and the level
+``L = sat(h0*P(n + o) + h1*P(n - 1 + o) + h2*P(n - 2 + o), Y_W)`` from the
+preamble symbols (with ``h`` of the block's bank and the symbols the trellis
+receives on ``known``), and forms the same ``z`` from bit ``n - 1`` and bit
+``n``. This ``z`` counts only if both bits are aided and neither is erased.
+Its sum ``Za`` over the block's bits reaches the loop filter one clock before
+the output stream's sum would. In a clock whose input block holds an aided bit
+no ``z`` of the output stream counts, and the output stream's ``z`` of an aided
+bit never counts, so each pair of bits counts once. ``Z`` below is ``Za`` for
+a block with an aided bit and the output stream's sum otherwise. The decision delay
+therefore does not enter the loop while the samples are preamble.
 
-* ``K = clamp(-((Z * 16) >> kp_shift), -2^15, 2^15)``
-* ``F = clamp(F - ((Z * 16) >> ki_shift), -2^20, 2^20)``
+The ``Z`` of block ``c`` is used in clock ``c + 9`` (``c + 8`` for ``Za``),
+and at the end of that clock the loop filter updates the kick register and the
+frequency integrator ``F`` (signed 24 bits, Q24, in samples per bit):
 
-The settings are those of the bank of block ``c + 9``. The filter updates only
+* ``K = clamp(-((Z * 16) >> kp), -2^15, 2^15)``
+* ``F = clamp(F - ((Z * 16) >> ki), -2^20, 2^20)``
+
+The shifts ``kp`` and ``ki`` are ``kp_pre_shift`` and ``ki_pre_shift`` when
+``Z`` is ``Za`` and ``kp_shift`` and ``ki_shift`` otherwise, so the gain
+shifts down when the aided bits end at bit 128, before the sync search opens.
+The settings are those of the bank of the block in the clock of the update. The filter updates only
 in the tracking state and when ``loop_freeze`` is clear; otherwise ``K``
 becomes 0 and ``F`` holds. The kick from block ``c`` therefore acts on block
 ``c + 9`` and the frequency on block ``c + 10`` (loop latency 9 clocks).
@@ -189,7 +182,10 @@ a pulse of PW50 2 bits, data of period six (111000) gives the detector more
 than twice the gain of random data, the most of any short periodic pattern.
 You must choose ``kp_shift`` and ``ki_shift`` so that the loop stays stable at
 that gain with its latency of nine clocks. At a rate of 0.94 bits per sample
-this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. With ``kp_shift`` 4 and
+this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. The aided
+preamble has a fixed pattern and one clock less latency, so it takes larger
+gains, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 (the reset values) hold
+it at 0.94. With ``kp_shift`` 4 and
 ``ki_shift`` 3 the phase on 111000 data swings with a growing amplitude until
 the NCO slips bits, and every tentative decision from then on is unreliable.
 At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
@@ -240,11 +236,60 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
-An erased bit makes the phase of its window meaningless. If any bit of
-window 1 or window 2 carries an erasure flag, block ``J`` takes ``F = 0`` and
-``K = 0``, no bit of the acquisition is aided, and the loop has to pull in the
-phase from block ``J`` on. The unit does not mark such a sector on its
-outputs.
+An erased bit makes the phase of its window meaningless, and so does a
+window without signal. The acquisition gives no estimate of its own if any bit
+of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
+either window is below 32. In the unit test window 2 gives about 250 to 370.
+Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
+loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
+taken from the first of these that applies, with ``peer`` as it is in the
+clock of block ``J``:
+
+1. ``peer[s].freq``, where ``s`` is this reader's ``source``, if ``s`` is
+   another reader and ``peer[s].estimate`` is set.
+2. ``peer[r].freq`` of the lowest-numbered other reader ``r`` with
+   ``peer[r].estimate`` set.
+3. The last sector's frequency, which is ``F`` as it was when this
+   acquisition started (0 after reset).
+
+The unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for
+one clock, and the sector's statistics record it.
+
+Leaders and followers
+~~~~~~~~~~~~~~~~~~~~~
+
+A reader whose ``source`` (the field of its own index in ``source`` of the
+bank of the block on ``in``) is its own index leads, and runs its own loop as
+above. Any other value names its leader. A follower runs its own acquisition
+with its own windows, kick, preset and aided bits. In the tracking state (from
+the clock after block ``J`` on, and after reset), and in every clock in which
+``peer[s].tracking`` and ``peer[s].estimate`` are both set, it does not update
+its loop filter from its own ``Z``. It loads ``K = peer[s].kick`` and
+``F = peer[s].freq`` instead, or ``K = 0`` with ``F`` held while
+``loop_freeze`` is set.
+
+A leader's kick and frequency therefore act on the follower's NCO two clocks
+after they act on the leader's own (one clock in the top-level register that
+forms ``peer`` and one in the follower's kick and frequency registers). While
+the leader's bits are erased its loop holds, so the follower holds its
+frequency too. While the leader is still acquiring, or has no estimate of its
+own in this sector, the follower runs its own loop like a leader, because the
+leader's kicks then pull in the leader's own acquisition error. Its own
+detector runs in every case, and its loop error always goes to the front
+end.
+
+Every reader offers its loop on ``corr``:
+
+============  ======  ============================================================
+Field         Format  Meaning
+============  ======  ============================================================
+``estimate``  1       this sector's acquisition gave an estimate of its own, set
+                      from the clock after block ``J`` to the next acquisition
+``tracking``  1       the unit is in the tracking state
+``kick``      s17     ``K`` in Q16 samples, 0 in the clock after block ``J``, in
+                      which ``K`` holds the acquisition kick
+``freq``      s24     ``F``
+============  ======  ============================================================
 
 ``step`` in these formulas and the target whose angle gives ``thR`` are those
 of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
@@ -255,13 +300,14 @@ aided bit, and becomes block ``c0`` of the new acquisition.
 A start marker whose bank has ``acq_enable`` clear only switches the bank,
 also during an acquisition. The acquisition goes on with the step and target
 of its own block ``c0``, while the NCO step of every block, block ``J``
-included, and the slicer take the new bank's fields.
+included, and the trellis take the new bank's fields.
 
 In clock ``c0 + J`` the preset and the acquisition kick take the place of the
 loop filter's update, whatever ``loop_freeze`` is. The first update in the
 tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
-``J - 8``, which holds no tracked bit, so ``F`` keeps the preset until the
-``Z`` of block ``J`` arrives in clock ``c0 + J + 9``.
+``J - 8`` (``Za`` of block ``J - 7``), which holds no tracked bit, so ``F``
+keeps the preset until the ``Za`` of block ``J`` arrives in clock
+``c0 + J + 8``.
 
 The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
 of the bits from block ``J`` on follow from the estimate. The angle function
@@ -276,13 +322,36 @@ The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
 the next acquisition.
 
 A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
-same acquisition, ``n < 128`` and the estimate was not dropped. The slicer
-then takes the preamble symbols instead of its own decisions (see Slicer and
+same acquisition, ``n < 128`` and the estimate was not dropped. The trellis
+then keeps only the preamble symbols of these bits (see Tentative decisions and
 loop error), so the loop tracks with an exact reference while the samples are
 still preamble. Bit 128 lies at least 14 bits before the earliest reader's
 sync mark under the formatter timing rules, even when the acquisition kick has
 moved the instants by a bit. After reset, and in the blocks of an acquisition
 before ``J``, no bit is aided.
+
+Acquisition budget
+~~~~~~~~~~~~~~~~~~
+
+A run is acquired when the phase error stays within 0.05 bit, and this must
+happen within 100 bits of bit 0. The budget is the sum of these steps:
+
+==================================  ==================  ==================
+Step                                Ratio 0.5           Ratio 0.94
+==================================  ==================  ==================
+Windows 1 and 2 (bits 0 to 53)      54 bits             54 bits
+Pipeline, bit 53 to block ``J``     12 blocks, 24 bits  12 blocks, 45 bits
+Decision delay (aided preamble)     0 bits              0 bits
+Settling                            22 bits             1 bit
+Total                               100 bits            100 bits
+==================================  ==================  ==================
+
+The pipeline is the interpolator (five clocks), the window sum (one clock),
+the angle function (four clocks), the products of the correction and the kick
+register (one clock each). At a ratio of 0.94 no time is left to settle, so
+the preset and the kick of block ``J`` must place the phase within 0.05 bit,
+and the aided loop then holds it there. It responds eight clocks (30 bits)
+after block ``J``.
 
 Angle function
 --------------
@@ -310,13 +379,16 @@ Markers and output
 ------------------
 
 ``out.count`` is the ``count`` of the block, and lanes at or above ``count``
-carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of the
-pending bit decided at bit ``i`` (see Slicer and loop error). A start or fall
-marker of block ``c`` is set on lane 0 of block ``c``, or, if that block has
-no bit, on lane 0 of the next block that has one. The marker stays with the
-lane, so the bit that carries a start marker is the bit before the first bit
-of the marker's block.
-``out.bank`` is the bank of the block.
+carry zeros. Lane ``i`` carries ``y``, ``dec`` and the erasure flag of the bit
+14 bits before bit ``i`` of the block (see Tentative decisions and loop error).
+A start or fall marker of block ``c`` is set on the first bit of block ``c``,
+or, if that block has no bit, on the first bit of the next block that has one.
+The marker travels with that bit through the trellis, so it leaves the unit 14
+bits later on whatever lane the bit then takes, and the bit that carries a
+start marker is the first bit of the marker's block.
+``out.bank`` is the bank of the block. ``out.no_estimate`` is set for one
+clock when an acquisition gives no estimate of its own (see Acquisition),
+whatever ``out.count`` is in that clock.
 
 Performance
 -----------
@@ -334,11 +406,11 @@ every phase error stays within 0.05 bit, and this must happen within 100 bits.
 The RMS phase error from bit 400 on must stay under 0.02 bit. Every decision on
 ``out`` from bit 128 on must equal the symbol of the nearest true bit.
 
-In one run of every ratio and offset the test forces the slicer's two history
-symbols to those of the bit before, at bit 600 of the acquisition. The decisions must
-be correct again within 8 bits and stay correct, and the phase error must stay
-within 0.05 bit. An error burst ends at the first bit whose symbol equals
-that of the bit before it.
+In one run of every ratio and offset the test upsets the trellis once, after
+about bit 600 of the acquisition, by forcing the path metric of the state
+opposite the best one 1,024 below the best metric for one clock. The
+decisions must be correct again within 24 bits of the last bit sent before the
+upset and stay correct, and the phase error must stay within 0.05 bit.
 
 A last run at 0.94 and +0.5 % acquires first on a bank with another target
 and restarts on a second sector pulse timed so that the new start marker
@@ -348,8 +420,8 @@ RMS phase error and decisions must meet the limits above.
 
 The test ends with five short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
-preset and the kick in its clock and the preset unchanged for the nine clocks
-after it. A second sector pulse then brings a start marker into block ``J``,
+preset and the kick in its clock, the preset unchanged for the eight clocks
+after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it. A second sector pulse then brings a start marker into block ``J``,
 which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
@@ -358,14 +430,28 @@ kick. A last run drives the ADC to full scale for eight samples over window 2,
 with a threshold that flags them, and block ``J`` must then take no kick and
 no preset and no bit may be aided.
 
+The test then runs the unit as reader 0 with ``source`` 1 and drives
+``peer[1]`` itself as a leader, with a random kick and a frequency that walks
+in every clock, and with ten clocks in which the leader acquires. Block ``J``
+must take the unit's own preset and kick. In every later clock ``K`` and ``F``
+must equal the leader's of the clock before, or be 0 and held while the
+bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
+loop. Three runs with window 2 flagged then check the substitute frequency of
+block ``J``: the lowest-numbered reader's, the source's over a lower-numbered
+reader's, and the next reader's when reader 1 has no estimate. Each must
+raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
+
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
 clocks the NCO phase must stay known and below ``4 * 2^16``, and every output
-and loop state must stay known.
+and loop state must stay known. The windows of this run are below the floor,
+so ``out.no_estimate`` must be raised once.
 
 The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
-(16, 32, 16). At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
+(16, 32, 16). On the aided preamble it uses ``kp_pre_shift`` 3 with
+``ki_pre_shift`` 1 at 0.5, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 at
+0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
 a disturbance, and a ``kp_shift`` of 3 is unstable with the loop latency of
 nine clocks. The results of ``make unit-itr`` over the 16 start phases are
 given below.
@@ -373,21 +459,34 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   13 of 16         120 bits           0.0093 bit
-0.5    +0.5 %   15 of 16         103 bits           0.0109 bit
-0.94   -0.5 %   13 of 16         177 bits           0.0144 bit
-0.94   +0.5 %   12 of 16         165 bits           0.0173 bit
+0.5    -0.5 %   16 of 16         98 bits            0.0119 bit
+0.5    +0.5 %   16 of 16         76 bits            0.0166 bit
+0.94   -0.5 %   14 of 16         147 bits           0.0194 bit
+0.94   +0.5 %   11 of 16         700 bits           0.0270 bit
 =====  =======  ===============  =================  ==============
 
-The RMS target is met in every run, and no decision from bit 128 on is wrong.
-The acquisition target is met in 53 of the 64 runs. A run that meets it
-acquires at block ``J``, which is bit 76 at a ratio of 0.5 and bit 98 at 0.94.
-In the late runs the phase error leaves the 0.05 bit band after block ``J``
-and returns within about 80 bits. Two errors add up there. The kick carries
-the noise of the two phase estimates, extrapolated from the centre of window 2
-to block ``J`` (about 30 bits at 0.5 and 52 bits at 0.94). The frequency
-preset carries the noise of their difference, and the phase error integrates
-it over the nine clocks of loop latency before the loop can respond. Window 2
-cannot end later at a ratio of 0.94, because block ``J`` must stay within 100
-bits, so a larger margin needs less latency from bit 53 to block ``J`` or a
-higher preamble SNR than that of the test.
+No decision from bit 128 on is wrong outside the 24 bits after the upset. The
+acquisition target is met in 57 of the 64 runs and the RMS target in 62. Block
+``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. With the slicer, whose
+decision delay was one bit, 59 runs met the acquisition target and all 64 the
+RMS target (worst 0.0178 bit). The trellis adds 13 bits to the loop latency,
+which at 0.94 is about three and a half clocks. Two runs at 0.94 and +0.5 %
+miss the RMS target. The run with the upset (start phase 0) leaves the 0.05
+bit band at bit 699 and has an RMS error of 0.0270 bit, because the wrong
+decisions of the upset reach the detector. The other (start phase 1) has an
+RMS error of 0.0217 bit without a disturbance, and shorter decision delays do
+not bring it under 0.02 bit (0.0201 bit at 10, 0.0215 bit at 12). The gains
+were left as they are.
+
+At 0.5 the aided loop has 24 bits to pull
+in what the preset and the kick leave, and every run makes it. At 0.94 the
+budget leaves no time to settle, so a run meets the target only if the kick
+places block ``J`` within 0.05 bit and the frequency preset keeps it there
+until the aided loop responds 30 bits later. In the five runs that are late
+without an upset, the phase error at block ``J`` is 0.04 to 0.07 bit. It comes
+from the noise of the two window phases, extrapolated over the 52 bits from
+the centre of window 2 to block ``J``, and the frequency preset carries the
+noise of their difference.
+A least-squares fit over all of bits 0 to 53 would lower this error by about
+a tenth. Meeting the target in every run at 0.94 needs a shorter path from bit
+53 to block ``J`` or a higher preamble SNR than that of the test.

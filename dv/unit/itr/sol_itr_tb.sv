@@ -14,14 +14,14 @@ module sol_itr_tb;
   localparam int unsigned PREAMBLE_AFTER = 144;
   localparam int unsigned DECIDED_FROM = 128;
   localparam int unsigned FORCE_BIT = 600;
-  localparam int unsigned RECOVER_BITS = 8;
+  localparam int unsigned RECOVER_BITS = 24;
+  localparam int unsigned UPSET_METRIC = 1024;
   localparam int unsigned JUMP_BLOCKS = 12;
   localparam int unsigned RESTART_PHASE = 3;
   localparam int OTHER_H0 = 8;
   localparam int OTHER_H2 = 24;
   localparam int unsigned IDX_W = 8;
   localparam int unsigned NCO_DELAY = 7;
-  localparam int unsigned MARKER_DELAY = 13;
   localparam int unsigned PULSE_SPAN = 10;
   localparam int unsigned FALL_AFTER = 200;
   localparam int unsigned TABLE_RES = 256;
@@ -36,6 +36,7 @@ module sol_itr_tb;
   localparam int NOMINAL_H2 = 16;
   localparam int unsigned ZERO_CLOCKS = 1500;
   localparam int unsigned PHASE_LIMIT = 4 << 16;
+  localparam int unsigned PRESET_CLOCKS = 8;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -56,6 +57,16 @@ module sol_itr_tb;
   bit                                   zero_input;
   int                                   asperity_from;
   int                                   aided_clocks;
+  int                                   follow_source;
+  logic signed [16:0]                   offered_kick;
+  bit                                   peer_drive;
+  int                                   follow_clocks;
+  int                                   follow_errors;
+  int                                   held_clocks;
+  int                                   own_clocks;
+  int                                   missed_pulses;
+  int                                   kp_pre_shifts[2] = '{3, 4};
+  int                                   ki_pre_shifts[2] = '{1, 3};
 
   // Stimulus state of the current run
   real                                  bit_period;
@@ -77,7 +88,7 @@ module sol_itr_tb;
       .out         (fe_out)
   );
 
-  // The unit runs alone, on its own loop
+  // The unit runs as reader 0, and the testbench drives the other readers' corrections
   sol_itr_corr_t peer[NREADERS] = '{default: '0};
   // verilator lint_off UNUSEDSIGNAL
   sol_itr_corr_t corr;
@@ -198,6 +209,40 @@ module sol_itr_tb;
     cycle <= rst_n ? cycle + 1 : 0;
   end
 
+  // Drive reader 1 as a leader, with a stretch in which it still acquires
+  always @(negedge clk) begin
+    if (peer_drive) begin
+      peer[1].estimate <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
+      peer[1].tracking <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
+      peer[1].kick <= 17'(int'(draw(0, 600)) - 300);
+      peer[1].freq <= peer[1].freq + 24'(int'(draw(0, 40)) - 20);
+    end
+  end
+
+  // Check every clock that a following unit loaded the leader's corrections of the clock before
+  // The driver's updates land after this block reads peer, which still holds what the last edge saw.
+  logic signed [23:0] seen_own_freq;
+  bit                 seen_follow;
+  bit                 seen_freeze;
+
+  always @(negedge clk) begin
+    if (peer_drive && seen_follow) begin
+      follow_clocks++;
+      if (!peer[1].tracking || !peer[1].estimate) begin
+        own_clocks++;
+      end else if (!seen_freeze) begin
+        if (u_itr.kick != 20'(peer[1].kick) || u_itr.freq != peer[1].freq) follow_errors++;
+      end else begin
+        held_clocks++;
+        if (u_itr.kick != '0 || u_itr.freq != seen_own_freq) follow_errors++;
+      end
+    end
+    if (bits.no_estimate) missed_pulses++;
+    seen_own_freq = u_itr.freq;
+    seen_freeze = u_itr.set_loop.loop_freeze;
+    seen_follow = rst_n && u_itr.follow && !u_itr.acquiring && !u_itr.acq_begin;
+  end
+
   task automatic check(input bit condition, input string what);
     if (condition) passed++;
     else begin
@@ -217,7 +262,7 @@ module sol_itr_tb;
     read_gate = 1'b1;
   endtask
 
-  task automatic configure(real ratio, int kp, int ki);
+  task automatic configure(real ratio, int kp, int ki, int kp_pre, int ki_pre);
     for (int b = 0; b < 2; b++) begin
       fe_set[b] = '0;
       fe_set[b].gain = 12'd1024;
@@ -233,6 +278,11 @@ module sol_itr_tb;
       itr_set[b].nominal[2] = 8'(NOMINAL_H2);
       itr_set[b].kp_shift = 4'(kp);
       itr_set[b].ki_shift = 4'(ki);
+      itr_set[b].kp_pre_shift = 4'(kp_pre);
+      itr_set[b].ki_pre_shift = 4'(ki_pre);
+    end
+    if (follow_source >= 0) begin
+      for (int b = 0; b < 2; b++) itr_set[b].source[0] = 2'(follow_source);
     end
     fe_set[0].gain_freeze = 1'b1;
     fe_set[0].baseline_freeze = 1'b1;
@@ -250,7 +300,7 @@ module sol_itr_tb;
     int markers;
 
     $display("zero input: reset without a clock edge, sector pulse at cycle %0d", PULSE_CLOCK);
-    configure(0.94, 4, 3);
+    configure(0.94, 4, 3, 4, 3);
     zero_input = 1'b1;
     sector_pulse = 1'b0;
     read_gate = 1'b0;
@@ -261,6 +311,7 @@ module sol_itr_tb;
     read_gate = 1'b1;
 
     bad_phase = 0;
+    missed_pulses = 0;
     unknown_out = 0;
     markers = 0;
     for (int c = 0; c < ZERO_CLOCKS; c++) begin
@@ -280,6 +331,7 @@ module sol_itr_tb;
     check(unknown_out == 0, $sformatf(
           "zero input: unknown outputs or loop state in %0d clocks", unknown_out));
     check(markers == 1, $sformatf("zero input: %0d start markers", markers));
+    check(missed_pulses == 1, $sformatf("zero input: no estimate flagged %0d times", missed_pulses));
 
     // Clear the cycle count in reset before noise returns, so the later runs draw the same stimulus
     rst_n = 1'b0;
@@ -288,7 +340,8 @@ module sol_itr_tb;
   endtask
 
   // One acquisition run
-  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, bit disturb,
+  task automatic run(real ratio, real offset, int phase_step, int kp, int ki, int kp_pre,
+                     int ki_pre, bit disturb,
                      int restart_at, output int acquired, output real rms, output int wrong,
                      output int window_end, output int begin_delay);
     real errors[$];
@@ -306,7 +359,7 @@ module sol_itr_tb;
     real square_sum;
     int square_count;
 
-    configure(ratio, kp, ki);
+    configure(ratio, kp, ki, kp_pre, ki_pre);
 
     // Acquire first on bank 0 with another target, so that a restart must load bank 1's target
     if (restart_at > 0) begin
@@ -344,7 +397,7 @@ module sol_itr_tb;
       if (begin_delay < 0 && u_itr.acq_begin) begin_delay = cycle - PULSE_CLOCK;
       if (window_end < 0 && u_itr.side5.end1 && u_itr.side5.epoch == u_itr.epoch)
         window_end = cycle;
-      if (u_itr.target_load && u_itr.done1) collided = 1'b1;
+      if (u_itr.u_acq.target_load && u_itr.u_acq.done1) collided = 1'b1;
 
       // Phase error of every bit the NCO places, from the last acquisition on
       if (u_itr.nco_first) begin
@@ -371,28 +424,43 @@ module sol_itr_tb;
         end
       end
 
-      // Decisions, one bit behind the NCO from the start marker's lane on
-      if (bits.start[0]) begin
-        sending = 1'b1;
-        decisions.delete();
-      end
-      if (sending) begin
-        for (int i = 0; i < int'(bits.count); i++) decisions.push_back(bits.dec[i]);
+      // Decisions from the start marker's bit on, whatever lane it takes
+      for (int i = 0; i < int'(bits.count); i++) begin
+        if (bits.start[i]) begin
+          sending = 1'b1;
+          decisions.delete();
+        end
+        if (sending) decisions.push_back(bits.dec[i]);
       end
 
-      // Shift the slicer history by one bit once, where that makes it wrong
+      // Give the state opposite the best one the lowest metric once, which the trellis must
+      // recover from within its decision delay
       if (disturb && forced_at < 0 && decisions.size() >= FORCE_BIT + 3) begin
-        int pending;
-        logic [1:0] shifted;
-        pending = decisions.size() - 1;
-        shifted = {truth[pending-3], truth[pending-2]};
-        if (shifted[0] != truth[pending-1]) begin
-          force u_itr.history = shifted;
-          #1.0 release u_itr.history;
-          check(u_itr.history == shifted, "forced slicer history not held after release");
-          forced_at = pending;
-          $display("slicer history shifted by one bit at bit %0d", pending);
-        end
+        logic [1:0] opposite;
+        logic [14:0] lowered;
+        opposite = ~u_itr.u_trellis.best;
+        lowered = u_itr.u_trellis.metric[u_itr.u_trellis.best] - 15'(UPSET_METRIC);
+        case (opposite)
+          2'd0: begin
+            force u_itr.u_trellis.metric[0] = lowered;
+            #1.0 release u_itr.u_trellis.metric[0];
+          end
+          2'd1: begin
+            force u_itr.u_trellis.metric[1] = lowered;
+            #1.0 release u_itr.u_trellis.metric[1];
+          end
+          2'd2: begin
+            force u_itr.u_trellis.metric[2] = lowered;
+            #1.0 release u_itr.u_trellis.metric[2];
+          end
+          default: begin
+            force u_itr.u_trellis.metric[3] = lowered;
+            #1.0 release u_itr.u_trellis.metric[3];
+          end
+        endcase
+        check(u_itr.u_trellis.best == opposite, "forced trellis metric not held after release");
+        forced_at = decisions.size() - 1;
+        $display("trellis state upset after bit %0d", forced_at);
       end
 
       // Count and marker invariants
@@ -403,8 +471,7 @@ module sol_itr_tb;
       if (bits.start != '0) begin
         markers++;
         check(
-            bits.start == 4'b0001 && (cycle == PULSE_CLOCK + MARKER_DELAY ||
-                                        cycle == restart_at + MARKER_DELAY),
+            $onehot(bits.start),
             $sformatf("start marker at cycle %0d lanes %b", cycle - 1, bits.start));
         check(bits.bank == (restart_at == 0 || markers == 2), "start marker without its bank");
       end
@@ -428,17 +495,17 @@ module sol_itr_tb;
     end
     rms   = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
 
-    // Compare the decisions with the true symbols, allowing the recovery bits after the shift
+    // Compare the decisions with the true symbols, allowing the recovery bits after the upset
     wrong = 0;
     for (int k = DECIDED_FROM + 1; k < decisions.size() && k - 1 < truth.size(); k++) begin
-      if (forced_at >= 0 && k - 1 >= forced_at && k - 1 < forced_at + RECOVER_BITS) continue;
-      if (decisions[k] != truth[k-1]) begin
+      if (forced_at >= 0 && k - 1 > forced_at && k - 1 <= forced_at + RECOVER_BITS) continue;
+      if (decisions[k-1] != truth[k-1]) begin
         if (wrong < 4) $display("ERROR: wrong decision at bit %0d", k - 1);
         wrong++;
       end
     end
     check(wrong == 0, $sformatf("%0d wrong decisions from bit %0d", wrong, DECIDED_FROM));
-    if (disturb) check(forced_at >= 0, "slicer history never shifted");
+    if (disturb) check(forced_at >= 0, "trellis state never upset");
     if ($test$plusargs("trace")) begin
       for (int b = 0; b < errors.size(); b += 4) $display("trace %0d %0.4f", b, errors[b]);
     end
@@ -453,7 +520,7 @@ module sol_itr_tb;
                          output logic signed [23:0] freq_after, output logic signed [19:0] kick_after,
                          output bit acquiring_after, output int preset_held);
     bit epoch_at_solve;
-    configure(0.94, 5, 4);
+    configure(0.94, 5, 4, kp_pre_shifts[1], ki_pre_shifts[1]);
     if (asperity_from > 0) begin
       fe_set[0].ta_threshold = 10'd150;
       fe_set[1].ta_threshold = 10'd150;
@@ -484,6 +551,7 @@ module sol_itr_tb;
         freq_after = u_itr.freq;
         kick_after = u_itr.kick;
         acquiring_after = u_itr.acquiring;
+        offered_kick = u_itr.corr.kick;
         solve_restarted = solve_restarted && u_itr.epoch != epoch_at_solve;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
@@ -493,7 +561,7 @@ module sol_itr_tb;
         solve_at = cycle;
         solve_restarted = u_itr.acq_begin;
         epoch_at_solve = u_itr.epoch;
-        theta = u_itr.theta_target;
+        theta = u_itr.u_acq.theta_target;
         preset = u_itr.freq_preset;
         jump = u_itr.jump_kick;
       end
@@ -525,8 +593,12 @@ module sol_itr_tb;
     $display("collisions: block J in clock %0d, marker delay %0d clocks", solve_ref, delay);
     check(solve_ref > 0 && freq_after == preset_ref && kick_after == jump && !acquiring_after,
           "collisions: block J did not take the preset and kick");
-    check(held == 9, $sformatf("collisions: preset held for %0d of 9 clocks", held));
-    check(aided_clocks > 0 && !u_itr.window_erased, "collisions: reference run not aided");
+    check(offered_kick == '0 && u_itr.corr.estimate, $sformatf(
+          "collisions: acquisition kick offered as %0d, estimate %0b", offered_kick,
+          u_itr.corr.estimate));
+    check(held == PRESET_CLOCKS, $sformatf("collisions: preset held for %0d of %0d clocks", held,
+          PRESET_CLOCKS));
+    check(aided_clocks > 0 && !u_itr.u_acq.window_erased, "collisions: reference run not aided");
 
     // A start marker in block J restarts acquisition with no kick and no preset
     collide(solve_ref - delay, 1'b1, begin_at, solve_at, restarted, theta, preset, jump,
@@ -556,10 +628,75 @@ module sol_itr_tb;
     collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
             acquiring_after, held);
     asperity_from = 0;
-    check(u_itr.window_erased && solve_at == solve_ref, "asperity: window 2 not erased");
+    check(u_itr.u_acq.window_erased && solve_at == solve_ref, "asperity: window 2 not erased");
     check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0,
           $sformatf("asperity: frequency %0d, kick %0d, %0d aided clocks after block J",
                     freq_after, kick_after, aided_clocks));
+  endtask
+
+  // Leaders, followers and readers without an estimate of their own
+  task automatic follow_runs();
+    int begin_at;
+    int solve_at;
+    int held;
+    bit restarted;
+    bit acquiring_after;
+    logic [9:0] theta;
+    logic signed [23:0] preset;
+    logic signed [23:0] freq_after;
+    logic signed [19:0] jump;
+    logic signed [19:0] kick_after;
+
+    // A follower takes its own preset and kick in block J, then its leader's corrections
+    $display("follower: reader 0 follows reader 1");
+    follow_source = 1;
+    follow_clocks = 0;
+    follow_errors = 0;
+    held_clocks = 0;
+    own_clocks = 0;
+    peer[1] = '0;
+    peer[1].freq = 24'(-5000);
+    peer_drive = 1'b1;
+    collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
+            acquiring_after, held);
+    peer_drive = 1'b0;
+    follow_source = -1;
+    check(freq_after == preset && kick_after == jump && !acquiring_after,
+          "follower: block J did not take its own preset and kick");
+    $display("follower: %0d clocks checked, %0d held, %0d on its own loop, %0d wrong",
+             follow_clocks, held_clocks, own_clocks, follow_errors);
+    check(follow_clocks > 100 && held_clocks > 0 && own_clocks == 10 && follow_errors == 0,
+          $sformatf("follower: %0d of %0d clocks did not follow the leader", follow_errors,
+                    follow_clocks));
+    check(u_itr.corr.estimate && u_itr.corr.tracking, "follower: corrections not offered");
+
+    // Without an estimate the unit takes the lowest-numbered reader's, or its source's
+    for (int choice = 0; choice < 3; choice++) begin
+      int expected;
+      peer = '{default: '0};
+      peer[1].estimate = 1'b1;
+      peer[1].freq = 24'(-3000);
+      if (NREADERS > 2) begin
+        peer[2].estimate = 1'b1;
+        peer[2].freq = 24'(7000);
+      end
+      if (choice == 2) peer[1].estimate = 1'b0;
+      follow_source = choice == 1 && NREADERS > 2 ? 2 : 0;
+      expected = choice == 1 && NREADERS > 2 ? 7000 : choice == 2 ? (NREADERS > 2 ? 7000 : 0) : -3000;
+      missed_pulses = 0;
+      asperity_from = PULSE_CLOCK + 11;
+      collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after,
+              kick_after, acquiring_after, held);
+      asperity_from = 0;
+      $display("no estimate: source %0d, frequency %0d, expected %0d", follow_source, freq_after,
+               expected);
+      follow_source = -1;
+      check(freq_after == 24'(expected) && kick_after == '0 && missed_pulses == 1
+            && !u_itr.corr.estimate, $sformatf(
+            "no estimate: frequency %0d against %0d, kick %0d, %0d flags", freq_after, expected,
+            kick_after, missed_pulses));
+    end
+    peer = '{default: '0};
   endtask
 
   initial begin
@@ -574,10 +711,17 @@ module sol_itr_tb;
 
     passed = 0;
     failed = 0;
+    follow_source = -1;
+    peer_drive = 1'b0;
 
     // Take a looser acquisition bound where the mutant runs ask for one
     if (!$value$plusargs("acq_limit=%d", acq_limit)) acq_limit = ACQ_LIMIT;
     if (acq_limit != ACQ_LIMIT) $display("acquisition bound %0d bits", acq_limit);
+    // Take other preamble gains at a ratio of 0.5 or 0.94 where asked
+    void'($value$plusargs("kp_pre_low=%d", kp_pre_shifts[0]));
+    void'($value$plusargs("ki_pre_low=%d", ki_pre_shifts[0]));
+    void'($value$plusargs("kp_pre_high=%d", kp_pre_shifts[1]));
+    void'($value$plusargs("ki_pre_high=%d", ki_pre_shifts[1]));
     worst_acquired = 0;
     acquired_runs = 0;
     worst_rms = 0.0;
@@ -594,7 +738,8 @@ module sol_itr_tb;
           int  wrong;
           int  window_end;
           int  begin_delay;
-          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], p == 0, 0, acquired, rms, wrong,
+          run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], kp_pre_shifts[r],
+              ki_pre_shifts[r], p == 0, 0, acquired, rms, wrong,
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
@@ -621,7 +766,8 @@ module sol_itr_tb;
       int  window_end;
       int  begin_delay;
       $display("restart: second sector pulse at cycle %0d", restart_at);
-      run(0.94, 0.005, RESTART_PHASE, kp_shifts[1], ki_shifts[1], 1'b0, restart_at, acquired, rms,
+      run(0.94, 0.005, RESTART_PHASE, kp_shifts[1], ki_shifts[1], kp_pre_shifts[1],
+          ki_pre_shifts[1], 1'b0, restart_at, acquired, rms,
           wrong, window_end, begin_delay);
       $display("restart: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions", acquired, rms,
                wrong);
@@ -630,6 +776,7 @@ module sol_itr_tb;
 
     // Run the collisions last, so that their draws leave the stimulus of the runs above alone
     collision_runs();
+    follow_runs();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
