@@ -10,15 +10,36 @@ EQ_TAPS = 10
 CENTRE = 4
 EQ_COEF_W = 10
 GPR_COEF_W = 8
-TAP_ACC_W = 20
-TARGET_ACC_W = 18
-ACC_FRACTION = 10
+TAP_ACC_W = 35
+TARGET_ACC_W = 33
+ACC_FRACTION = 25
+UPDATE_SHIFT = 15
 EQ_W = 8
 ENERGY_MAX = (1 << 32) - 1
 TAP_DELAY = 8
 TARGET_DELAY = 6
 LEAD = 8
+ERASE_BEFORE = 5
+ERASE_AFTER = 4
 HALF = 1 << (ACC_FRACTION - 1)
+
+
+def track_erasures(erase, received, total_words, settings, tracks, readers):
+    """Flag of every track and position: a carrying reader's flag anywhere under the FIR's taps."""
+    flags = np.zeros((readers, ERASE_BEFORE + 4 * total_words + ERASE_AFTER), dtype=bool)
+    flat = np.asarray(erase, dtype=bool)[:received].transpose(1, 0, 2).reshape(readers, -1)
+    flags[:, ERASE_BEFORE:ERASE_BEFORE + flat.shape[1]] = flat
+    positions = 4 * total_words
+    spread = np.zeros((readers, positions), dtype=bool)
+    for offset in range(ERASE_BEFORE + ERASE_AFTER + 1):
+        spread |= flags[:, offset:offset + positions]
+    erased = np.zeros((tracks, positions), dtype=bool)
+    for t in range(tracks):
+        carrying = int(settings[t]["readers"])
+        for r in range(readers):
+            if carrying >> r & 1:
+                erased[t] |= spread[r]
+    return erased
 
 
 class Equalizer:
@@ -68,8 +89,7 @@ class Equalizer:
         x = np.zeros((readers, pad - LEAD + 4 * total_words + CENTRE), dtype=np.int64)
         flat = np.asarray(y, dtype=np.int64)[:received].transpose(1, 0, 2).reshape(readers, -1)
         x[:, pad - LEAD:pad - LEAD + flat.shape[1]] = flat
-        erased = np.zeros(4 * total_words, dtype=bool)
-        erased[:4 * received] = np.asarray(erase, dtype=bool)[:received].any(axis=1).reshape(-1)
+        erased = track_erasures(erase, received, total_words, settings, tracks, readers)
 
         tap_shift = [int(settings[t]["tap_shift"]) for t in range(tracks)]
         target_shift = [int(settings[t]["target_shift"]) for t in range(tracks)]
@@ -77,8 +97,8 @@ class Equalizer:
         target_freeze = np.array([bool(settings[t]["target_freeze"]) for t in range(tracks)])
         tap_shift = np.array(tap_shift, dtype=np.int64)[:, None, None]
         target_shift = np.array(target_shift, dtype=np.int64)[:, None]
-        tap_round = (1 << tap_shift) >> 1
-        target_round = (1 << target_shift) >> 1
+        tap_scale = 1 << (UPDATE_SHIFT - tap_shift)
+        target_scale = 1 << (UPDATE_SHIFT - target_shift)
 
         z_out = np.zeros((tracks, n_bits), dtype=np.int64)
         decisions = np.zeros((tracks, 4 * total_words), dtype=np.int64)
@@ -92,7 +112,7 @@ class Equalizer:
         signs = np.where(windows >= 0, 1, -1)
         data = np.zeros(positions, dtype=bool)
         data[LEAD:LEAD + n_bits] = True
-        mask = data & ~erased
+        mask = (data[None, :] & ~erased).tolist()
 
         # Accumulator states after each word, kept as long as the pipeline needs them
         tap_history = deque([self.taps.copy()], maxlen=TAP_DELAY)
@@ -122,7 +142,7 @@ class Equalizer:
                     error = z - level
                     n = 4 * v + lane
                     decisions[t, n] = bit
-                    if mask[n]:
+                    if mask[t][n]:
                         errors[t, lane] = error
                         past[t, lane] = symbols[code]
                         err_energy[t] = min(err_energy[t] + error * error, ENERGY_MAX)
@@ -140,18 +160,17 @@ class Equalizer:
             fresh = (word != before).any(axis=1)
             errors = errors * fresh[:, None]
 
-            # Apply the word's rounded updates unless frozen
-            # A plain shift would floor every small negative gradient to -1 and drift the taps and target.
+            # Apply the word's exact updates unless frozen
             grad_taps = np.einsum("tl,lrk->trk", errors, signs[lanes])
             grad_target = np.einsum("tl,tli->ti", errors, past)
-            new_taps = sat(self.taps - ((grad_taps + tap_round) >> tap_shift), TAP_ACC_W)
-            new_target = sat(self.target + ((grad_target + target_round) >> target_shift), TARGET_ACC_W)
+            new_taps = sat(self.taps - grad_taps * tap_scale, TAP_ACC_W)
+            new_target = sat(self.target + grad_target * target_scale, TARGET_ACC_W)
             self.taps = np.where(tap_freeze[:, None, None], self.taps, new_taps)
             self.target = np.where(target_freeze[:, None], self.target, new_target)
             tap_history.append(self.taps)
             target_history.append(self.target)
 
-        erase_out = np.tile(erased[LEAD:LEAD + n_bits], (tracks, 1))
+        erase_out = erased[:, LEAD:LEAD + n_bits].copy()
         return dict(
             z=z_out,
             erase=erase_out,

@@ -3,7 +3,8 @@
 from . import rnd
 
 FE_W = 8
-FE_LAT = 6
+FE_LAT = 8
+FLAG_AHEAD = 7
 GAIN_ACC_MAX = (1 << 20) - 1
 BASE_ACC_W = 16
 GAIN_START = 1 << 18
@@ -26,36 +27,22 @@ def to_signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-class FrontEnd:
-    """One reader's front end, one block of four samples per call."""
+class AsperityDetector:
+    """Window sums, raw flags and held flags of one reader, run ahead of the samples."""
 
     def __init__(self):
-        self.gain_acc = GAIN_START
-        self.base_acc = 0
         self.hangover = 0
         self.holding = False
         self.positive = False
         self.hold_blocks = 0
         self.previous = [0] * (2 * LANES)
-        self.preamble = None
+        self.raw = []
+        self.held = []
 
-    def block(self, samples, start, settings, gain_sums, base_sums):
-        """Return the corrected samples and erasure flags of one block.
-
-        gain_sums and base_sums are the registered loop-error sums that the
-        gain and baseline updates of this block use (Sg, Sb).
-        """
-        asym = to_signed(int(settings["asym"]), 8)
-
-        # Correct asymmetry
-        corrected = []
-        for a in samples:
-            a = int(a)
-            corrected.append(4 * a + rnd(asym * a * a, 10))
-
-        # Flag thermal asperities from eight-sample sums that reach back into block n - 2
-        window = self.previous + [int(a) for a in samples]
-        erase = [False] * LANES
+    def block(self, samples, settings):
+        window = self.previous + list(samples)
+        raw_flags = [False] * LANES
+        held = [False] * LANES
         raw_seen = False
         if settings["ta_enable"]:
             threshold = int(settings["ta_threshold"])
@@ -72,7 +59,8 @@ class FrontEnd:
                 in_time = raw_seen or self.hold_blocks < TA_HOLD_BLOCKS
                 holding = raw or (holding and same and in_time)
                 raw_seen = raw_seen or raw
-                erase[lane] = holding or count > 0
+                raw_flags[lane] = raw
+                held[lane] = holding or count > 0
                 count = hangover if holding else count - 1 if count > 0 else 0
             self.hangover = count
             self.holding = holding
@@ -81,6 +69,51 @@ class FrontEnd:
             self.holding = False
         self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
         self.previous = window[LANES:]
+        self.raw += raw_flags
+        self.held += held
+
+    def flags(self, index):
+        """Erasure flags of block index: its held flags, or a raw flag in the seven samples after a sample.
+
+        Blocks that the detector has not seen read as unflagged.
+        """
+        first = LANES * index
+        return [bool(self.held[p] if p < len(self.held) else False)
+                or any(self.raw[p + 1:p + 1 + FLAG_AHEAD]) for p in range(first, first + LANES)]
+
+
+class FrontEnd:
+    """One reader's front end, one block of four samples per call."""
+
+    def __init__(self):
+        self.gain_acc = GAIN_START
+        self.base_acc = 0
+        self.detector = AsperityDetector()
+        self.blocks = 0
+        self.preamble = None
+
+    def detect(self, samples, settings):
+        """Run the asperity detector on the next raw block, which it sees two blocks ahead of the samples."""
+        self.detector.block([int(a) for a in samples], settings)
+
+    def block(self, samples, start, settings, gain_sums, base_sums):
+        """Return the corrected samples and erasure flags of one block.
+
+        gain_sums and base_sums are the registered loop-error sums that the
+        gain and baseline updates of this block use (Sg, Sb). The detector
+        must have seen this block and the two after it.
+        """
+        asym = to_signed(int(settings["asym"]), 8)
+
+        # Correct asymmetry
+        corrected = []
+        for a in samples:
+            a = int(a)
+            corrected.append(4 * a + rnd(asym * a * a, 10))
+
+        # Take the flags, which reach back over the rest of every window over the threshold
+        erase = self.detector.flags(self.blocks)
+        self.blocks += 1
         erased = any(erase)
 
         # Measure the preamble over the 16 blocks from the start marker
@@ -121,7 +154,7 @@ class FrontEnd:
 
         # Subtract baseline, then update the baseline loop
         base = to_signed(int(settings["baseline"]), 8) if start else self.base_acc >> 8
-        x = [sat_int(rnd(p, 10) - base, FE_W) for p in products]
+        x = [0 if flag else sat_int(rnd(p, 10) - base, FE_W) for p, flag in zip(products, erase)]
         if start:
             self.base_acc = to_signed(int(settings["baseline"]), 8) * 256
         elif apply:

@@ -6,8 +6,8 @@ from collections import deque
 import numpy as np
 
 from . import signed
-from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY
-from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, TA_HOLD_BLOCKS, TA_WINDOW
+from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
+from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
 from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
                   WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
@@ -29,42 +29,20 @@ class FloatFrontEnd:
     def __init__(self):
         self.gain = GAIN_START / float(1 << 18)
         self.base = 0.0
-        self.hangover = 0
-        self.holding = False
-        self.positive = False
-        self.hold_blocks = 0
-        self.previous = [0] * (2 * LANES)
+        self.detector = AsperityDetector()
+        self.blocks = 0
         self.preamble = None
+
+    def detect(self, samples, settings):
+        self.detector.block([float(a) for a in samples], settings)
 
     def block(self, samples, start, settings, gain_sums, base_sums):
         asym = to_signed(int(settings["asym"]), 8)
         corrected = [4.0 * a + asym * a * a / 1024.0 for a in (float(v) for v in samples)]
 
         # Flag thermal asperities as the fixed-point unit does
-        window = self.previous + [float(a) for a in samples]
-        erase = [False] * LANES
-        raw_seen = False
-        if settings["ta_enable"]:
-            threshold = int(settings["ta_threshold"])
-            count = self.hangover
-            holding = self.holding
-            for lane in range(LANES):
-                total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
-                raw = abs(total) > threshold
-                if raw:
-                    self.positive = total > 0
-                same = total > 0 if self.positive else total < 0
-                holding = raw or (holding and same and (raw_seen or self.hold_blocks < TA_HOLD_BLOCKS))
-                raw_seen = raw_seen or raw
-                erase[lane] = holding or count > 0
-                count = int(settings["ta_hangover"]) if holding else count - 1 if count > 0 else 0
-            self.hangover = count
-            self.holding = holding
-        else:
-            self.hangover = 0
-            self.holding = False
-        self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
-        self.previous = window[LANES:]
+        erase = self.detector.flags(self.blocks)
+        self.blocks += 1
         erased = any(erase)
 
         # Measure the preamble as the fixed-point unit does
@@ -103,7 +81,7 @@ class FloatFrontEnd:
         # Baseline
         start_base = float(to_signed(int(settings["baseline"]), 8))
         base = start_base if start else self.base
-        x = [p - base for p in products]
+        x = [0.0 if flag else p - base for p, flag in zip(products, erase)]
         if start:
             self.base = start_base
         elif apply:
@@ -339,15 +317,14 @@ class FloatEqualizer:
         x = np.zeros((readers, pad - LEAD + 4 * total_words + CENTRE))
         flat = np.asarray(y, dtype=float)[:received].transpose(1, 0, 2).reshape(readers, -1)
         x[:, pad - LEAD:pad - LEAD + flat.shape[1]] = flat
-        erased = np.zeros(4 * total_words, dtype=bool)
-        erased[:4 * received] = np.asarray(erase, dtype=bool)[:received].any(axis=1).reshape(-1)
+        erased = track_erasures(erase, received, total_words, settings, tracks, readers)
         positions = 4 * total_words
         index = pad - LEAD + np.arange(positions)[:, None] + CENTRE - np.arange(EQ_TAPS)[None, :]
         windows = x[:, index].transpose(1, 0, 2)
         signs = np.where(windows >= 0, 1.0, -1.0)
-        mask = np.zeros(positions, dtype=bool)
-        mask[LEAD:LEAD + n_bits] = True
-        mask &= ~erased
+        data = np.zeros(positions, dtype=bool)
+        data[LEAD:LEAD + n_bits] = True
+        mask = data[None, :] & ~erased
 
         tap_step = np.array([2.0 ** -int(settings[t]["tap_shift"]) for t in range(tracks)])[:, None, None] / 2.0 ** 18
         target_step = np.array([2.0 ** -int(settings[t]["target_shift"]) for t in range(tracks)])[:, None] / 2.0 ** 15
@@ -379,7 +356,7 @@ class FloatEqualizer:
                     level = 32.0 * (2 * bit - 1) + isi
                     n = 4 * v + lane
                     decisions[t, n] = bit
-                    if mask[n]:
+                    if mask[t, n]:
                         errors[t, lane] = z - level
                         past[t, lane] = self.symbols[code]
                         err_energy[t] += (z - level) ** 2
@@ -403,7 +380,7 @@ class FloatEqualizer:
             tap_history.append(self.taps)
             target_history.append(self.target)
 
-        erase_out = np.tile(erased[LEAD:LEAD + n_bits], (tracks, 1))
+        erase_out = erased[:, LEAD:LEAD + n_bits].copy()
         return dict(
             z=z_out,
             erase=erase_out,

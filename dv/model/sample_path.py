@@ -122,6 +122,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     # Banks as the registers hold them
     shadow = default_settings(cfg)
     banks = [copy.deepcopy(shadow), copy.deepcopy(shadow)]
+    banks_at_reset = banks[0]
     active = 0
     pulse_index = 0
     block_bank = np.zeros(clocks, dtype=np.int64)
@@ -141,9 +142,31 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     fall = np.zeros(clocks, dtype=bool)
     previous_gate = False
 
-    # Pass the input register's block through the front end as the last fill block
-    fill_settings = banks[0]
+    # Form every block's markers and bank
+    for n in range(clocks):
+        fall[n] = previous_gate and not gate[n]
+        previous_gate = bool(gate[n])
+        if pulse[n]:
+            entry = settings_sequence[pulse_index] if pulse_index < len(settings_sequence) else None
+            if entry is not None:
+                shadow = merge(shadow, entry)
+                active = 1 - active
+                banks[active] = copy.deepcopy(shadow)
+            starts.append(dict(clock=n, bank=active, settings=banks[active]))
+            pulse_index += 1
+        block_bank[n] = active
+        block_settings[n] = banks[active]
+        bank_pairs[n] = (banks[0], banks[1])
+
+    # Run the asperity detectors over the input register's block and every ADC block
+    fill_settings = banks_at_reset
     held = np.zeros((readers, LANES), dtype=value) if held is None else np.asarray(held, dtype=value)
+    for r in range(readers):
+        fronts[r].detect(held[r], fill_settings["fe"])
+        for n in range(clocks):
+            fronts[r].detect(adc[n, r], block_settings[n]["fe"])
+
+    # Pass the input register's block through the front end as the last fill block
     for r in range(readers):
         x, erase = fronts[r].block(held[r], False, fill_settings["fe"], 0, 0)
         flat_x[r][-LANES:] = x
@@ -156,21 +179,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
                    fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
 
     for n in range(clocks):
-        # Form the block's markers and bank
-        fall[n] = previous_gate and not gate[n]
-        previous_gate = bool(gate[n])
-        if pulse[n]:
-            entry = settings_sequence[pulse_index] if pulse_index < len(settings_sequence) else None
-            if entry is not None:
-                shadow = merge(shadow, entry)
-                active = 1 - active
-                banks[active] = copy.deepcopy(shadow)
-            starts.append(dict(clock=n, bank=active, settings=banks[active]))
-            pulse_index += 1
-        block_bank[n] = active
-        settings = banks[active]
-        block_settings[n] = settings
-        bank_pairs[n] = (banks[0], banks[1])
+        settings = block_settings[n]
 
         # Front end of block n
         for r in range(readers):

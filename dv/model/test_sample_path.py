@@ -10,7 +10,7 @@ if __package__ in (None, ""):
     __package__ = "model"
 
 from model import chan, float_path, sample_path, selftest  # noqa: E402
-from model.eq2d import Equalizer  # noqa: E402
+from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.sync import Sync, preamble_phase  # noqa: E402
@@ -342,40 +342,64 @@ def test_fe_baseline_loop_step():
     assert x == [1] * 4
 
 
+def fe_run(blocks, settings, starts=(), gain_sums=0, base_sums=0):
+    # Let the detector see every block first, as it runs two blocks ahead of the samples
+    front = FrontEnd()
+    for block in blocks:
+        front.detect(block, settings)
+    out = [front.block(block, n in starts, settings, gain_sums, base_sums) for n, block in enumerate(blocks)]
+    return front, [x for x, _ in out], [flag for _, erase in out for flag in erase]
+
+
 def test_fe_thermal_asperity_flags():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
-    front = FrontEnd()
-    flags = []
-    for block in ([30] * 4, [30] * 4, [0] * 4, [0] * 4, [0] * 4):
-        _, erase = front.block(block, False, settings, 0, 0)
-        flags += erase
+    _, x, flags = fe_run([[30] * 4, [30] * 4, [0] * 4, [0] * 4, [0] * 4], settings)
     # Window sums pass 200 from the seventh to the ninth sample and reach 0 at the sixteenth, so
-    # the tail is held to the fifteenth and the hangover covers three more
-    assert flags == [False] * 6 + [True] * 12 + [False] * 2
+    # the tail is held to the fifteenth and the hangover covers three more. The first window over
+    # the threshold flags the six samples before it.
+    assert flags == [True] * 18 + [False] * 2
+    assert all(v == 0 for block in x[:4] for v in block) and x[4] == [0, 0, 0, 0]
+
+
+def test_fe_flag_covers_the_rising_edge():
+    # A burst of 12 samples at +31 from sample 40 on zero input, threshold 100 and hangover 4, has its
+    # first raw flag at 43 and is held to 58, so samples 36 to 62 are flagged and leave as zero
+    samples = np.zeros(96, dtype=np.int64)
+    samples[40:52] = 31
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=100, ta_hangover=4, baseline=-5)
+    _, x, flags = fe_run(samples.reshape(-1, 4).tolist(), settings, starts=(0,))
+    assert np.flatnonzero(flags).tolist() == list(range(36, 63))
+    values = [v for block in x for v in block]
+    assert all(values[p] == 0 for p in range(36, 63))
+    assert values[35] == 5 and values[63] == 5
+
+
+def test_fe_flag_reaches_into_the_block_before():
+    # A raw flag on the last sample of block 1 flags the seven samples before it, all of block 0
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=100, ta_hangover=0)
+    blocks = [[4, -4, 4, -4], [4, -4, 4, 127]] + [[4, -4, 4, -4]] * 4
+    _, x, flags = fe_run(blocks, settings)
+    assert flags[:8] == [True] * 8 and x[0] == [0] * 4 and x[1] == [0] * 4
+    assert flags[8:15] == [True] * 7 and not any(flags[15:])
+    assert x[4] == [16, -16, 16, -16]
 
 
 def test_fe_thermal_asperity_tail_hold():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
 
     # A negative burst holds while the sums stay negative, and a positive sum ends the hold
-    front = FrontEnd()
-    flags = []
-    for block in ([-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4):
-        _, erase = front.block(block, False, settings, 0, 0)
-        flags += erase
+    blocks = [[-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4]
+    _, _, flags = fe_run(blocks, settings)
     sums = np.convolve(np.r_[[-32] * 8, [-2] * 8, [8] * 4, [0] * 8], np.ones(8))[:28]
     release = next(i for i in range(9, 28) if sums[i] >= 0)
-    assert flags == [i >= 6 and i < release + 3 for i in range(28)]
+    assert flags == [i < release + 3 for i in range(28)]
 
     # A small offset of the same polarity is held through the 64 blocks after the last raw flag
     # in block 2, and the hangover ends in block 67
-    front = FrontEnd()
-    flags = []
-    for n in range(80):
-        _, erase = front.block([31] * 4 if n < 2 else [5] * 4, False, settings, 0, 0)
-        flags.append(erase)
-    assert flags[2] == [True] * 4 and flags[67] == [True, True, True, False]
-    assert all(all(f) for f in flags[3:67]) and not any(any(f) for f in flags[68:])
+    _, _, flags = fe_run([[31] * 4 if n < 2 else [5] * 4 for n in range(80)], settings)
+    flags = [flags[4 * n:4 * n + 4] for n in range(80)]
+    assert flags[67] == [True, True, True, False]
+    assert all(all(f) for f in flags[:67]) and not any(any(f) for f in flags[68:])
 
 
 def test_fe_preamble_acquisition():
@@ -418,10 +442,19 @@ def test_fe_preamble_baseline_at_frozen_gain():
 
 
 def test_fe_erasure_freezes_loops():
+    # A raw flag at sample 11 flags samples 4 to 21, and the loops hold on block 1
     settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
+    front, _, flags = fe_run([[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 3, settings, starts=(0,),
+                             gain_sums=500, base_sums=500)
+    assert np.flatnonzero(flags).tolist() == list(range(4, 22))
     front = FrontEnd()
+    for block in ([0] * 4, [0] * 4, [0, 0, 0, 31]):
+        front.detect(block, settings)
     front.block([0] * 4, True, settings, 0, 0)
-    front.block([31] * 4, False, settings, 500, 500)
+    front.block([0] * 4, False, settings, 500, 500)
+    assert front.gain_acc == 1024 * 256
+    assert front.base_acc == 0
+    front.block([0, 0, 0, 31], False, settings, 500, 500)
     assert front.gain_acc == 1024 * 256
     assert front.base_acc == 0
 
@@ -597,11 +630,12 @@ def test_sync_no_pop_in_abort_clock():
 
 
 # Equalizer
-def eq_settings(readers, mem, gain=256, freeze=0, target=None, shift=8):
+def eq_settings(readers, mem, gain=256, freeze=0, target=None, shift=8, carrying=None):
     taps = np.zeros((readers, 10), dtype=np.int64)
     taps[0, 4] = gain
     return [dict(taps=taps, target=np.zeros(mem, dtype=np.int64) if target is None else np.asarray(target),
-                 tap_shift=shift, target_shift=shift, tap_freeze=freeze, target_freeze=freeze)]
+                 tap_shift=shift, target_shift=shift, tap_freeze=freeze, target_freeze=freeze,
+                 readers=(1 << readers) - 1 if carrying is None else carrying)]
 
 
 def eq_words(symbols, scale, readers=2):
@@ -633,10 +667,10 @@ def test_eq_gain_adapts_and_freeze_holds():
     first = adapting.sector(y, erase, n_bits, 0, eq_settings(2, 2, shift=0))
     second = adapting.sector(y, erase, n_bits, 0, eq_settings(2, 2, shift=0))
     assert second["err_energy"][0] < first["err_energy"][0]
-    assert (adapting.taps[0, 0, 4] >> 10) > 256
+    assert (adapting.taps[0, 0, 4] >> ACC_FRACTION) > 256
     frozen = Equalizer(1, 2, 2)
     frozen.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1, shift=0))
-    assert (frozen.taps[0, 0, 4] >> 10) == 256
+    assert (frozen.taps[0, 0, 4] >> ACC_FRACTION) == 256
 
 
 def test_eq_slicer_uses_target():
@@ -654,15 +688,15 @@ def test_eq_slicer_uses_target():
 def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
     """Straight per-position equalizer for one track and one reader."""
     mem = len(target)
-    acc_taps = [(t << 10) + 512 for t in taps]
-    acc_target = [(g << 10) + 512 for g in target]
+    acc_taps = [(t << 25) + (1 << 24) for t in taps]
+    acc_target = [(g << 25) + (1 << 24) for g in target]
     states = [(list(acc_taps), list(acc_target))]
     bits = []
     z_out = []
     words = (n_bits + 16) // 4
     for v in range(words - 2):
-        use_taps = [a >> 10 for a in states[max(0, v - 7)][0]]
-        use_target = [b >> 10 for b in states[max(0, v - 5)][1]]
+        use_taps = [a >> 25 for a in states[max(0, v - 7)][0]]
+        use_target = [b >> 25 for b in states[max(0, v - 5)][1]]
         grad_taps = [0] * 10
         grad_target = [0] * mem
         for lane in range(4):
@@ -685,14 +719,12 @@ def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
         if bits[-4:] == (bits[-8:-4] if len(bits) >= 8 else [0] * 4):
             grad_taps = [0] * 10
             grad_target = [0] * mem
-        tap_half = (1 << tap_shift) >> 1
-        target_half = (1 << target_shift) >> 1
-        acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - ((g + tap_half) >> tap_shift)))
+        acc_taps = [max(-(1 << 34), min((1 << 34) - 1, a - g * (1 << (15 - tap_shift))))
                     for a, g in zip(acc_taps, grad_taps)]
-        acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + ((g + target_half) >> target_shift)))
+        acc_target = [max(-(1 << 32), min((1 << 32) - 1, b + g * (1 << (15 - target_shift))))
                       for b, g in zip(acc_target, grad_target)]
         states.append((list(acc_taps), list(acc_target)))
-    return z_out, [b >> 10 for b in acc_target]
+    return z_out, [b >> 25 for b in acc_target]
 
 
 def test_eq_matches_reference_with_fast_adaptation():
@@ -720,13 +752,13 @@ def test_eq_repeated_words_do_not_adapt():
     settings = eq_settings(2, 2, target=[8, 0], shift=0)
     periodic = Equalizer(1, 2, 2)
     periodic.sector(y, erase, n_bits, 0, settings)
-    assert (periodic.taps[0] == (np.asarray(settings[0]["taps"]) << 10) + 512).all()
-    assert (periodic.target[0] == (np.array([8, 0]) << 10) + 512).all()
+    assert (periodic.taps[0] == (np.asarray(settings[0]["taps"]) << ACC_FRACTION) + HALF).all()
+    assert (periodic.target[0] == (np.array([8, 0]) << ACC_FRACTION) + HALF).all()
     bits[100:104] = [1, 0, 1, 0]
     y, erase, n_bits = eq_words(2 * bits - 1, 24)
     changed = Equalizer(1, 2, 2)
     changed.sector(y, erase, n_bits, 0, settings)
-    assert (changed.target[0] != (np.array([8, 0]) << 10) + 512).any()
+    assert (changed.target[0] != (np.array([8, 0]) << ACC_FRACTION) + HALF).any()
 
 
 def test_eq_noise_does_not_drift():
@@ -740,17 +772,70 @@ def test_eq_noise_does_not_drift():
     equalizer = Equalizer(1, 2, 2)
     result = equalizer.sector(y, erase, n_bits, 0, settings)
     assert list(result["target"][0]) == [16, 0]
-    assert ((equalizer.taps[0] >> 10) == np.asarray(settings[0]["taps"])).all()
+    assert ((equalizer.taps[0] >> ACC_FRACTION) == np.asarray(settings[0]["taps"])).all()
 
 
-def test_eq_erasure_or_and_mask():
+def test_eq_erasure_spans_the_taps():
+    # A flag at position 14 of reader 1 marks positions 10 to 19, the taps that reach it
     bits = np.ones(64 + 16, dtype=np.int64)
     y, erase, n_bits = eq_words(2 * bits - 1, 20)
     erase[5, 1, 2] = True
     equalizer = Equalizer(1, 2, 2)
     result = equalizer.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1))
-    assert result["erasures"][0] == 1
-    assert result["erase"][0][4 * 5 + 2 - 8]
+    assert result["erasures"][0] == 10
+    assert np.flatnonzero(result["erase"][0]).tolist() == list(range(10, 20))
+
+
+def test_eq_erasure_follows_carrying_readers():
+    # Only the tracks whose readers setting names the flagged reader are marked
+    bits = np.ones(64 + 16, dtype=np.int64)
+    y, erase, n_bits = eq_words(2 * bits - 1, 20)
+    erase[5, 1, 2] = True
+    erase[0, 0, 0] = True
+    settings = eq_settings(2, 2, freeze=1, carrying=0x1) + eq_settings(2, 2, freeze=1, carrying=0x2)
+    result = Equalizer(2, 2, 2).sector(y, erase, n_bits, 0, settings)
+    assert not result["erase"][0].any() and result["erasures"][0] == 0
+    assert np.flatnonzero(result["erase"][1]).tolist() == list(range(10, 20))
+
+    # A flag at position -8 reaches data positions up to -3 only, and one at N + 7 back to N + 3
+    erase[:] = False
+    erase[0, 0, 0] = True
+    erase[-1, 0, 3] = True
+    result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1))
+    assert not result["erase"][0].any()
+
+
+def test_eq_erased_positions_do_not_adapt():
+    # A flag that covers every data position leaves the taps and target as loaded
+    rng = np.random.default_rng(10)
+    bits = rng.integers(0, 2, 256 + 16)
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    erase[:, 1, :] = True
+    settings = eq_settings(2, 2, target=[8, 0], shift=0)
+    equalizer = Equalizer(1, 2, 2)
+    result = equalizer.sector(y, erase, n_bits, 0, settings)
+    assert result["erasures"][0] == n_bits and result["err_energy"][0] == 0
+    assert (equalizer.target[0] == (np.array([8, 0]) << ACC_FRACTION) + HALF).all()
+    settings[0]["readers"] = 0x1
+    result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, settings)
+    assert result["erasures"][0] == 0 and result["err_energy"][0] > 0
+
+
+def test_eq_small_gradient_adds_up():
+    # A target one LSB under the channel gives G[1] = 4 per fresh word, below half a step of the
+    # rounded update at target shift 4, and the exact update reaches 48 after 2,048 fresh words
+    rng = np.random.default_rng(11)
+    equalizer = Equalizer(1, 2, 2)
+    reported = []
+    for _ in range(12):
+        bits = rng.integers(0, 2, 1024 + 16)
+        a = 2 * bits - 1
+        y, erase, n_bits = eq_words(32 * a + 48 * np.r_[-1, a[:-1]] + 24 * np.r_[-1, -1, a[:-2]], 1)
+        settings = eq_settings(2, 2, target=[47, 24], freeze=0, shift=4)
+        settings[0]["tap_freeze"] = 1
+        reported.append(int(equalizer.sector(y, erase, n_bits, 0, settings)["target"][0][0]))
+    assert reported[0] == 47 and reported[-1] == 48
+    assert reported == sorted(reported)
 
 
 # Channel generator
@@ -1016,10 +1101,13 @@ def test_path_thermal_asperity_erases():
     _, records = multi_sector_case(sectors, sequence, asperities=[(0, 1, 900, 200, 40.0)])
     record = records[0]
     assert record["kind"] == "ok"
-    erased = np.nonzero(record["erase"][0])[0]
+
+    # Only track 1, which reader 1 carries alone, is flagged
+    erased = np.nonzero(record["erase"][1])[0]
     assert 100 <= len(erased) <= 240
     assert erased.min() >= 880 and erased.max() <= 1120
-    assert all(record["erasures"] == len(erased))
+    assert not record["erase"][0].any() and not record["erase"][2].any()
+    assert record["erasures"].tolist() == record["erase"].sum(axis=1).tolist()
 
 
 def test_path_missing_reader_realigned():
@@ -1031,8 +1119,10 @@ def test_path_missing_reader_realigned():
     assert records[1]["missing"] == [False, False, True]
     # Only the missing reader keeps its stored skew, and the found readers measure theirs again
     assert records[1]["skew"][2] == records[0]["skew"][2]
-    truth = stimulus["sectors"][1]["data"][2]
-    assert np.mean(records[1]["decisions"][2][8:-8] != truth[8:-8]) < 0.01
+    # The flagged samples leave as zero, so the slicer errs only inside the flagged span
+    truth = stimulus["sectors"][1]["data"][2][:1024]
+    wrong = records[1]["decisions"][2] != truth
+    assert not (wrong & ~records[1]["erase"][2]).any()
 
 
 # Double-precision model
