@@ -18,6 +18,7 @@ STAT_LEVEL = 0x040
 
 IRQ_BITS = dict(done=0, stat=1, overrun=2, sync_fail=3, abort=4, cut=5, mismatch=6)
 KIND_FLAG = dict(abort="aborted", sync_fail="sync_fail", overrun="overrun")
+SYNC_FLAG_BITS = dict(skew_fix=5, no_estimate=6)
 KIND_IRQ = dict(abort="abort", sync_fail="sync_fail", overrun="overrun")
 
 OP_WRITE = 0
@@ -68,13 +69,20 @@ def bit_errors(l_out, data):
     return int(((np.asarray(l_out) > 0).astype(np.int64) != np.asarray(data)[:, :l_out.shape[1]]).sum())
 
 
+def sync_flags(record):
+    """Flag bits of the sync outcome: a reader read from the reference position, or one without an estimate."""
+    return sum(1 << (8 + bit) for name, bit in SYNC_FLAG_BITS.items() if any(record.get(name, ())))
+
+
 def data_stat(cfg, outcome, passes, cut):
     record = outcome["record"]
     flags = (["cut"] if cut else []) + (["missing"] if any(outcome["missing"]) else [])
-    return messages.stat_words(cfg, outcome["tag"], flags, passes=passes,
-                               erasures=int(np.sum(record["erasures"])), skew=record["skew"],
-                               err_energy=int(np.sum(record["err_energy"])),
-                               sig_energy=int(np.sum(record["sig_energy"])))
+    words = messages.stat_words(cfg, outcome["tag"], flags, passes=passes,
+                                erasures=int(np.sum(record["erasures"])), skew=record["skew"],
+                                err_energy=int(np.sum(record["err_energy"])),
+                                sig_energy=int(np.sum(record["sig_energy"])))
+    words[0] |= sync_flags(record)
+    return words
 
 
 def adaptation_drift(cfg, outcome, programmed):

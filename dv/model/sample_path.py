@@ -100,14 +100,16 @@ def step_for_rate(rate):
 FIXED_UNITS = dict(front_end=FrontEnd, timing=TimingRecovery, equalizer=Equalizer, dtype=np.int64)
 
 
-def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None):
+def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None, skew_clears=()):
     """Run the sample path over a whole stimulus.
 
     settings_sequence holds one entry per sector pulse: None leaves the
     shadow set disarmed, and a dict (possibly empty) writes those fields into
     the shadow set and arms it. units swaps in other unit models, such as the
     double-precision ones. held is the ADC block that the unreset input
-    register holds when reset ends (zeros if None).
+    register holds when reset ends (zeros if None). skew_clears are the clocks
+    of the skew_clear pulses at sol_sync, counted like the trace clocks from
+    the clock in which sol_fe takes block 0.
     """
     units = FIXED_UNITS if units is None else units
     value = units["dtype"]
@@ -204,15 +206,18 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
 
     # Align the readers
     sync = Sync(readers)
+    offset = FE_LAT + ITR_LAT
+    clears = {int(clock) - offset for clock in skew_clears}
     for c in range(clocks + 64):
         if c < clocks - 1:
-            per_reader = [(itr_blocks[c][r]["bits"], int(block_bank[c])) for r in range(readers)]
+            per_reader = [(itr_blocks[c][r]["bits"], int(block_bank[c]), itr_blocks[c][r].get("no_estimate", False))
+                          for r in range(readers)]
             pair = bank_pairs[c]
         else:
-            per_reader = [([], 0) for _ in range(readers)]
+            per_reader = [([], 0, False) for _ in range(readers)]
         sync_banks = [pair[0]["sync"], pair[1]["sync"]]
         sector_bits = [pair[0]["det"]["sector_bits"], pair[1]["det"]["sector_bits"]]
-        sync.clock(c, per_reader, sync_banks, sector_bits)
+        sync.clock(c, per_reader, sync_banks, sector_bits, c in clears)
 
     # Equalize every sector that reached the equalizer
     equalizer = units["equalizer"](tracks, readers, cfg["ISI_MEM"])
@@ -225,7 +230,6 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         return records
 
     # Count every trace clock from the clock in which sol_fe takes the block
-    offset = FE_LAT + ITR_LAT
     aligned = [dict(entry, clock=entry["clock"] + offset) for entry in sync.out]
     events = [(clock + offset, index, outcome) for clock, index, outcome in sync.events]
     return records, dict(
@@ -268,6 +272,8 @@ def _record(cfg, start, sector, equalizer, value):
     record = dict(
         kind="sync_fail",
         missing=[False] * readers,
+        skew_fix=[False] * readers,
+        no_estimate=[False] * readers,
         skew=[0] * readers,
         n=n_bits,
         z=None,
@@ -285,8 +291,10 @@ def _record(cfg, start, sector, equalizer, value):
     if sector is None:
         record["kind"] = "abort"
         return record
+    record["no_estimate"] = list(sector.no_estimate)
     if sector.start is not None:
         record["missing"] = list(sector.missing)
+        record["skew_fix"] = list(sector.skew_fix)
         record["skew"] = list(sector.skew)
         record["start"] = list(sector.start)
     record["words_delivered"] = sector.popped

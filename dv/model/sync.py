@@ -4,11 +4,12 @@ SYNC_W = 16
 SKEW_W = 8
 # Readers lie up to 64 bits apart, and positions stay one bit uncertain after the count offsets
 SKEW_LIMIT = 64 + 1
-RING_BITS = 160
+RING_BITS = 168
 LEAD = 8
 QUIET = 18
-RESOLVE_DELAY = 2
-FIRST_POP_DELAY = 4
+RESOLVE_DELAY = 3
+FIRST_POP_DELAY = 5
+BEST_WINDOW = 3
 FOUND_WORD = 4
 LANES = 4
 PHASE_BITS = 8
@@ -48,16 +49,22 @@ class Sector:
         self.written = [0] * readers
         self.shift = [0] * readers
         self.mark = [None] * readers
+        self.first_match = [None] * readers
+        self.best = [None] * readers
+        self.distance = [None] * readers
+        self.judge_valid = None
         self.counts = None
         self.early = [[] for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
         self.start = None
         self.missing = [False] * readers
+        self.skew_fix = [False] * readers
+        self.no_estimate = [False] * readers
         self.skew = [0] * readers
         self.resolved_at = None
         self.condition_at = None
-        self.pending = None
+        self.limits = None
         self.found_reported = False
         self.words = []
         self.word_clocks = []
@@ -81,6 +88,8 @@ class Sync:
     def __init__(self, readers):
         self.readers = readers
         self.stored = [0] * readers
+        self.valid = [False] * readers
+        self.clears = set()
         self.sectors = []
         self.history = []
         self.newest = [None] * readers
@@ -91,11 +100,12 @@ class Sync:
         self.count = 0
         self.killed = []
 
-    def clock(self, t, bits, banks, sector_bits):
+    def clock(self, t, bits, banks, sector_bits, skew_clear=False):
         """Advance one clock.
 
         bits holds, per reader, the bits presented in this clock as a list of
-        dicts (y, dec, erase, start, fall) and the block's bank.
+        dicts (y, dec, erase, start, fall), the block's bank and the reader's
+        no_estimate flag. skew_clear is the pulse of this clock.
         """
         self._resolve(t)
         self.killed = []
@@ -105,6 +115,11 @@ class Sync:
         if popped is not None and popped["sector"] in self.killed:
             self._take_back(t, popped)
         self.registered = (bits, banks, sector_bits)
+
+        # Clear the valid bits at the end of the clock
+        if skew_clear:
+            self.clears.add(t)
+            self.valid = [False] * self.readers
 
     def _take_back(self, t, popped):
         """Undo a pop of a sector that was aborted in the same clock, where the kill wins."""
@@ -128,74 +143,111 @@ class Sync:
         for sector in list(self.sectors):
             if sector.state == "resolving" and sector.resolved_at < t:
                 self._settle(sector, t)
+            elif sector.state == "resolving" and sector.condition_at + 1 == t:
+                # Take the valid bits in the clock that chooses the reference
+                sector.judge_valid = list(self.valid)
         for sector in self.sectors:
             if sector.state != "search" or not all(sector.seen):
                 continue
-            marks = [m for m in sector.mark if m is not None]
-            m_min = min(marks) if marks else None
-            if m_min is None:
-                limits = [sector.window] * self.readers
-            else:
-                # Shift each limit by the reader's count offset, so every limit falls at the same bit time
-                e = sector.mark.index(m_min)
-                offsets = self._count_offsets(sector)
-                limits = [clamp(m_min + SKEW_LIMIT + offsets[r] - offsets[e], 0, sector.window)
-                          for r in range(self.readers)]
-            ready = all(sector.mark[r] is not None or sector.written[r] >= limits[r]
+            limits, deadlines = self._limits(sector)
+            ready = all(sector.mark[r] is not None or sector.written[r] >= deadlines[r]
                         for r in range(self.readers))
             if not ready:
                 continue
 
-            # Work the outcome out now and let it take effect two clocks later
+            # Let the outcome take effect three clocks later
             sector.condition_at = t
             sector.resolved_at = t + RESOLVE_DELAY
             sector.state = "resolving"
-            if m_min is None:
-                sector.pending = None
-                continue
-            start = []
-            missing = []
-            for r in range(self.readers):
-                m = sector.mark[r]
-                if m is not None and m <= limits[r]:
-                    start.append(m)
-                    missing.append(False)
-                else:
-                    predicted = (m_min + offsets[r] - offsets[e]
-                                 + clamp(self.stored[r] - self.stored[e], -SKEW_LIMIT, SKEW_LIMIT))
-                    predicted += self._phase_correction(sector, r, e, predicted, m_min)
-                    start.append(max(LEAD, min(predicted, limits[r])))
-                    missing.append(True)
-            sector.pending = (start, missing)
+            sector.limits = limits
+
+    def _limits(self, sector):
+        """Limit and deadline of every reader, shifted by its count offset so every limit falls at the same bit time."""
+        marks = [m for m in sector.mark if m is not None]
+        if not marks:
+            return [sector.window] * self.readers, [sector.window] * self.readers
+        m_min = min(marks)
+        e = sector.mark.index(m_min)
+        offsets = self._count_offsets(sector)
+        limits = [clamp(m_min + SKEW_LIMIT + offsets[r] - offsets[e], 0, sector.window) for r in range(self.readers)]
+        return limits, [min(limit + BEST_WINDOW, sector.window) for limit in limits]
+
+    def _reference(self, sector, found, valid):
+        """Reader whose own mark anchors the predictions: the earliest, the cleaner of two, or the median."""
+        marks = [m for m in sector.mark if m is not None]
+        e = sector.mark.index(min(marks))
+        offsets = self._count_offsets(sector)
+        judged = [r for r in range(self.readers) if found[r] and valid[r]]
+        if len(judged) <= 1:
+            return e, judged
+        if len(judged) == 2:
+            return min(judged, key=lambda r: (sector.distance[r], r)), judged
+        implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in judged}
+        ordered = sorted(judged, key=lambda r: (implied[r], sector.distance[r], r))
+        return ordered[(len(judged) - 1) // 2], judged
+
+    def _outcome(self, sector):
+        """Starts, missing readers and corrected readers of a resolved sector, or None for a sync failure."""
+        if all(m is None for m in sector.mark):
+            return None
+        limits = sector.limits
+        found = [sector.mark[r] is not None and sector.mark[r] <= limits[r] for r in range(self.readers)]
+        valid = sector.judge_valid if sector.judge_valid is not None else list(self.valid)
+        k, judged = self._reference(sector, found, valid)
+        offsets = self._count_offsets(sector)
+        m_k = sector.mark[k]
+        start = []
+        missing = []
+        fixed = []
+        for r in range(self.readers):
+            predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
+            step, phased = self._phase_correction(sector, r, k, predicted, m_k)
+            predicted += step
+            derived = max(LEAD, min(predicted, limits[r]))
+            corrected = r in judged and abs(sector.mark[r] - predicted) > (0 if phased else 1)
+            if found[r] and not corrected:
+                start.append(sector.mark[r])
+            else:
+                start.append(derived)
+            missing.append(not found[r])
+            fixed.append(corrected)
+        return start, missing, fixed
 
     def _count_offsets(self, sector):
         """Bits each reader had received at the end of the first mark's clock, relative to reader 0."""
         return [sat_int(sector.counts[r] - sector.counts[0], SKEW_W) for r in range(self.readers)]
 
-    def _phase_correction(self, sector, r, e, predicted, m_min):
-        """Move a predicted start by at most one bit onto the preamble phase of the reference reader."""
+    def _phase_correction(self, sector, r, k, predicted, m_k):
+        """Step of at most one bit onto the reference reader's preamble phase, and whether both readers have one."""
         phase_r = preamble_phase(sector.early[r])
-        phase_e = preamble_phase(sector.early[e])
-        if phase_r is None or phase_e is None:
-            return 0
+        phase_k = preamble_phase(sector.early[k])
+        if phase_r is None or phase_k is None:
+            return 0, False
         for step in (-1, 0, 1):
-            if (predicted + step + phase_r - m_min - phase_e) % 4 == 0:
-                return step
-        return 0
+            if (predicted + step + phase_r - m_k - phase_k) % 4 == 0:
+                return step, True
+        return 0, True
 
     def _settle(self, sector, t):
-        if sector.pending is None:
+        outcome = self._outcome(sector)
+        if outcome is None:
             sector.state = "done"
             self._finish(sector, "sync_fail", sector.resolved_at + 1)
             return
-        start, missing = sector.pending
+        start, missing, fixed = outcome
         sector.start = start
         sector.missing = missing
+        sector.skew_fix = fixed
         sector.skew = [sat_int(start[r] - start[0], SKEW_W) for r in range(self.readers)]
+
+        # Store the skews of the readers read from their own marks, unless a clear comes in the same clock
         offsets = self._count_offsets(sector)
         for r in range(self.readers):
-            if not missing[r]:
+            if not missing[r] and not fixed[r]:
                 self.stored[r] = sat_int(start[r] - start[0] - offsets[r], SKEW_W)
+                self.valid[r] = True
+        if sector.resolved_at in self.clears:
+            self.valid = [False] * self.readers
         sector.state = "resolved"
         self._check_wait(sector, sector.resolved_at)
 
@@ -244,13 +296,19 @@ class Sync:
 
     # Ring writes and markers
     def _write(self, t, per_reader, banks, sector_bits):
-        for r, (lanes, bank) in enumerate(per_reader):
+        for r, entry in enumerate(per_reader):
+            lanes, bank = entry[0], entry[1]
             for bit in lanes:
                 if bit["fall"]:
                     self._fall(t, r)
                 if bit["start"]:
                     self._start(t, r, bank, banks, sector_bits)
                 self._store(t, r, bit)
+
+            # Note a missing frequency estimate on the reader's newest sector until its delivery begins
+            sector = self.newest[r]
+            if len(entry) > 2 and entry[2] and sector is not None and sector.state != "done" and not sector.popped:
+                sector.no_estimate[r] = True
 
         # Take every reader's bit count in the clock of a sector's first mark
         for sector in self.sectors:
@@ -308,13 +366,21 @@ class Sync:
         sector.written[r] = position + 1
         self._check_wait(sector, t)
 
-        # Search for the mark
+        # Search for the mark, taking the best candidate of the few after the first acceptable one
         sector.shift[r] = ((sector.shift[r] << 1) | bit["dec"]) & 0xFFFF
         m = position + 1
-        if sector.state == "search" and sector.mark[r] is None and SYNC_W <= m <= sector.window:
+        if sector.state != "search" or sector.mark[r] is not None:
+            return
+        first = sector.first_match[r]
+        if SYNC_W <= m <= sector.window:
             distance = bin(sector.shift[r] ^ sector.pattern).count("1")
-            if distance <= sector.threshold:
-                sector.mark[r] = m
+            if first is None and distance <= sector.threshold:
+                first = sector.first_match[r] = m
+                sector.best[r] = (distance, m)
+            elif first is not None and distance < sector.best[r][0]:
+                sector.best[r] = (distance, m)
+        if first is not None and m >= min(first + BEST_WINDOW, sector.window):
+            sector.distance[r], sector.mark[r] = sector.best[r]
 
     def _abort(self, sector, t):
         if sector.state == "done":

@@ -480,12 +480,15 @@ def slip(stream, at, bits):
     return stream[:at] + [stream[at]] * -bits + stream[at:], times[:at] + [times[at]] * -bits + times[at:]
 
 
-def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None):
+def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None,
+             valid=None, clears=(), no_estimate=(), pattern=PATTERN):
     readers = len(streams)
     sync = Sync(readers)
     if stored is not None:
         sync.stored = list(stored)
-    settings = dict(open=open_bits, window=window, pattern=PATTERN, threshold=2)
+    if valid is not None:
+        sync.valid = list(valid)
+    settings = dict(open=open_bits, window=window, pattern=pattern, threshold=2)
     longest = max(len(s) for s in streams)
     clocks = (longest + 3) // 4 + 80
     for t in range(clocks):
@@ -499,8 +502,8 @@ def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=N
                     continue
                 lanes.append(dict(y=j, dec=stream[j], erase=False, start=j == 0,
                                   fall=fall_at is not None and j == fall_at))
-            per_reader.append((lanes, 0))
-        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits])
+            per_reader.append((lanes, 0, (r, t) in no_estimate))
+        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits], t in clears)
     return sync
 
 
@@ -604,6 +607,84 @@ def test_sync_mark_at_limit_is_found():
     assert sector.skew == [0, 65]
 
 
+def test_sync_best_match_takes_the_best_position():
+    # With a pattern that repeats at a shift of two, the candidate two bits early is acceptable at
+    # distance 1, and the mark is the exact match after it
+    pattern = 0xAAAB
+    rng = np.random.default_rng(0)
+    stream = list(rng.integers(0, 2, 22)) + [1, 0] + [(pattern >> (15 - i)) & 1 for i in range(16)]
+    stream += list(rng.integers(0, 2, 160))
+    sector = run_sync([stream, stream], pattern=pattern).history[0]
+    assert sector.first_match == [34, 34]
+    assert sector.mark == [36, 36] and sector.distance == [0, 0]
+    assert sector.outcome == "ok"
+
+
+def test_sync_median_corrects_the_late_reader_only():
+    # Reader 2's mark comes two bits after where readers 0 and 1 and its stored skew put it
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
+    sync = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3)
+    sector = sync.history[0]
+    assert sector.outcome == "ok"
+    assert sector.skew_fix == [False, False, True] and sector.missing == [False] * 3
+    assert sector.start == [36, 52, 68] and sector.skew == [0, 16, 32]
+    assert sync.stored == [0, 16, 32] and sync.valid == [True] * 3
+
+    # One bit late is corrected too, because both readers have a preamble phase
+    streams[2] = sync_stream(200, 73)
+    sector = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3).history[0]
+    assert sector.skew_fix == [False, False, True] and sector.start == [36, 52, 68]
+
+    # Without valid skews every reader is read from its own mark and stores its skew
+    streams[2] = sync_stream(200, 74)
+    sync = run_sync(streams, window=120, stored=[0, 16, 32])
+    sector = sync.history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 70]
+    assert sync.stored == [0, 16, 34] and sync.valid == [True] * 3
+
+
+def test_sync_cleaner_of_two_is_the_reference():
+    # Reader 0's mark, one bit late at distance 1, is corrected from reader 1's exact mark
+    streams = [sync_stream(200, 41, errors=(5,)), sync_stream(200, 56)]
+    sync = run_sync(streams, stored=[0, 16], valid=[True, True])
+    sector = sync.history[0]
+    assert sector.distance == [1, 0]
+    assert sector.skew_fix == [True, False] and sector.start == [36, 52]
+    assert sync.stored == [0, 16] and sync.valid == [True, True]
+
+    # A reader without a valid skew is not judged and keeps its own mark
+    sector = run_sync(streams, stored=[0, 16], valid=[True, False]).history[0]
+    assert sector.skew_fix == [False, False] and sector.start == [37, 52]
+
+
+def test_sync_skew_clear():
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
+    reference = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3).history[0]
+    stored_at = reference.resolved_at
+
+    # A clear before the sector's reference is chosen leaves every reader at its own mark
+    sector = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 3}).history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 70]
+
+    # A clear in the clock that stores the skews wins, and after one a clock earlier the corrected
+    # reader alone keeps its cleared bit
+    sync = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at})
+    assert sync.history[0].skew_fix == [False, False, True] and sync.valid == [False] * 3
+    sync = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 1})
+    assert sync.valid == [True, True, False]
+
+
+def test_sync_no_estimate_marks_the_newest_sector():
+    streams = [sync_stream(200, 40), sync_stream(200, 56)]
+    sector = run_sync(streams, no_estimate={(1, 5)}).history[0]
+    assert sector.no_estimate == [False, True]
+    assert sector.outcome == "ok"
+
+    # A flag after delivery has begun is not counted
+    late = run_sync(streams).history[0].word_clocks[0] + 2
+    assert run_sync(streams, no_estimate={(0, late)}).history[0].no_estimate == [False, False]
+
+
 def test_sync_gate_fall():
     a = sync_stream(200, 40)
     # Needed positions end at m + N + 8 = 36 + 64 + 8, stream index + 4
@@ -624,6 +705,10 @@ def test_sync_no_pop_in_abort_clock():
         kill = sector.end_clock - 1
         assert all(clock <= kill for clock in sector.word_clocks), fall_at
         marker = [e for e in sync.out if e["aborted"]]
+        if not sector.popped:
+            # A sector aborted before its first word shows nothing on out
+            assert not marker, fall_at
+            continue
         assert len(marker) == 1 and marker[0]["clock"] == kill + 1
         seen_pop_clock |= sector.word_clocks[-1] == kill
     assert seen_pop_clock
