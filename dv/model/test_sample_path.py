@@ -13,6 +13,7 @@ from model import chan, float_path, sample_path, selftest  # noqa: E402
 from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
+from model.itr_trellis import Trellis, level_table  # noqa: E402
 from model.sync import Sync, preamble_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
@@ -299,6 +300,138 @@ def test_acquisition_preset_replaces_the_loop_update():
     assert trace[j]["freq"] == acq["F"]
     assert trace[j + 1]["freq"] == acq["F"]
     assert trace[j + 9]["freq"] != acq["F"]
+
+
+# Tentative decision trellis
+def trellis_run(y, counts, delay=14, nominal=(16, 32, 16), erase=None, aided=None, known=None, tracked=True):
+    """Feed a bit stream through the trellis with the given bits per clock, and collect every sent lane."""
+    trellis = Trellis(delay)
+    sent = []
+    position = 0
+    for count in list(counts) + [0, 0]:
+        lanes = range(position, position + count)
+        pick = (lambda values, default: [values[n] if values is not None else default for n in lanes]
+                + [default] * (4 - count))
+        out = trellis.clock(count, pick(y, 0), pick(erase, False), pick(aided, False), pick(known, 0),
+                            [n for n in lanes] + [0] * (4 - count), tracked, nominal)
+        sent += [dict((key, out[key][k]) for key in ("y", "dec", "erase", "side", "valid_err", "err", "level"))
+                 for k in range(out["count"])]
+        position += count
+    return sent
+
+
+def trellis_stream(bits, nominal=(16, 32, 16), noise=None):
+    a = 2 * np.asarray(bits) - 1
+    h0, h1, h2 = nominal
+    y = h0 * a + h1 * np.r_[-1, a[:-1]] + h2 * np.r_[-1, -1, a[:-2]]
+    if noise is not None:
+        y = y + noise
+    return np.clip(y, -128, 127).astype(int).tolist()
+
+
+def test_trellis_levels():
+    assert level_table((16, 32, 16)) == [-64, -32, 0, 32, -32, 0, 32, 64]
+    assert level_table((100, 100, 0))[7] == 127 and level_table((0xF0, 0, 0))[1] == -16
+
+
+def test_trellis_clean_data_after_the_delay():
+    # Each sent bit is the one that entered DELAY bits before, with its own inputs, level and error
+    rng = np.random.default_rng(12)
+    bits = rng.integers(0, 2, 400)
+    counts = rng.integers(0, 5, 400)
+    counts = counts[np.cumsum(counts) <= 400]
+    total = int(np.sum(counts))
+    sent = trellis_run(trellis_stream(bits), counts)
+    assert len(sent) == total
+    assert all(lane["dec"] == 0 and lane["side"] == 0 for lane in sent[:14])
+    numbered = sent[14:]
+    assert [lane["side"] for lane in numbered] == list(range(len(numbered)))
+    assert [lane["dec"] for lane in numbered[2:]] == bits[2:len(numbered)].tolist()
+    assert all(lane["err"] == 0 for lane in numbered[4:])
+
+
+def traceback_reference(y, counts, delay, nominal=(16, 32, 16)):
+    """The same trellis decided by traceback from the best state instead of a register exchange."""
+    metrics = [0] * 4
+    history = []
+    decisions = []
+    entered = 0
+    pending = []
+    previous = 0
+    for clock, count in enumerate(counts):
+        # The level table reads as zeros in the first two clocks after reset
+        levels = level_table(nominal) if clock >= 2 else [0] * 8
+        best = min(range(4), key=lambda s: ((metrics[s] - metrics[0]) % 32768 ^ 16384, s))
+        for k in range(count):
+            depth = delay - 1 - k - previous
+            number = entered - delay + k
+            if number < 0 or depth >= len(history):
+                # The register exchange starts from zeros after reset
+                decisions.append(0)
+                continue
+            state = best
+            for step in range(depth):
+                state = history[-1 - step][state]
+            decisions.append(state & 1)
+        for branch in pending:
+            chosen = []
+            new = []
+            for s in range(4):
+                c = [((metrics[(s >> 1) + 2 * x] + branch[s + 4 * x]) % 32768) for x in (0, 1)]
+                x = 1 if 1 <= (c[0] - c[1]) % 32768 < 16384 else 0
+                new.append(c[x])
+                chosen.append((s >> 1) + 2 * x)
+            metrics = new
+            history.append(chosen)
+        pending = [[(levels[b] ** 2 - 2 * y[n] * levels[b] + 16384) >> 6 for b in range(8)]
+                   for n in range(entered, entered + count)]
+        entered += count
+        previous = count
+    return decisions
+
+
+def test_trellis_matches_traceback():
+    # Noisy data, where the register exchange and a traceback from the best state must agree bit for bit
+    rng = np.random.default_rng(13)
+    bits = rng.integers(0, 2, 3000)
+    y = trellis_stream(bits, noise=np.round(rng.normal(0, 9.3, 3000)).astype(int))
+    counts = [3 if c % 4 == 0 else 4 for c in range(800)]
+    counts = counts[:int(np.searchsorted(np.cumsum(counts), 3000, side="right"))]
+    sent = trellis_run(y, counts)
+    reference = traceback_reference(y, counts, 14)
+    assert [lane["dec"] for lane in sent[:len(reference)]] == reference
+    wrong = sum(lane["dec"] != bits[n - 14] for n, lane in enumerate(sent) if n >= 16)
+    assert wrong < 0.01 * len(sent)
+
+
+def test_trellis_aided_bits_force_the_survivors():
+    # Aided bits whose known symbols disagree with the samples decide the bits all the same
+    rng = np.random.default_rng(14)
+    bits = rng.integers(0, 2, 200)
+    forced = bits.copy()
+    forced[20:60] ^= 1
+    aided = [20 <= n < 60 for n in range(200)]
+    sent = trellis_run(trellis_stream(bits), [4] * 50, aided=aided, known=forced.tolist())
+    decided = [lane["dec"] for lane in sent[14:]]
+    assert decided[20:60] == forced[20:60].tolist()
+    assert decided[64:186] == bits[64:186].tolist()
+
+
+def test_trellis_erased_bits_carry_no_metric():
+    # An erased stretch of wild samples leaves the decisions outside it right, and its loop error invalid.
+    # The first bits meet the level table of zeros that follows reset.
+    rng = np.random.default_rng(15)
+    bits = rng.integers(0, 2, 300)
+    y = trellis_stream(bits)
+    erase = [100 <= n < 120 for n in range(300)]
+    for n in range(100, 120):
+        y[n] = 127
+    sent = trellis_run(y, [4] * 75, erase=erase)
+    decided = [lane["dec"] for lane in sent[14:]]
+    outside = [n for n in range(8, 286) if not 100 <= n < 120]
+    assert all(decided[n] == bits[n] for n in outside)
+    assert [lane["valid_err"] for lane in sent[14 + 100:14 + 120]] == [False] * 20
+    assert sent[14 + 99]["valid_err"] and sent[14 + 120]["valid_err"]
 
 
 # Front end
