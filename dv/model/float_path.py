@@ -8,7 +8,7 @@ import numpy as np
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
 from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
-from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
+from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
                   WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
 
@@ -126,7 +126,9 @@ class FloatTimingRecovery:
         self.pending_instant = None
         self.tracking = True
         self.ted_sums = {}
+        self.aided_sums = {}
         self.previous = None
+        self.previous_aided = None
         self.pending_start = False
         self.pending_fall = False
         self.acq = None
@@ -135,7 +137,13 @@ class FloatTimingRecovery:
         self.offset = 0
 
     def _filter(self, block, start_acq, settings):
-        ted = self.ted_sums.pop(block - KICK_DELAY, 0.0)
+        aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0.0, False))
+        slicer_sum, slicer_aided = self.ted_sums.pop(block - KICK_DELAY, (0.0, False))
+        if aided_block:
+            ted, kp, ki = aided_sum, settings["kp_pre_shift"], settings["ki_pre_shift"]
+        else:
+            ted = 0.0 if slicer_aided else slicer_sum
+            kp, ki = settings["kp_shift"], settings["ki_shift"]
         if start_acq:
             self.freq = 0.0
             return 0.0, None
@@ -149,8 +157,8 @@ class FloatTimingRecovery:
             return 0.0, None
         if not self.tracking or settings["loop_freeze"]:
             return 0.0, None
-        kick = min(max(-ted * 16.0 / 2.0 ** int(settings["kp_shift"]) / Q16, -KICK_LIMIT), KICK_LIMIT)
-        self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(settings["ki_shift"]) / Q24, -F_LIMIT), F_LIMIT)
+        kick = min(max(-ted * 16.0 / 2.0 ** int(kp) / Q16, -KICK_LIMIT), KICK_LIMIT)
+        self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(ki) / Q24, -F_LIMIT), F_LIMIT)
         return kick, None
 
     def block(self, block, window, erase_window, start, fall, settings):
@@ -191,6 +199,8 @@ class FloatTimingRecovery:
         tracked = self.tracking
         out = []
         ted = 0.0
+        aided_ted = 0.0
+        any_aided = False
         for i in range(count):
             position = instants[i]
             base = int(math.floor(position))
@@ -199,8 +209,21 @@ class FloatTimingRecovery:
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
             number = self.number
 
+            # Detect the timing error of aided bits from the preamble symbols
+            aided = self.aiding and number is not None and number < AIDED_BITS
+            any_aided |= aided
+            aided_level = 0.0
+            if aided:
+                aided_level = float(h0 * preamble_symbol(number + self.offset)
+                                    + h1 * preamble_symbol(number - 1 + self.offset)
+                                    + h2 * preamble_symbol(number - 2 + self.offset))
+                if self.previous_aided is not None and not erased:
+                    py, plevel = self.previous_aided
+                    aided_ted += py * aided_level - y * plevel
+            self.previous_aided = (y, aided_level) if aided and not erased else None
+
             # Decide the pending bit from this bit's sample
-            if self.aiding and number is not None and number < AIDED_BITS:
+            if aided:
                 self.s1 = preamble_symbol(number - 2 + self.offset)
                 self.s2 = preamble_symbol(number - 3 + self.offset)
                 a = preamble_symbol(number - 1 + self.offset)
@@ -246,7 +269,8 @@ class FloatTimingRecovery:
                     self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
-        self.ted_sums[block] = ted
+        self.ted_sums[block] = (ted, any_aided)
+        self.aided_sums[block] = (aided_ted, any_aided)
 
         self.pending_start |= bool(start)
         self.pending_fall |= bool(fall)

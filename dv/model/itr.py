@@ -8,6 +8,7 @@ FRAC = 16
 BLOCK = 4 << FRAC
 ITR_LAT = 7
 KICK_DELAY = 9
+AIDED_KICK_DELAY = 8
 F_LIMIT = 1 << 20
 PHASE_W = 10
 TARGET_OFFSET = 512
@@ -87,7 +88,9 @@ class TimingRecovery:
         self.pending_instant = None
         self.tracking = True
         self.ted_sums = {}
+        self.aided_sums = {}
         self.previous = None
+        self.previous_aided = None
         self.pending_start = False
         self.pending_fall = False
         self.acq = None
@@ -97,7 +100,14 @@ class TimingRecovery:
 
     def _filter(self, block, start_acq, settings):
         """Kick for this block, the quarter turn k if it is the acquisition's block J, and the next frequency."""
-        ted = self.ted_sums.pop(block - KICK_DELAY, 0)
+        # Take the aided detector's sum of a block with an aided bit one clock ahead of the slicer's
+        aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0, False))
+        slicer_sum, slicer_aided = self.ted_sums.pop(block - KICK_DELAY, (0, False))
+        if aided_block:
+            ted, kp, ki = aided_sum, settings["kp_pre_shift"], settings["ki_pre_shift"]
+        else:
+            ted = 0 if slicer_aided else slicer_sum
+            kp, ki = settings["kp_shift"], settings["ki_shift"]
         if start_acq:
             self.freq = 0
             return 0, None
@@ -111,8 +121,8 @@ class TimingRecovery:
             return 0, None
         if not self.tracking or settings["loop_freeze"]:
             return 0, None
-        kick = min(max(-((ted * 16) >> int(settings["kp_shift"])), -KICK_LIMIT), KICK_LIMIT)
-        self.freq = min(max(self.freq - ((ted * 16) >> int(settings["ki_shift"])), -F_LIMIT), F_LIMIT)
+        kick = min(max(-((ted * 16) >> int(kp)), -KICK_LIMIT), KICK_LIMIT)
+        self.freq = min(max(self.freq - ((ted * 16) >> int(ki)), -F_LIMIT), F_LIMIT)
         return kick, None
 
     def block(self, block, window, erase_window, start, fall, settings):
@@ -162,6 +172,8 @@ class TimingRecovery:
         tracked = self.tracking
         out = []
         ted = 0
+        aided_ted = 0
+        any_aided = False
         for i in range(count):
             position = instants[i]
             base = position >> FRAC
@@ -171,8 +183,21 @@ class TimingRecovery:
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
             number = self.number
 
+            # Detect the timing error of aided bits from the preamble symbols, ahead of the slicer
+            aided = self.aiding and number is not None and number < AIDED_BITS
+            any_aided |= aided
+            aided_level = 0
+            if aided:
+                aided_level = sat_int(h0 * preamble_symbol(number + self.offset)
+                                      + h1 * preamble_symbol(number - 1 + self.offset)
+                                      + h2 * preamble_symbol(number - 2 + self.offset), Y_W)
+                if self.previous_aided is not None and not erased:
+                    py, plevel = self.previous_aided
+                    aided_ted += py * aided_level - y * plevel
+            self.previous_aided = (y, aided_level) if aided and not erased else None
+
             # Decide the pending bit from this bit's sample
-            if self.aiding and number is not None and number < AIDED_BITS:
+            if aided:
                 self.s1 = preamble_symbol(number - 2 + self.offset)
                 self.s2 = preamble_symbol(number - 3 + self.offset)
                 a = preamble_symbol(number - 1 + self.offset)
@@ -221,7 +246,8 @@ class TimingRecovery:
                     self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
-        self.ted_sums[block] = ted
+        self.ted_sums[block] = (ted, any_aided)
+        self.aided_sums[block] = (aided_ted, any_aided)
 
         # Carry markers to the first block that has a bit
         self.pending_start |= bool(start)

@@ -65,6 +65,7 @@ class Sector:
         self.resolved_at = None
         self.condition_at = None
         self.limits = None
+        self.ended_at = None
         self.found_reported = False
         self.words = []
         self.word_clocks = []
@@ -231,6 +232,7 @@ class Sync:
     def _settle(self, sector, t):
         outcome = self._outcome(sector)
         if outcome is None:
+            sector.ended_at = sector.resolved_at
             sector.state = "done"
             self._finish(sector, "sync_fail", sector.resolved_at + 1)
             return
@@ -273,6 +275,12 @@ class Sync:
         first = [sector.start[r] - LEAD + LANES * w for r in range(self.readers)]
         if any(sector.written[r] < first[r] + LANES for r in range(self.readers)):
             return
+
+        # Begin delivery only once every reader has written the bit before its start
+        if not w and any(sector.written[r] < sector.start[r] for r in range(self.readers)):
+            return
+        if sector.ended_at is None:
+            sector.ended_at = t
         word = [[sector.bits[r][first[r] + i] for i in range(LANES)] for r in range(self.readers)]
         sector.words.append(word)
         sector.word_clocks.append(t + 1)
@@ -305,9 +313,11 @@ class Sync:
                     self._start(t, r, bank, banks, sector_bits)
                 self._store(t, r, bit)
 
-            # Note a missing frequency estimate on the reader's newest sector until its delivery begins
+            # Count a missing frequency estimate of the previous clock for the reader's newest sector until
+            # that sector begins delivery, fails or is aborted
             sector = self.newest[r]
-            if len(entry) > 2 and entry[2] and sector is not None and sector.state != "done" and not sector.popped:
+            if len(entry) > 2 and entry[2] and sector is not None and (sector.ended_at is None
+                                                                       or sector.ended_at > t - 1):
                 sector.no_estimate[r] = True
 
         # Take every reader's bit count in the clock of a sector's first mark
@@ -387,6 +397,8 @@ class Sync:
             return
         self.killed.append(sector)
         sector.state = "done"
+        if sector.ended_at is None:
+            sector.ended_at = t
         if sector.popped:
             clock = max(t + 1, sector.word_clocks[-1] + 1)
             self.out.append(dict(clock=clock, sector=sector.index, word=None, bank=sector.bank,

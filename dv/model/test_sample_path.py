@@ -67,7 +67,8 @@ def test_interpolator_saturates():
 
 
 # NCO
-ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, loop_freeze=0, acq_enable=0)
+ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, kp_pre_shift=4, ki_pre_shift=8,
+               loop_freeze=0, acq_enable=0)
 
 
 def nco_run(settings, blocks, ted=None):
@@ -77,7 +78,7 @@ def nco_run(settings, blocks, ted=None):
     for c in range(blocks):
         bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
         if ted and c in ted:
-            timer.ted_sums[c] = ted[c]
+            timer.ted_sums[c] = (ted[c], False)
         result.append(([b["nco_instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
     return result
 
@@ -239,7 +240,7 @@ def preamble_run(banks, starts, blocks=48, step=0x11111, erased=()):
     return trace
 
 
-ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, acq_enable=1)
+ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, kp_pre_shift=5, ki_pre_shift=4, acq_enable=1)
 
 
 def block_j(trace):
@@ -298,8 +299,52 @@ def test_acquisition_preset_replaces_the_loop_update():
     banks = [ACQ_SET] * j + [frozen] + [ACQ_SET] * (48 - j - 1)
     trace = preamble_run(banks, {2})
     assert trace[j]["freq"] == acq["F"]
-    assert trace[j + 1]["freq"] == acq["F"]
-    assert trace[j + 9]["freq"] != acq["F"]
+    assert all(entry["freq"] == acq["F"] for entry in trace[j + 1:j + 8])
+
+
+def filter_run(settings, blocks, aided=None, slicer=None):
+    # Plant detector sums on a zero input and follow the loop filter
+    timer = TimingRecovery()
+    result = []
+    for c in range(blocks):
+        timer.block(c, [0] * 7, [False] * 7, False, False, settings)
+        if aided and c in aided:
+            timer.aided_sums[c] = aided[c]
+        if slicer and c in slicer:
+            timer.ted_sums[c] = slicer[c]
+        result.append(timer.freq)
+    return result
+
+
+def test_aided_detector_reaches_the_filter_a_clock_early():
+    # Za of block 3 updates F in clock 11 with the preamble gains, the slicer's sum of block 3 in clock 12
+    settings = dict(ITR_SET, kp_pre_shift=2, ki_pre_shift=6)
+    freq = filter_run(settings, 14, aided={3: (100, True)})
+    assert freq[10] == 0 and freq[11] == -(1600 >> 6) and freq[13] == freq[11]
+    freq = filter_run(settings, 14, slicer={3: (100, False)})
+    assert freq[11] == 0 and freq[12] == -(1600 >> 8)
+
+    # The slicer's sum of a block that holds an aided bit does not count
+    assert filter_run(settings, 14, slicer={3: (100, True)})[12] == 0
+
+
+def test_aided_detector_sums_hand_computed():
+    # One sample per bit at mu 0 gives y = window[i + 1]; bits 10 to 13 have the preamble levels
+    # 40, -40, -40 and 40 with (20, 40, 20), and the pairs give 800 + 600 + 400
+    timer = TimingRecovery()
+    timer.aiding = True
+    timer.number = 10
+    timer.offset = 0
+    timer.block(0, [0, 30, -50, -35, 45, 0, 0], [False] * 7, False, False, dict(ITR_SET, step=0x10000))
+    assert timer.aided_sums[0] == (1800, True)
+
+    # Bits 11 and 12 take the erasure from their interpolator samples, and their pairs drop out
+    timer = TimingRecovery()
+    timer.aiding = True
+    timer.number = 10
+    timer.block(0, [0, 30, -50, -35, 45, 0, 0], [False, False, False, True, False, False, False], False, False,
+                dict(ITR_SET, step=0x10000))
+    assert timer.aided_sums[0] == (0, True)
 
 
 # Tentative decision trellis
@@ -813,9 +858,10 @@ def test_sync_no_estimate_marks_the_newest_sector():
     assert sector.no_estimate == [False, True]
     assert sector.outcome == "ok"
 
-    # A flag after delivery has begun is not counted
-    late = run_sync(streams).history[0].word_clocks[0] + 2
-    assert run_sync(streams, no_estimate={(0, late)}).history[0].no_estimate == [False, False]
+    # A flag counts up to the clock before the first pop, and not in that clock
+    first_pop = run_sync(streams).history[0].word_clocks[0] - 1
+    assert run_sync(streams, no_estimate={(0, first_pop - 1)}).history[0].no_estimate == [True, False]
+    assert run_sync(streams, no_estimate={(0, first_pop)}).history[0].no_estimate == [False, False]
 
 
 def test_sync_gate_fall():
