@@ -3,13 +3,14 @@
 from . import rnd
 
 FE_W = 8
-FE_LAT = 8
-FLAG_AHEAD = 7
+FE_LAT = 10
+FLAG_AHEAD = 15
 GAIN_ACC_MAX = (1 << 20) - 1
 BASE_ACC_W = 16
 GAIN_START = 1 << 18
 TA_WINDOW = 8
 TA_HOLD_BLOCKS = 64
+TA_RELEASE = 8
 LANES = 4
 PREAMBLE_BLOCKS = 16
 PREAMBLE_APPLY = 31
@@ -34,6 +35,7 @@ class AsperityDetector:
         self.hangover = 0
         self.holding = False
         self.positive = False
+        self.other = 0
         self.hold_blocks = 0
         self.previous = [0] * (2 * LANES)
         self.raw = []
@@ -52,12 +54,13 @@ class AsperityDetector:
             for lane in range(LANES):
                 total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
                 raw = abs(total) > threshold
-                # Hold through the tail while the sum keeps the polarity of the last raw flag
+                # Hold through the tail until the sum has lacked the polarity of the last raw flag for eight samples
                 if raw:
                     self.positive = total > 0
                 same = total > 0 if self.positive else total < 0
+                self.other = 0 if raw or same else min(self.other + 1, TA_RELEASE)
                 in_time = raw_seen or self.hold_blocks < TA_HOLD_BLOCKS
-                holding = raw or (holding and same and in_time)
+                holding = raw or (holding and self.other < TA_RELEASE and in_time)
                 raw_seen = raw_seen or raw
                 raw_flags[lane] = raw
                 held[lane] = holding or count > 0
@@ -67,13 +70,14 @@ class AsperityDetector:
         else:
             self.hangover = 0
             self.holding = False
+            self.other = 0
         self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
         self.previous = window[LANES:]
         self.raw += raw_flags
         self.held += held
 
     def flags(self, index):
-        """Erasure flags of block index: its held flags, or a raw flag in the seven samples after a sample.
+        """Erasure flags of block index: its held flags, or a raw flag in the fifteen samples after a sample.
 
         Blocks that the detector has not seen read as unflagged.
         """
@@ -93,7 +97,7 @@ class FrontEnd:
         self.preamble = None
 
     def detect(self, samples, settings):
-        """Run the asperity detector on the next raw block, which it sees two blocks ahead of the samples."""
+        """Run the asperity detector on the next raw block, which it sees four blocks ahead of the samples."""
         self.detector.block([int(a) for a in samples], settings)
 
     def block(self, samples, start, settings, gain_sums, base_sums):

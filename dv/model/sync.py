@@ -144,9 +144,6 @@ class Sync:
         for sector in list(self.sectors):
             if sector.state == "resolving" and sector.resolved_at < t:
                 self._settle(sector, t)
-            elif sector.state == "resolving" and sector.condition_at + 1 == t:
-                # Take the valid bits in the clock that chooses the reference
-                sector.judge_valid = list(self.valid)
         for sector in self.sectors:
             if sector.state != "search" or not all(sector.seen):
                 continue
@@ -156,7 +153,8 @@ class Sync:
             if not ready:
                 continue
 
-            # Let the outcome take effect three clocks later
+            # Let the outcome take effect three clocks later, judged on the valid bits of this clock
+            sector.judge_valid = list(self.valid)
             sector.condition_at = t
             sector.resolved_at = t + RESOLVE_DELAY
             sector.state = "resolving"

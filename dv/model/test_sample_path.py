@@ -531,46 +531,55 @@ def fe_run(blocks, settings, starts=(), gain_sums=0, base_sums=0):
 
 def test_fe_thermal_asperity_flags():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
-    _, x, flags = fe_run([[30] * 4, [30] * 4, [0] * 4, [0] * 4, [0] * 4], settings)
+    _, x, flags = fe_run([[30] * 4, [30] * 4] + [[0] * 4] * 6, settings)
     # Window sums pass 200 from the seventh to the ninth sample and reach 0 at the sixteenth, so
-    # the tail is held to the fifteenth and the hangover covers three more. The first window over
-    # the threshold flags the six samples before it.
-    assert flags == [True] * 18 + [False] * 2
-    assert all(v == 0 for block in x[:4] for v in block) and x[4] == [0, 0, 0, 0]
+    # the tail is held to the 22nd, eight samples later, and the hangover covers three more. The
+    # first window over the threshold flags the six samples before it.
+    assert flags == [True] * 25 + [False] * 7
+    assert all(v == 0 for block in x[:6] for v in block) and x[6] == [0, 0, 0, 0]
 
 
 def test_fe_flag_covers_the_rising_edge():
     # A burst of 12 samples at +31 from sample 40 on zero input, threshold 100 and hangover 4, has its
-    # first raw flag at 43 and is held to 58, so samples 36 to 62 are flagged and leave as zero
+    # first raw flag at 43 and is held to 65, so samples 28 to 69 are flagged and leave as zero
     samples = np.zeros(96, dtype=np.int64)
     samples[40:52] = 31
     settings = dict(FE_SET, ta_enable=1, ta_threshold=100, ta_hangover=4, baseline=-5)
     _, x, flags = fe_run(samples.reshape(-1, 4).tolist(), settings, starts=(0,))
-    assert np.flatnonzero(flags).tolist() == list(range(36, 63))
+    assert np.flatnonzero(flags).tolist() == list(range(28, 70))
     values = [v for block in x for v in block]
-    assert all(values[p] == 0 for p in range(36, 63))
-    assert values[35] == 5 and values[63] == 5
+    assert all(values[p] == 0 for p in range(28, 70))
+    assert values[27] == 5 and values[70] == 5
 
 
 def test_fe_flag_reaches_into_the_block_before():
-    # A raw flag on the last sample of block 1 flags the seven samples before it, all of block 0
+    # A raw flag on the last sample of block 1 flags the fifteen samples before it, all of block 0
     settings = dict(FE_SET, ta_enable=1, ta_threshold=100, ta_hangover=0)
-    blocks = [[4, -4, 4, -4], [4, -4, 4, 127]] + [[4, -4, 4, -4]] * 4
+    blocks = [[4, -4, 4, -4], [4, -4, 4, 127]] + [[4, -4, 4, -4]] * 6
     _, x, flags = fe_run(blocks, settings)
     assert flags[:8] == [True] * 8 and x[0] == [0] * 4 and x[1] == [0] * 4
-    assert flags[8:15] == [True] * 7 and not any(flags[15:])
-    assert x[4] == [16, -16, 16, -16]
+
+    # The sums are 0 from sample 15, and the hold ends eight samples later
+    assert flags[8:22] == [True] * 14 and not any(flags[22:])
+    assert x[6] == [16, -16, 16, -16]
 
 
 def test_fe_thermal_asperity_tail_hold():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
 
-    # A negative burst holds while the sums stay negative, and a positive sum ends the hold
-    blocks = [[-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4]
+    # A negative burst holds until the sums have not been negative for eight samples in a row
+    blocks = [[-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4, [0] * 4, [0] * 4]
     _, _, flags = fe_run(blocks, settings)
-    sums = np.convolve(np.r_[[-32] * 8, [-2] * 8, [8] * 4, [0] * 8], np.ones(8))[:28]
-    release = next(i for i in range(9, 28) if sums[i] >= 0)
-    assert flags == [i < release + 3 for i in range(28)]
+    sums = np.convolve(np.r_[[-32] * 8, [-2] * 8, [8] * 4, [0] * 16], np.ones(8))[:36]
+    release = next(i for i in range(16, 36) if (sums[i - 7:i + 1] >= 0).all())
+    assert flags == [i < release + 3 for i in range(36)]
+
+    # One sample of the other polarity does not end the hold
+    samples = np.r_[[-32] * 8, [-2] * 7, [16, -2, -16], [-2] * 6, [0] * 4]
+    _, _, flags = fe_run(samples.reshape(-1, 4).tolist(), settings)
+    sums = np.convolve(samples, np.ones(8))[:28]
+    assert (sums[15:17] >= 0).all() and (sums[17:24] < 0).all()
+    assert all(flags[:24])
 
     # A small offset of the same polarity is held through the 64 blocks after the last raw flag
     # in block 2, and the hangover ends in block 67
@@ -620,11 +629,11 @@ def test_fe_preamble_baseline_at_frozen_gain():
 
 
 def test_fe_erasure_freezes_loops():
-    # A raw flag at sample 11 flags samples 4 to 21, and the loops hold on block 1
+    # A raw flag at sample 11 flags samples 0 to 28, and the loops hold on block 1
     settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
-    front, _, flags = fe_run([[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 3, settings, starts=(0,),
+    front, _, flags = fe_run([[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 6, settings, starts=(0,),
                              gain_sums=500, base_sums=500)
-    assert np.flatnonzero(flags).tolist() == list(range(4, 22))
+    assert np.flatnonzero(flags).tolist() == list(range(0, 29))
     front = FrontEnd()
     for block in ([0] * 4, [0] * 4, [0, 0, 0, 31]):
         front.detect(block, settings)
@@ -840,9 +849,12 @@ def test_sync_skew_clear():
     reference = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3).history[0]
     stored_at = reference.resolved_at
 
-    # A clear before the sector's reference is chosen leaves every reader at its own mark
-    sector = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 3}).history[0]
+    # A clear before the clock of the resolution condition leaves every reader at its own mark, and one
+    # in that clock does not
+    sector = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 4}).history[0]
     assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 70]
+    sector = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 3}).history[0]
+    assert sector.skew_fix == [False, False, True]
 
     # A clear in the clock that stores the skews wins, and after one a clock earlier the corrected
     # reader alone keeps its cleared bit
@@ -1259,6 +1271,7 @@ def test_path_front_end_loop_delays():
     adc = stimulus["adc"].astype(np.int64)
     clocks = adc.shape[0]
     pulse = stimulus["pulse"]
+    fill = sample_path.FILL_BLOCKS
     for r in range(3):
         sg = np.zeros(clocks, dtype=np.int64)
         sb = np.zeros(clocks, dtype=np.int64)
@@ -1283,12 +1296,12 @@ def test_path_front_end_loop_delays():
             if pulse[n]:
                 gain_acc, base_acc = fe["gain"] * 256, 0
             else:
-                if n - 10 < 0 and n - 10 >= -7:
-                    gain_acc = min(max(gain_acc - ((fs[n - 10 + 7] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
+                if n - 10 < 0 and n - 10 >= -fill:
+                    gain_acc = min(max(gain_acc - ((fs[n - 10 + fill] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
                 if n >= 10:
                     gain_acc = min(max(gain_acc - ((sg[n - 10] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
-                if n - 9 < 0 and n - 9 >= -7:
-                    base_acc = min(max(base_acc + ((fb[n - 9 + 7] * 256) >> fe["baseline_shift"]), -32768), 32767)
+                if n - 9 < 0 and n - 9 >= -fill:
+                    base_acc = min(max(base_acc + ((fb[n - 9 + fill] * 256) >> fe["baseline_shift"]), -32768), 32767)
                 if n >= 9:
                     base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
 
