@@ -100,6 +100,15 @@ class FrontEnd:
         """Run the asperity detector on the next raw block, which it sees four blocks ahead of the samples."""
         self.detector.block([int(a) for a in samples], settings)
 
+    def idle(self, settings, gain_sums, base_sums):
+        """Update the loops in a clock whose stages hold no block since reset."""
+        if not settings["gain_freeze"]:
+            update = (gain_sums * 256) >> int(settings["gain_shift"])
+            self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
+        if not settings["baseline_freeze"]:
+            update = (base_sums * 256) >> int(settings["baseline_shift"])
+            self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
+
     def block(self, samples, start, settings, gain_sums, base_sums):
         """Return the corrected samples and erasure flags of one block.
 

@@ -36,6 +36,14 @@ class FloatFrontEnd:
     def detect(self, samples, settings):
         self.detector.block([float(a) for a in samples], settings)
 
+    def idle(self, settings, gain_sums, base_sums):
+        if not settings["gain_freeze"]:
+            step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
+            self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
+        if not settings["baseline_freeze"]:
+            self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
+                            BASE_LIMIT)
+
     def block(self, samples, start, settings, gain_sums, base_sums):
         asym = to_signed(int(settings["asym"]), 8)
         corrected = [4.0 * a + asym * a * a / 1024.0 for a in (float(v) for v in samples)]

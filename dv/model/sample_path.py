@@ -168,28 +168,40 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         for n in range(clocks):
             fronts[r].detect(adc[n, r], block_settings[n]["fe"])
 
-    # Pass the input register's block through the front end as the last fill block
-    for r in range(readers):
-        x, erase = fronts[r].block(held[r], False, fill_settings["fe"], 0, 0)
-        flat_x[r][-LANES:] = x
-        flat_e[r][-LANES:] = erase
+    def loop_sums(n, r):
+        # Registered loop-error sums that the updates of front-end block n use, zero before the first fill block
+        g_index = n - GAIN_SUM_DELAY
+        b_index = n - BASE_SUM_DELAY
+        sg = gain_sums[g_index + FILL_BLOCKS, r].item() if g_index >= -FILL_BLOCKS else 0
+        sb = base_sums[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
+        return sg, sb
 
-    # Resample the fill blocks, whose loop errors reach the front end like any other block's
+    # Resample the fill blocks whose windows hold only the pipeline's zeros
     fill_blocks = [[None] * readers for _ in range(FILL_BLOCKS)]
-    for c in range(-FILL_BLOCKS, -1):
+    for c in range(-FILL_BLOCKS, -2):
         _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
                    fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
+
+    # Update the loops in the clocks whose stages hold no block yet, because the first loop errors can
+    # reach the front end before the input register's block does
+    for n in range(-FILL_BLOCKS + 1, -1):
+        for r in range(readers):
+            fronts[r].idle(fill_settings["fe"], *loop_sums(n, r))
+
+    # Pass the input register's block through the front end as the last fill block
+    for r in range(readers):
+        x, erase = fronts[r].block(held[r], False, fill_settings["fe"], *loop_sums(-1, r))
+        flat_x[r][-LANES:] = x
+        flat_e[r][-LANES:] = erase
+    _itr_block(-2, readers, timers, flat_x, flat_e, False, False, fill_settings,
+               fill_blocks[-2 + FILL_BLOCKS], gain_sums, base_sums, 0)
 
     for n in range(clocks):
         settings = block_settings[n]
 
         # Front end of block n
         for r in range(readers):
-            g_index = n - GAIN_SUM_DELAY
-            b_index = n - BASE_SUM_DELAY
-            sg = gain_sums[g_index + FILL_BLOCKS, r].item() if g_index >= -FILL_BLOCKS else 0
-            sb = base_sums[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
-            x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], sg, sb)
+            x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], *loop_sums(n, r))
             fe_x[n, r] = x
             fe_erase[n, r] = erase
             flat_x[r] += x

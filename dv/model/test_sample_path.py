@@ -1283,17 +1283,20 @@ def test_path_front_end_loop_delays():
         fs = [sum(int(np.sign(b["level"])) * b["err"] for b in blk[r]["bits"] if b["valid"]) for blk in trace["fill"]]
         fb = [sum(b["err"] for b in blk[r]["bits"] if b["valid"]) for blk in trace["fill"]]
         gain_acc, base_acc = 1 << 18, 0
-        for n in range(clocks):
+
+        # Start with the clocks before ADC block 0, whose stages hold no block or the input register's
+        for n in range(1 - fill, clocks):
             bank = settings if n >= np.argmax(pulse) else sample_path.default_settings(cfg)
             fe = bank["fe"]
-            if pulse[n]:
+            if n >= 0 and pulse[n]:
                 g, bl = fe["gain"], 0
             else:
                 g, bl = gain_acc >> 8, base_acc >> 8
-            u = 4 * adc[n, r]
-            expected = np.clip(((u * g + 512) >> 10) - bl, -128, 127)
-            assert np.array_equal(trace["fe_x"][n, r], expected), (r, n)
-            if pulse[n]:
+            if n >= 0:
+                u = 4 * adc[n, r]
+                expected = np.clip(((u * g + 512) >> 10) - bl, -128, 127)
+                assert np.array_equal(trace["fe_x"][n, r], expected), (r, n)
+            if n >= 0 and pulse[n]:
                 gain_acc, base_acc = fe["gain"] * 256, 0
             else:
                 if n - 10 < 0 and n - 10 >= -fill:
