@@ -8,8 +8,8 @@ import numpy as np
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
 from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
-from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
-                  WINDOW_2, preamble_symbol, to_signed)
+from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, ESTIMATE_FLOOR,
+                  KICK_DELAY, PEER_DELAY, WINDOW_1, WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -22,6 +22,7 @@ F_LIMIT = 1.0 / 16.0
 TAP_LIMIT = 2.0
 TARGET_LIMIT = 4.0
 WINDOW_SPACING = 32.0
+FLOAT_RESET_CORR = dict(kick=0.0, freq=0.0, tracking=True, estimate=False)
 PREAMBLE_SAMPLES = PREAMBLE_BLOCKS * LANES
 
 
@@ -143,8 +144,30 @@ class FloatTimingRecovery:
         self.number = None
         self.aiding = False
         self.offset = 0
+        self.reader = 0
+        self.peers = None
+        self.estimate = False
+        self.following = False
+        self.start_freq = 0.0
+        self.no_estimate_block = None
+        self.corr_history = {}
 
-    def _filter(self, block, start_acq, settings):
+    def corr(self, block):
+        return self.corr_history.get(block, FLOAT_RESET_CORR)
+
+    def _peer(self, reader):
+        return self.peers[reader] if self.peers is not None else FLOAT_RESET_CORR
+
+    def _fallback_freq(self, source):
+        readers = len(self.peers) if self.peers is not None else 0
+        if source != self.reader and source < readers and self._peer(source)["estimate"]:
+            return self._peer(source)["freq"]
+        for other in range(readers):
+            if other != self.reader and self._peer(other)["estimate"]:
+                return self._peer(other)["freq"]
+        return self.start_freq
+
+    def _filter(self, block, start_acq, settings, source):
         aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0.0, False))
         slicer_sum, slicer_aided = self.ted_sums.pop(block - KICK_DELAY, (0.0, False))
         if aided_block:
@@ -153,7 +176,10 @@ class FloatTimingRecovery:
             ted = 0.0 if slicer_aided else slicer_sum
             kp, ki = settings["kp_shift"], settings["ki_shift"]
         if start_acq:
+            self.start_freq = self.freq
             self.freq = 0.0
+            self.estimate = False
+            self.following = False
             return 0.0, None
         acq = self.acq
         if acq is not None:
@@ -161,7 +187,17 @@ class FloatTimingRecovery:
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
-                return -acq["C"], None if acq.get("erased") else acq["k"]
+                self.estimate = not acq["dropped"]
+                self.following = True
+                if acq["dropped"]:
+                    self.no_estimate_block = block
+                return -acq["C"], None if acq["dropped"] else acq["k"]
+            return 0.0, None
+        if self.following and self.tracking and source != self.reader:
+            leader = self._peer(source)
+            if leader["tracking"] and leader["estimate"] and not settings["loop_freeze"]:
+                self.freq = leader["freq"]
+                return leader["kick"], None
             return 0.0, None
         if not self.tracking or settings["loop_freeze"]:
             return 0.0, None
@@ -174,14 +210,17 @@ class FloatTimingRecovery:
         start_acq = bool(start and settings["acq_enable"])
         h0, h1, h2 = [to_signed(int(h), 8) for h in settings["nominal"]]
 
+        source = int(settings["source"][self.reader]) if "source" in settings else self.reader
         acq = self.acq
         if start_acq:
             s = step
         elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            if acq["dropped"]:
+                acq["F"] = self._fallback_freq(source)
             s = step + acq["F"]
         else:
             s = step + self.freq
-        kick, turn = self._filter(block, start_acq, settings)
+        kick, turn = self._filter(block, start_acq, settings, source)
         at_j = turn is not None
         if start_acq:
             self.tracking = False
@@ -279,6 +318,9 @@ class FloatTimingRecovery:
                 self.number = min(number + 1, BIT_COUNT_MAX)
         self.ted_sums[block] = (ted, any_aided)
         self.aided_sums[block] = (aided_ted, any_aided)
+        self.corr_history[block] = dict(kick=0.0 if at_j or self.no_estimate_block == block else kick, freq=self.freq,
+                                        tracking=self.tracking, estimate=self.estimate)
+        self.corr_history.pop(block - 2 * PEER_DELAY, None)
 
         self.pending_start |= bool(start)
         self.pending_fall |= bool(fall)
@@ -312,8 +354,10 @@ class FloatTimingRecovery:
         upper = 1 if th2 - th_ref >= 0 else 0
         acq["k"] = (turn2 - turn_ref + upper + shift) % 4
 
-        # Drop the estimate of a window that holds an erased bit
-        if acq.get("erased"):
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
+        acq["dropped"] = bool(acq.get("erased")) or weak
+        if acq["dropped"]:
             acq.update(F=0.0, C=0.0)
 
 

@@ -21,6 +21,10 @@ ACQ_BIT_B = 53
 ACQ_BLOCKS = 12
 BIT_COUNT_MAX = 255
 AIDED_BITS = 128
+ESTIMATE_FLOOR = 32
+PEER_DELAY = 2
+
+RESET_CORR = dict(kick=0, freq=0, tracking=True, estimate=False)
 
 RECIP = [((1 << 18) + (128 + i) // 2) // (128 + i) for i in range(128)]
 
@@ -97,8 +101,32 @@ class TimingRecovery:
         self.number = None
         self.aiding = False
         self.offset = 0
+        self.reader = 0
+        self.peers = None
+        self.estimate = False
+        self.following = False
+        self.start_freq = 0
+        self.no_estimate_block = None
+        self.corr_history = {}
 
-    def _filter(self, block, start_acq, settings):
+    def corr(self, block):
+        """Loop corrections that this unit offers on corr in the clock after block."""
+        return self.corr_history.get(block, RESET_CORR)
+
+    def _peer(self, reader):
+        return self.peers[reader] if self.peers is not None else RESET_CORR
+
+    def _fallback_freq(self, source):
+        """Frequency of block J without an estimate: the leader's, another reader's, or the last sector's."""
+        readers = len(self.peers) if self.peers is not None else 0
+        if source != self.reader and source < readers and self._peer(source)["estimate"]:
+            return self._peer(source)["freq"]
+        for other in range(readers):
+            if other != self.reader and self._peer(other)["estimate"]:
+                return self._peer(other)["freq"]
+        return self.start_freq
+
+    def _filter(self, block, start_acq, settings, source):
         """Kick for this block, the quarter turn k if it is the acquisition's block J, and the next frequency."""
         # Take the aided detector's sum of a block with an aided bit one clock ahead of the slicer's
         aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0, False))
@@ -109,7 +137,10 @@ class TimingRecovery:
             ted = 0 if slicer_aided else slicer_sum
             kp, ki = settings["kp_shift"], settings["ki_shift"]
         if start_acq:
+            self.start_freq = self.freq
             self.freq = 0
+            self.estimate = False
+            self.following = False
             return 0, None
         acq = self.acq
         if acq is not None:
@@ -117,7 +148,19 @@ class TimingRecovery:
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
-                return -acq["C"], None if acq.get("erased") else acq["k"]
+                self.estimate = not acq["dropped"]
+                self.following = True
+                if acq["dropped"]:
+                    self.no_estimate_block = block
+                return -acq["C"], None if acq["dropped"] else acq["k"]
+            return 0, None
+
+        # Follow the leader's loop corrections instead of the own detector
+        if self.following and self.tracking and source != self.reader:
+            leader = self._peer(source)
+            if leader["tracking"] and leader["estimate"] and not settings["loop_freeze"]:
+                self.freq = leader["freq"]
+                return leader["kick"], None
             return 0, None
         if not self.tracking or settings["loop_freeze"]:
             return 0, None
@@ -137,14 +180,18 @@ class TimingRecovery:
         h0, h1, h2 = nominal
 
         # Pick the step before this clock's loop update, block J taking the preset frequency
+        source = int(settings["source"][self.reader]) if "source" in settings else self.reader
         acq = self.acq
         if start_acq:
             s = step
         elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            # Take the frequency of a reader without an estimate from the peers of this clock
+            if acq["dropped"]:
+                acq["F"] = self._fallback_freq(source)
             s = step + (acq["F"] >> 8)
         else:
             s = step + (self.freq >> 8)
-        kick, turn = self._filter(block, start_acq, settings)
+        kick, turn = self._filter(block, start_acq, settings, source)
         at_j = turn is not None
         if start_acq:
             self.tracking = False
@@ -249,6 +296,11 @@ class TimingRecovery:
         self.ted_sums[block] = (ted, any_aided)
         self.aided_sums[block] = (aided_ted, any_aided)
 
+        # Offer the loop on corr, with the acquisition kick of block J shown as 0
+        self.corr_history[block] = dict(kick=0 if at_j or self.no_estimate_block == block else kick, freq=self.freq,
+                                        tracking=self.tracking, estimate=self.estimate)
+        self.corr_history.pop(block - 2 * PEER_DELAY, None)
+
         # Carry markers to the first block that has a bit
         self.pending_start |= bool(start)
         self.pending_fall |= bool(fall)
@@ -285,6 +337,8 @@ class TimingRecovery:
         acq["k"] = (turn2 - turn_ref + upper + shift) % 4
         acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)
 
-        # Drop the estimate of a window that holds an erased bit
-        if acq.get("erased"):
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
+        acq["dropped"] = bool(acq.get("erased")) or weak
+        if acq["dropped"]:
             acq.update(F=0, C=0)

@@ -6,7 +6,7 @@ import numpy as np
 
 from .eq2d import EQ_TAPS, Equalizer
 from .fe import FE_LAT, FrontEnd
-from .itr import ITR_LAT, TimingRecovery
+from .itr import ITR_LAT, PEER_DELAY, TimingRecovery
 from .sync import LANES, Sync
 
 GAIN_SUM_DELAY = 10
@@ -67,7 +67,7 @@ def default_settings(cfg):
         fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x10, 0x20, 0x10], kp_shift=5, ki_shift=4,
-                 loop_freeze=0, acq_enable=1, kp_pre_shift=5, ki_pre_shift=4,
+                 loop_freeze=0, acq_enable=1, kp_pre_shift=4, ki_pre_shift=3,
                  source=[reader_source(readers, tracks, r) for r in range(readers)]),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
         eq=eq,
@@ -132,8 +132,11 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     bank_pairs = [None] * clocks
     starts = []
 
+    raised = []
     fronts = [units["front_end"]() for _ in range(readers)]
     timers = [units["timing"]() for _ in range(readers)]
+    for r, timer in enumerate(timers):
+        timer.reader = r
     fe_x = np.zeros((clocks, readers, LANES), dtype=value)
     fe_erase = np.zeros((clocks, readers, LANES), dtype=bool)
     gain_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
@@ -211,10 +214,15 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         c = n - 1
         if c >= 0:
             _itr_block(c, readers, timers, flat_x, flat_e, bool(pulse[c]), bool(fall[c]),
-                       block_settings[c], itr_blocks[c], gain_sums, base_sums, int(block_bank[c]))
+                       block_settings[c], itr_blocks[c], gain_sums, base_sums, int(block_bank[c]), raised)
         else:
             _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
                        fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
+
+    # Raise no_estimate on the output clock after each block J without an estimate
+    for index, r in raised:
+        if 0 <= index < clocks and itr_blocks[index][r] is not None:
+            itr_blocks[index][r]["no_estimate"] = True
 
     # Align the readers
     sync = Sync(readers)
@@ -252,10 +260,15 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
 
 
 def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, block_out,
-               gain_sums, base_sums, bank):
+               gain_sums, base_sums, bank, raised=None):
     settings = block_settings["itr"]
     first = LANES * (c + FILL_BLOCKS)
     row = c + FILL_BLOCKS
+
+    # Give every reader the peers' loop corrections as the top-level register holds them
+    peers = [timer.corr(c - PEER_DELAY) for timer in timers]
+    for r in range(readers):
+        timers[r].peers = peers
     for r in range(readers):
         # Take the window from the last sample of block c - 1 to the second of block c + 1
         window = flat_x[r][first:first + 7]
@@ -264,7 +277,9 @@ def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, 
         for i, bit in enumerate(bits):
             bit["start"] = start and i == 0
             bit["fall"] = fall_mark and i == 0
-        block_out[r] = dict(bits=bits, bank=bank)
+        block_out[r] = dict(bits=bits, bank=bank, no_estimate=False)
+        if timers[r].no_estimate_block == c and raised is not None:
+            raised.append((c + 1 - ITR_LAT, r))
         sg = 0
         sb = 0
         for bit in bits:

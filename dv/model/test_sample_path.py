@@ -9,10 +9,10 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     __package__ = "model"
 
-from model import chan, float_path, sample_path, selftest  # noqa: E402
+from model import chan, float_path, lifecycle, sample_path, selftest  # noqa: E402
 from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
-from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
+from model.itr import RESET_CORR, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
 from model.sync import Sync, preamble_phase  # noqa: E402
 
@@ -117,7 +117,7 @@ def test_nco_acquisition_kick_slips_and_aids():
     # Make block 9 the acquisition block and give it a kick 100 past the block start
     timer.tracking = False
     timer.number = 30
-    timer.acq = dict(c0=0, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
+    timer.acq = dict(c0=0, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1, dropped=False)
     previous, _ = timer.block(8, [0] * 7, [False] * 7, False, False, settings)
     assert not any(b["valid"] for b in previous)
     timer.acq["C"] = timer.phase + 100
@@ -224,14 +224,14 @@ def test_acquisition_drift_and_wrap():
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
 
-def preamble_run(banks, starts, blocks=48, step=0x11111, erased=()):
+def preamble_run(banks, starts, blocks=48, step=0x11111, erased=(), amplitude=40.0, timer=None):
     """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
     period = 4.0 * step / 65536.0
-    timer = TimingRecovery()
+    timer = TimingRecovery() if timer is None else timer
     trace = []
     for c in range(blocks):
         times = np.arange(4 * c - 1, 4 * c + 6)
-        window = [int(v) for v in np.round(40.0 * np.cos(2.0 * np.pi * times / period + 0.4))]
+        window = [int(v) for v in np.round(amplitude * np.cos(2.0 * np.pi * times / period + 0.4))]
         settings = banks[c] if isinstance(banks, list) else banks
         erase = [bool(t // 4 in erased) for t in times]
         bits, _ = timer.block(c, window, erase, c in starts, False, dict(settings, step=step))
@@ -300,6 +300,74 @@ def test_acquisition_preset_replaces_the_loop_update():
     trace = preamble_run(banks, {2})
     assert trace[j]["freq"] == acq["F"]
     assert all(entry["freq"] == acq["F"] for entry in trace[j + 1:j + 8])
+
+
+def test_acquisition_without_signal_takes_a_peer_frequency():
+    # A tone of amplitude 2 leaves both windows under the floor of 32, so block J takes no kick and no aided bit
+    plain = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(plain)
+    leader = dict(kick=0, freq=900, tracking=True, estimate=True)
+    other = dict(kick=0, freq=-700, tracking=True, estimate=True)
+    none = dict(kick=0, freq=5, tracking=True, estimate=False)
+    for peers, source, want in (([none, other, leader], 2, 900), ([none, other, leader], 0, -700),
+                                ([none, none, none], 0, 555)):
+        timer = TimingRecovery()
+        timer.freq = 555
+        timer.peers = peers
+        trace = preamble_run(dict(ACQ_SET, source=[source, 1, 2]), {2}, amplitude=2.0, timer=timer)
+        j_weak, acq = block_j(trace)
+        assert j_weak == j and acq["dropped"] and not acq["erased"]
+        assert trace[j]["freq"] == want and not trace[j]["aiding"], (source, want)
+        assert timer.no_estimate_block == j and not timer.corr(j)["estimate"]
+
+
+def test_follower_applies_its_leaders_corrections():
+    # Reader 1 follows reader 0 after its own block J and loads the peer's kick and frequency every clock
+    timer = TimingRecovery()
+    timer.reader = 1
+    timer.following = True
+    follower = dict(ITR_SET, source=[0, 0])
+    for c in range(6):
+        timer.peers = [dict(kick=100 * c, freq=10 * c, tracking=True, estimate=True), RESET_CORR]
+        timer.block(c, [0] * 7, [False] * 7, False, False, follower)
+        assert timer.freq == 10 * c and timer.corr(c)["kick"] == 100 * c
+
+    # A leader without an estimate leaves no kick and the frequency held, and a frozen loop does the same
+    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=False), RESET_CORR]
+    timer.block(6, [0] * 7, [False] * 7, False, False, follower)
+    assert timer.freq == 50 and timer.corr(6)["kick"] == 0
+    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=True), RESET_CORR]
+    timer.block(7, [0] * 7, [False] * 7, False, False, dict(follower, loop_freeze=1))
+    assert timer.freq == 50 and timer.corr(7)["kick"] == 0
+
+    # Once the bank names the reader as its own source it leads again
+    timer.block(8, [0] * 7, [False] * 7, False, False, dict(ITR_SET, source=[0, 1]))
+    assert timer.freq == 50
+
+
+def test_path_follower_lags_its_leader_by_two_clocks():
+    # In the layout of three readers over two tracks reader 1 follows reader 0
+    c = chan.Channel(skew=[0, 0, 0], snr_db=30, rate=0.9375, phase=0.3)
+    stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=7)
+    cfg = sample_path.make_cfg(tracks=2)
+    settings = dict(det=dict(sector_bits=1024))
+    assert sample_path.default_settings(cfg)["itr"]["source"] == [0, 0, 2]
+    seen = {}
+    original = TimingRecovery.block
+
+    def block(self, c, *args):
+        out = original(self, c, *args)
+        seen[(self.reader, c)] = (self.freq, self.following)
+        return out
+
+    TimingRecovery.block = block
+    try:
+        sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
+    finally:
+        TimingRecovery.block = original
+    followed = [c for (r, c), (_, following) in seen.items() if r == 1 and following]
+    assert len(followed) > 100
+    assert all(seen[(1, c)][0] == seen[(0, c - 2)][0] for c in followed[2:])
 
 
 def filter_run(settings, blocks, aided=None, slicer=None):
@@ -1403,6 +1471,16 @@ def test_path_missing_reader_realigned():
     truth = stimulus["sectors"][1]["data"][2][:1024]
     wrong = records[1]["decisions"][2] != truth
     assert not (wrong & ~records[1]["erase"][2]).any()
+
+
+def test_path_no_estimate_reaches_the_record():
+    # An asperity over reader 2's preamble windows in the second sector leaves that reader without an estimate
+    sectors = [chan.Sector(n=1024), chan.Sector(n=1024)]
+    sequence = [dict(det=dict(sector_bits=1024), fe=dict(ta_enable=1)), None]
+    _, records = multi_sector_case(sectors, sequence, snr=30.0, asperities=[(1, 2, -220, 30, 45.0)])
+    assert records[0]["no_estimate"] == [False] * 3
+    assert records[1]["no_estimate"] == [False, False, True]
+    assert lifecycle.sync_flags(records[1]) & (1 << 14) and not lifecycle.sync_flags(records[0])
 
 
 # Double-precision model
