@@ -23,6 +23,14 @@ BIT_COUNT_MAX = 255
 AIDED_BITS = 128
 ESTIMATE_FLOOR = 32
 PEER_DELAY = 2
+LANES = 4
+DECISION_DELAY = 14
+
+def trellis_unit(delay):
+    # Import here because the trellis model takes its widths from this module
+    from .itr_trellis import Trellis
+    return Trellis(delay)
+
 
 RESET_CORR = dict(kick=0, freq=0, tracking=True, estimate=False)
 
@@ -82,6 +90,9 @@ def interpolate(x, mu):
 class TimingRecovery:
     """One reader's timing recovery, one block per call."""
 
+    # Tentative decisions from the trellis, or from the one-bit slicer that it replaced
+    decisions = "trellis"
+
     def __init__(self):
         self.phase = 0
         self.freq = 0
@@ -108,6 +119,7 @@ class TimingRecovery:
         self.start_freq = 0
         self.no_estimate_block = None
         self.corr_history = {}
+        self.trellis = trellis_unit(DECISION_DELAY)
 
     def corr(self, block):
         """Loop corrections that this unit offers on corr in the clock after block."""
@@ -168,6 +180,58 @@ class TimingRecovery:
         self.freq = min(max(self.freq - ((ted * 16) >> int(ki)), -F_LIMIT), F_LIMIT)
         return kick, None
 
+    def _slice(self, out, y, erased, aided, number, nominal, tracked, instant, slipped):
+        """Decide the pending bit from the sample of bit n, send it, and return its timing error."""
+        h0, h1, h2 = nominal
+        if aided:
+            self.s1 = preamble_symbol(number - 2 + self.offset)
+            self.s2 = preamble_symbol(number - 3 + self.offset)
+            a = preamble_symbol(number - 1 + self.offset)
+        else:
+            a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
+        level = sat_int(h0 * a + h1 * self.s1 + h2 * self.s2, Y_W)
+        err = sat_int(self.pending_y - level, ERR_W)
+        usable = tracked and not self.pending_erase
+        out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
+                        err=err, valid=usable, instant=self.pending_instant, nco_instant=instant, slipped=slipped))
+
+        # Mueller-Muller timing error on the output stream
+        ted = 0
+        if usable and self.previous is not None and self.previous[2]:
+            py, plevel, _ = self.previous
+            ted = py * level - self.pending_y * plevel
+        self.previous = (self.pending_y, level, usable)
+        self.s2, self.s1 = self.s1, a
+        self.pending_y = y
+        self.pending_erase = erased
+        self.pending_instant = instant
+        return ted
+
+    def _decide(self, out, entered, tracked, nominal):
+        """Send the bits that leave the trellis in this clock and return their timing error."""
+        lanes = len(entered)
+        pad = [dict(y=0, erase=False, aided=False, known=0, side=None)] * (LANES - lanes)
+        bits = entered + pad
+        sent = self.trellis.clock(lanes, [b["y"] for b in bits], [b["erase"] for b in bits],
+                                  [b["aided"] for b in bits], [b["known"] for b in bits], [b["side"] for b in bits],
+                                  tracked, nominal)
+        ted = 0
+        for k in range(sent["count"]):
+            side = sent["side"][k] or dict(start=False, fall=False, aided=False, instant=None, nco_instant=None,
+                                          slipped=False)
+            usable = sent["valid_err"][k]
+            y, level = sent["y"][k], sent["level"][k]
+            out.append(dict(y=y, dec=sent["dec"][k], erase=sent["erase"][k], level=level, err=sent["err"][k],
+                            valid=usable, instant=side["instant"], nco_instant=side["nco_instant"],
+                            slipped=side["slipped"], start=side["start"], fall=side["fall"]))
+
+            # Mueller-Muller timing error on the output stream, leaving out bits that the aided detector took
+            if usable and not side["aided"] and self.previous is not None and self.previous[2]:
+                py, plevel, _ = self.previous
+                ted += py * level - y * plevel
+            self.previous = (y, level, usable)
+        return ted
+
     def block(self, block, window, erase_window, start, fall, settings):
         """Resample one block and send the bits one behind the NCO.
 
@@ -216,11 +280,20 @@ class TimingRecovery:
             self.offset = (turn + slipped) % 4
             self.aiding = True
 
+        # Carry markers to the first block that has a bit
+        self.pending_start |= bool(start)
+        self.pending_fall |= bool(fall)
+        marks = (False, False)
+        if count:
+            marks = (self.pending_start, self.pending_fall)
+            self.pending_start = self.pending_fall = False
+
         tracked = self.tracking
         out = []
         ted = 0
         aided_ted = 0
         any_aided = False
+        entered = []
         for i in range(count):
             position = instants[i]
             base = position >> FRAC
@@ -230,7 +303,7 @@ class TimingRecovery:
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
             number = self.number
 
-            # Detect the timing error of aided bits from the preamble symbols, ahead of the slicer
+            # Detect the timing error of aided bits from the preamble symbols, ahead of the decisions
             aided = self.aiding and number is not None and number < AIDED_BITS
             any_aided |= aided
             aided_level = 0
@@ -243,29 +316,15 @@ class TimingRecovery:
                     aided_ted += py * aided_level - y * plevel
             self.previous_aided = (y, aided_level) if aided and not erased else None
 
-            # Decide the pending bit from this bit's sample
-            if aided:
-                self.s1 = preamble_symbol(number - 2 + self.offset)
-                self.s2 = preamble_symbol(number - 3 + self.offset)
-                a = preamble_symbol(number - 1 + self.offset)
+            # Hand the bit to the trellis, or decide the pending bit with the slicer
+            instant = (block << FRAC) * 4 + position
+            if self.decisions == "trellis":
+                known = preamble_symbol((number or 0) + self.offset) > 0
+                entered.append(dict(y=y, erase=erased, aided=aided, known=int(known),
+                                    side=dict(start=marks[0] and i == 0, fall=marks[1] and i == 0, aided=aided,
+                                              instant=instant, nco_instant=instant, slipped=slipped)))
             else:
-                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
-            level = sat_int(h0 * a + h1 * self.s1 + h2 * self.s2, Y_W)
-            err = sat_int(self.pending_y - level, ERR_W)
-            usable = tracked and not self.pending_erase
-            out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
-                            err=err, valid=usable, instant=self.pending_instant,
-                            nco_instant=(block << FRAC) * 4 + position, slipped=slipped))
-
-            # Mueller-Muller timing error on the output stream
-            if usable and self.previous is not None and self.previous[2]:
-                py, plevel, _ = self.previous
-                ted += py * level - self.pending_y * plevel
-            self.previous = (self.pending_y, level, usable)
-            self.s2, self.s1 = self.s1, a
-            self.pending_y = y
-            self.pending_erase = erased
-            self.pending_instant = (block << FRAC) * 4 + position
+                ted += self._slice(out, y, erased, aided, number, nominal, tracked, instant, slipped)
 
             # Preamble phase measurement
             acq = self.acq
@@ -293,6 +352,8 @@ class TimingRecovery:
                     self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
+        if self.decisions == "trellis":
+            ted = self._decide(out, entered, tracked, nominal)
         self.ted_sums[block] = (ted, any_aided)
         self.aided_sums[block] = (aided_ted, any_aided)
 
@@ -301,14 +362,7 @@ class TimingRecovery:
                                         tracking=self.tracking, estimate=self.estimate)
         self.corr_history.pop(block - 2 * PEER_DELAY, None)
 
-        # Carry markers to the first block that has a bit
-        self.pending_start |= bool(start)
-        self.pending_fall |= bool(fall)
-        marks = (False, False)
-        if count:
-            marks = (self.pending_start, self.pending_fall)
-            self.pending_start = self.pending_fall = False
-        return out, marks
+        return out, (False, False) if self.decisions == "trellis" else marks
 
     def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq

@@ -275,8 +275,8 @@ def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, 
         erase_window = flat_e[r][first:first + 7]
         bits, (start, fall_mark) = timers[r].block(c, window, erase_window, pulse, fall, settings)
         for i, bit in enumerate(bits):
-            bit["start"] = start and i == 0
-            bit["fall"] = fall_mark and i == 0
+            bit.setdefault("start", start and i == 0)
+            bit.setdefault("fall", fall_mark and i == 0)
         block_out[r] = dict(bits=bits, bank=bank, no_estimate=False)
         if timers[r].no_estimate_block == c and raised is not None:
             raised.append((c + 1 - ITR_LAT, r))

@@ -71,9 +71,16 @@ ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, kp_pr
                loop_freeze=0, acq_enable=0)
 
 
+def slicer_timer():
+    # Take the decisions from the one-bit slicer, so that a block's bits leave with the block
+    timer = TimingRecovery()
+    timer.decisions = "slicer"
+    return timer
+
+
 def nco_run(settings, blocks, ted=None):
     # A zero input keeps every timing error at zero unless one is planted
-    timer = TimingRecovery()
+    timer = slicer_timer()
     result = []
     for c in range(blocks):
         bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
@@ -93,7 +100,7 @@ def test_nco_step_and_count():
 
 def test_nco_interpolates_ramp():
     # The window holds 0 .. 6, so a bit at time p reads p + 1, and each lane carries the bit before
-    timer = TimingRecovery()
+    timer = slicer_timer()
     bits, _ = timer.block(0, list(range(7)), [False] * 7, False, False, dict(ITR_SET, step=0x10000))
     assert [b["y"] for b in bits] == [0, 1, 2, 3]
     assert timer.pending_y == 4
@@ -109,7 +116,7 @@ def test_nco_tracking_kick_clamps_at_zero():
 
 
 def test_nco_acquisition_kick_slips_and_aids():
-    timer = TimingRecovery()
+    timer = slicer_timer()
     settings = dict(ITR_SET, step=0x14000)
     for c in range(8):
         timer.block(c, [0] * 7, [False] * 7, False, False, settings)
@@ -147,9 +154,41 @@ def test_nco_acquisition_kick_slips_and_aids():
         s2, s1 = s1, 2 * bit["dec"] - 1
 
 
+def test_trellis_decisions_leave_fourteen_bits_late():
+    # One sample per bit at mu 0 gives y = window[i + 1], so the sent y show which bit each lane holds,
+    # and a start marker on block 3 rides with the first bit of that block
+    timer = TimingRecovery()
+    settings = dict(ITR_SET, step=0x10000)
+    sent = []
+    for c in range(10):
+        window = [0] + [4 * c + i + 1 for i in range(4)] + [0, 0]
+        bits, marks = timer.block(c, window, [False] * 7, c == 3, False, settings)
+        assert marks == (False, False) and len(bits) == 4
+        sent += bits
+    assert [bit["y"] for bit in sent[14:]] == list(range(1, 27))
+    assert [n for n, bit in enumerate(sent) if bit["start"]] == [12 + 14]
+
+
+def test_trellis_detector_skips_aided_lanes():
+    # The same bits give a timing error unless they were aided, whose pairs the aided detector took
+    rng = np.random.default_rng(16)
+    samples = rng.integers(-60, 60, 64).tolist()
+    totals = []
+    for aided in (False, True):
+        timer = TimingRecovery()
+        total = 0
+        for c in range(16):
+            entered = [dict(y=samples[4 * c + i], erase=False, aided=aided, known=1,
+                            side=dict(start=False, fall=False, aided=aided, instant=0, nco_instant=0, slipped=False))
+                       for i in range(4)]
+            total += abs(timer._decide([], entered, True, [16, 32, 16]))
+        totals.append(total)
+    assert totals[0] > 0 and totals[1] == 0
+
+
 def test_slicer_decides_from_two_samples():
     # The samples of bits n - 1 and n together carry the sign of bit n - 1
-    timer = TimingRecovery()
+    timer = slicer_timer()
     settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16])
     rng = np.random.default_rng(4)
     symbols = [-1, -1] + list(2 * rng.integers(0, 2, 40) - 1)
@@ -177,7 +216,7 @@ def test_slicer_recovers_on_110_data():
         ideal = [int(round(16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] + rng.normal(0.0, 0.5)))
                  for n in range(2, len(symbols))]
         samples = [0] + ideal + [0, 0]
-        timer = TimingRecovery()
+        timer = slicer_timer()
         decided = []
         for c in range(len(ideal) // 4):
             if c == 50:
@@ -200,7 +239,7 @@ def test_nco_parks_below_one_sample():
 
 def test_acquisition_hand_computed():
     # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
@@ -212,7 +251,7 @@ def test_acquisition_hand_computed():
 
 
 def test_acquisition_drift_and_wrap():
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
@@ -227,7 +266,7 @@ def test_acquisition_drift_and_wrap():
 def preamble_run(banks, starts, blocks=48, step=0x11111, erased=(), amplitude=40.0, timer=None):
     """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
     period = 4.0 * step / 65536.0
-    timer = TimingRecovery() if timer is None else timer
+    timer = slicer_timer() if timer is None else timer
     trace = []
     for c in range(blocks):
         times = np.arange(4 * c - 1, 4 * c + 6)
@@ -311,7 +350,7 @@ def test_acquisition_without_signal_takes_a_peer_frequency():
     none = dict(kick=0, freq=5, tracking=True, estimate=False)
     for peers, source, want in (([none, other, leader], 2, 900), ([none, other, leader], 0, -700),
                                 ([none, none, none], 0, 555)):
-        timer = TimingRecovery()
+        timer = slicer_timer()
         timer.freq = 555
         timer.peers = peers
         trace = preamble_run(dict(ACQ_SET, source=[source, 1, 2]), {2}, amplitude=2.0, timer=timer)
@@ -323,7 +362,7 @@ def test_acquisition_without_signal_takes_a_peer_frequency():
 
 def test_follower_applies_its_leaders_corrections():
     # Reader 1 follows reader 0 after its own block J and loads the peer's kick and frequency every clock
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.reader = 1
     timer.following = True
     follower = dict(ITR_SET, source=[0, 0])
@@ -372,7 +411,7 @@ def test_path_follower_lags_its_leader_by_two_clocks():
 
 def filter_run(settings, blocks, aided=None, slicer=None):
     # Plant detector sums on a zero input and follow the loop filter
-    timer = TimingRecovery()
+    timer = slicer_timer()
     result = []
     for c in range(blocks):
         timer.block(c, [0] * 7, [False] * 7, False, False, settings)
@@ -399,7 +438,7 @@ def test_aided_detector_reaches_the_filter_a_clock_early():
 def test_aided_detector_sums_hand_computed():
     # One sample per bit at mu 0 gives y = window[i + 1]; bits 10 to 13 have the preamble levels
     # 40, -40, -40 and 40 with (20, 40, 20), and the pairs give 800 + 600 + 400
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.aiding = True
     timer.number = 10
     timer.offset = 0
@@ -407,7 +446,7 @@ def test_aided_detector_sums_hand_computed():
     assert timer.aided_sums[0] == (1800, True)
 
     # Bits 11 and 12 take the erasure from their interpolator samples, and their pairs drop out
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.aiding = True
     timer.number = 10
     timer.block(0, [0, 30, -50, -35, 45, 0, 0], [False, False, False, True, False, False, False], False, False,
@@ -1467,10 +1506,13 @@ def test_path_missing_reader_realigned():
     assert records[1]["missing"] == [False, False, True]
     # Only the missing reader keeps its stored skew, and the found readers measure theirs again
     assert records[1]["skew"][2] == records[0]["skew"][2]
-    # The flagged samples leave as zero, so the slicer errs only inside the flagged span
+    # The flagged samples leave as zero, so the equalizer's slicer errs only inside the flagged span and in
+    # the few bits after it that its decision feedback carries the span's errors into
     truth = stimulus["sectors"][1]["data"][2][:1024]
-    wrong = records[1]["decisions"][2] != truth
-    assert not (wrong & ~records[1]["erase"][2]).any()
+    wrong = np.flatnonzero(records[1]["decisions"][2] != truth)
+    flagged = np.flatnonzero(records[1]["erase"][2])
+    assert len(flagged) and wrong.max() <= flagged.max() + 8
+    assert np.isin(wrong[wrong < flagged.min()], flagged).all()
 
 
 def test_path_no_estimate_reaches_the_record():
