@@ -147,7 +147,7 @@ class FloatTimingRecovery:
         self.reader = 0
         self.peers = None
         self.estimate = False
-        self.following = False
+        self.followed = False
         self.start_freq = 0.0
         self.no_estimate_block = None
         self.corr_history = {}
@@ -179,7 +179,6 @@ class FloatTimingRecovery:
             self.start_freq = self.freq
             self.freq = 0.0
             self.estimate = False
-            self.following = False
             return 0.0, None
         acq = self.acq
         if acq is not None:
@@ -188,17 +187,17 @@ class FloatTimingRecovery:
                 self.tracking = True
                 self.freq = acq["F"]
                 self.estimate = not acq["dropped"]
-                self.following = True
                 if acq["dropped"]:
                     self.no_estimate_block = block
                 return -acq["C"], None if acq["dropped"] else acq["k"]
             return 0.0, None
-        if self.following and self.tracking and source != self.reader:
-            leader = self._peer(source)
-            if leader["tracking"] and leader["estimate"] and not settings["loop_freeze"]:
-                self.freq = leader["freq"]
-                return leader["kick"], None
-            return 0.0, None
+        leader = self._peer(source)
+        self.followed = self.tracking and source != self.reader and leader["tracking"] and leader["estimate"]
+        if self.followed:
+            if settings["loop_freeze"]:
+                return 0.0, None
+            self.freq = leader["freq"]
+            return leader["kick"], None
         if not self.tracking or settings["loop_freeze"]:
             return 0.0, None
         kick = min(max(-ted * 16.0 / 2.0 ** int(kp) / Q16, -KICK_LIMIT), KICK_LIMIT)

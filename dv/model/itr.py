@@ -115,7 +115,7 @@ class TimingRecovery:
         self.reader = 0
         self.peers = None
         self.estimate = False
-        self.following = False
+        self.followed = False
         self.start_freq = 0
         self.no_estimate_block = None
         self.corr_history = {}
@@ -152,7 +152,6 @@ class TimingRecovery:
             self.start_freq = self.freq
             self.freq = 0
             self.estimate = False
-            self.following = False
             return 0, None
         acq = self.acq
         if acq is not None:
@@ -161,19 +160,19 @@ class TimingRecovery:
                 self.tracking = True
                 self.freq = acq["F"]
                 self.estimate = not acq["dropped"]
-                self.following = True
                 if acq["dropped"]:
                     self.no_estimate_block = block
                 return -acq["C"], None if acq["dropped"] else acq["k"]
             return 0, None
 
-        # Follow the leader's loop corrections instead of the own detector
-        if self.following and self.tracking and source != self.reader:
-            leader = self._peer(source)
-            if leader["tracking"] and leader["estimate"] and not settings["loop_freeze"]:
-                self.freq = leader["freq"]
-                return leader["kick"], None
-            return 0, None
+        # Follow the leader's loop corrections while the leader tracks with an estimate of its own
+        leader = self._peer(source)
+        self.followed = self.tracking and source != self.reader and leader["tracking"] and leader["estimate"]
+        if self.followed:
+            if settings["loop_freeze"]:
+                return 0, None
+            self.freq = leader["freq"]
+            return leader["kick"], None
         if not self.tracking or settings["loop_freeze"]:
             return 0, None
         kick = min(max(-((ted * 16) >> int(kp)), -KICK_LIMIT), KICK_LIMIT)

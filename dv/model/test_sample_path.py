@@ -361,27 +361,32 @@ def test_acquisition_without_signal_takes_a_peer_frequency():
 
 
 def test_follower_applies_its_leaders_corrections():
-    # Reader 1 follows reader 0 after its own block J and loads the peer's kick and frequency every clock
+    # Reader 1 follows reader 0 from reset on and loads the peer's kick and frequency every clock
     timer = slicer_timer()
     timer.reader = 1
-    timer.following = True
     follower = dict(ITR_SET, source=[0, 0])
-    for c in range(6):
+    for c in range(12):
         timer.peers = [dict(kick=100 * c, freq=10 * c, tracking=True, estimate=True), RESET_CORR]
         timer.block(c, [0] * 7, [False] * 7, False, False, follower)
         assert timer.freq == 10 * c and timer.corr(c)["kick"] == 100 * c
 
-    # A leader without an estimate leaves no kick and the frequency held, and a frozen loop does the same
-    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=False), RESET_CORR]
-    timer.block(6, [0] * 7, [False] * 7, False, False, follower)
-    assert timer.freq == 50 and timer.corr(6)["kick"] == 0
-    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=True), RESET_CORR]
-    timer.block(7, [0] * 7, [False] * 7, False, False, dict(follower, loop_freeze=1))
-    assert timer.freq == 50 and timer.corr(7)["kick"] == 0
+    # A frozen loop loads no kick and holds the frequency
+    timer.block(12, [0] * 7, [False] * 7, False, False, dict(follower, loop_freeze=1))
+    assert timer.freq == 110 and timer.corr(12)["kick"] == 0
 
-    # Once the bank names the reader as its own source it leads again
-    timer.block(8, [0] * 7, [False] * 7, False, False, dict(ITR_SET, source=[0, 1]))
-    assert timer.freq == 50
+    # A leader without an estimate leaves the follower on its own loop, which takes its own detector's sum
+    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=False), RESET_CORR]
+    timer.ted_sums[4] = (100, False)
+    timer.block(13, [0] * 7, [False] * 7, False, False, follower)
+    assert timer.freq == 110 - (1600 >> 8) and timer.corr(13)["kick"] == -(1600 >> 4)
+
+    # A leader that acquires does the same, and a bank that names the reader as its own source makes it lead
+    timer.peers = [dict(kick=700, freq=70, tracking=False, estimate=True), RESET_CORR]
+    timer.block(14, [0] * 7, [False] * 7, False, False, follower)
+    assert timer.freq == 104
+    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=True), RESET_CORR]
+    timer.block(15, [0] * 7, [False] * 7, False, False, dict(ITR_SET, source=[0, 1]))
+    assert timer.freq == 104
 
 
 def test_path_follower_lags_its_leader_by_two_clocks():
@@ -396,7 +401,7 @@ def test_path_follower_lags_its_leader_by_two_clocks():
 
     def block(self, c, *args):
         out = original(self, c, *args)
-        seen[(self.reader, c)] = (self.freq, self.following)
+        seen[(self.reader, c)] = (self.freq, self.followed)
         return out
 
     TimingRecovery.block = block
