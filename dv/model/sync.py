@@ -13,6 +13,9 @@ BEST_WINDOW = 3
 FOUND_WORD = 4
 LANES = 4
 PHASE_BITS = 8
+PHASE_SPAN = 12
+PHASE_BEFORE = 32
+PHASE_MISMATCH = 2
 
 
 def sat_int(value, width):
@@ -23,6 +26,15 @@ def sat_int(value, width):
 
 def clamp(value, low, high):
     return low if value < low else high if value > high else value
+
+
+def near_phase(decisions, low):
+    """Phase P in 0..3 whose 2T pattern disagrees with at most two of the decisions from position low, or None."""
+    for phase in range(4):
+        misses = sum(bit != ((low + i + phase) % 4 < 2) for i, bit in enumerate(decisions))
+        if misses <= PHASE_MISMATCH:
+            return phase
+    return None
 
 
 def preamble_phase(decisions):
@@ -55,6 +67,7 @@ class Sector:
         self.judge_valid = None
         self.counts = None
         self.early = [[] for _ in range(readers)]
+        self.decisions = [dict() for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
         self.start = None
@@ -177,8 +190,10 @@ class Sync:
         e = sector.mark.index(min(marks))
         offsets = self._count_offsets(sector)
         judged = [r for r in range(self.readers) if found[r] and valid[r]]
-        if len(judged) <= 1:
+        if not judged:
             return e, judged
+        if len(judged) == 1:
+            return judged[0], judged
         if len(judged) == 2:
             return min(judged, key=lambda r: (sector.distance[r], r)), judged
         implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in judged}
@@ -198,28 +213,38 @@ class Sync:
         start = []
         missing = []
         fixed = []
+        phases = [self._phase(sector, r, found[r]) for r in range(self.readers)]
         for r in range(self.readers):
             predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
-            step, phased = self._phase_correction(sector, r, k, predicted, m_k)
+            step, phased = self._phase_correction(phases[r], phases[k], predicted, m_k)
             predicted += step
             derived = max(LEAD, min(predicted, limits[r]))
-            corrected = r in judged and abs(sector.mark[r] - predicted) > (0 if phased else 1)
+            corrected = len(judged) >= 2 and r in judged and abs(sector.mark[r] - predicted) > (0 if phased else 1)
             if found[r] and not corrected:
                 start.append(sector.mark[r])
             else:
                 start.append(derived)
             missing.append(not found[r])
             fixed.append(corrected)
-        return start, missing, fixed
+        return start, missing, fixed, k
 
     def _count_offsets(self, sector):
         """Bits each reader had received at the end of the first mark's clock, relative to reader 0."""
         return [sat_int(sector.counts[r] - sector.counts[0], SKEW_W) for r in range(self.readers)]
 
-    def _phase_correction(self, sector, r, k, predicted, m_k):
+    def _phase(self, sector, r, found):
+        """Preamble phase of a found reader from the twelve decisions well before its first candidate, and of a
+        missing reader from its first eight positions."""
+        if not found:
+            return preamble_phase(sector.early[r])
+        first = sector.first_match[r]
+        if first is None or first < PHASE_BEFORE:
+            return None
+        low = first - PHASE_BEFORE
+        return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
+
+    def _phase_correction(self, phase_r, phase_k, predicted, m_k):
         """Step of at most one bit onto the reference reader's preamble phase, and whether both readers have one."""
-        phase_r = preamble_phase(sector.early[r])
-        phase_k = preamble_phase(sector.early[k])
         if phase_r is None or phase_k is None:
             return 0, False
         for step in (-1, 0, 1):
@@ -234,17 +259,21 @@ class Sync:
             sector.state = "done"
             self._finish(sector, "sync_fail", sector.resolved_at + 1)
             return
-        start, missing, fixed = outcome
+        start, missing, fixed, k = outcome
         sector.start = start
         sector.missing = missing
         sector.skew_fix = fixed
         sector.skew = [sat_int(start[r] - start[0], SKEW_W) for r in range(self.readers)]
 
-        # Store the skews of the readers read from their own marks, unless a clear comes in the same clock
+        # Measure the skews of the readers read from their own marks against the reference, then bring reader 0
+        # back to zero, unless a clear comes in the same clock
         offsets = self._count_offsets(sector)
+        implied = sector.mark[k] - offsets[k] - self.stored[k]
+        own = [not missing[r] and not fixed[r] for r in range(self.readers)]
+        measured = [start[r] - offsets[r] - implied if own[r] else self.stored[r] for r in range(self.readers)]
+        self.stored = [sat_int(measured[r] - measured[0], SKEW_W) for r in range(self.readers)]
         for r in range(self.readers):
-            if not missing[r] and not fixed[r]:
-                self.stored[r] = sat_int(start[r] - start[0] - offsets[r], SKEW_W)
+            if own[r]:
                 self.valid[r] = True
         if sector.resolved_at in self.clears:
             self.valid = [False] * self.readers
@@ -369,6 +398,7 @@ class Sync:
                 self._abort(sector, t)
                 return
         sector.bits[r][position] = (bit["y"], bit["erase"])
+        sector.decisions[r][position] = bit["dec"]
         if position < PHASE_BITS:
             sector.early[r].append(bit["dec"])
         sector.written[r] = position + 1

@@ -956,6 +956,41 @@ def test_sync_cleaner_of_two_is_the_reference():
     assert sector.skew_fix == [False, False] and sector.start == [37, 52]
 
 
+def test_sync_one_judged_reader_corrects_nothing():
+    # Reader 1 alone has a valid skew, so it is the reference and reader 0 keeps its own late mark
+    streams = [sync_stream(200, 41, errors=(5,)), sync_stream(200, 56)]
+    sector = run_sync(streams, stored=[0, 16], valid=[False, True]).history[0]
+    assert sector.skew_fix == [False, False] and sector.start == [37, 52]
+
+
+def test_sync_stored_skews_move_into_place():
+    # After reset reader 0 misses its mark, so the others store their skews against a guessed reader 0
+    lost = sync_stream(200, 40, errors=(0, 1, 2, 5))
+    streams = [lost, sync_stream(200, 56), sync_stream(200, 72)]
+    sync = run_sync(streams)
+    assert sync.history[0].missing == [True, False, False]
+    assert sync.stored == [0, 0, 16] and sync.valid == [False, True, True]
+
+    # When reader 0 is found again it measures against the reference, and reader 0 returns to zero
+    streams[0] = sync_stream(200, 40)
+    again = run_sync(streams, stored=sync.stored, valid=sync.valid)
+    assert again.history[0].skew_fix == [False] * 3
+    assert again.stored == [0, 16, 32] and again.valid == [True] * 3
+
+
+def test_sync_phase_of_a_found_reader_tolerates_two_errors():
+    # Two wrong decisions among the twelve before the first candidate still give the phase
+    stream = sync_stream(200, 40)
+    for position in (10, 13):
+        stream[position + 4] ^= 1
+    sync = run_sync([stream, stream])
+    sector = sync.history[0]
+    assert [sync._phase(sector, r, True) for r in range(2)] == [0, 0]
+    stream[15 + 4] ^= 1
+    sector = run_sync([stream, stream]).history[0]
+    assert sync._phase(sector, 0, True) is None
+
+
 def test_sync_skew_clear():
     streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
     reference = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3).history[0]
