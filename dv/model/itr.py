@@ -25,6 +25,7 @@ ESTIMATE_FLOOR = 32
 PEER_DELAY = 2
 LANES = 4
 DECISION_DELAY = 14
+TRELLIS_INPUT_DELAY = 6
 
 def trellis_unit(delay):
     # Import here because the trellis model takes its widths from this module
@@ -120,6 +121,7 @@ class TimingRecovery:
         self.no_estimate_block = None
         self.corr_history = {}
         self.trellis = trellis_unit(DECISION_DELAY)
+        self.trellis_started = False
 
     def corr(self, block):
         """Loop corrections that this unit offers on corr in the clock after block."""
@@ -208,6 +210,13 @@ class TimingRecovery:
 
     def _decide(self, out, entered, tracked, nominal):
         """Send the bits that leave the trellis in this clock and return their timing error."""
+        # Step the trellis through the clocks before block 0's bits reach it, which load its level tables
+        if not self.trellis_started:
+            self.trellis_started = True
+            for _ in range(TRELLIS_INPUT_DELAY):
+                self.trellis.clock(0, [0] * LANES, [False] * LANES, [False] * LANES, [0] * LANES, [None] * LANES,
+                                   tracked, nominal)
+
         lanes = len(entered)
         pad = [dict(y=0, erase=False, aided=False, known=0, side=None)] * (LANES - lanes)
         bits = entered + pad

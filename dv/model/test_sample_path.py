@@ -169,6 +169,18 @@ def test_trellis_decisions_leave_fourteen_bits_late():
     assert [n for n, bit in enumerate(sent) if bit["start"]] == [12 + 14]
 
 
+def test_trellis_tables_loaded_before_the_first_bits():
+    # Block 0's bits reach the trellis six clocks after reset, when the level tables hold the nominal target,
+    # so zero samples are decided as the alternating pattern whose levels are 0 from bit 1 on
+    timer = TimingRecovery()
+    sent = []
+    for c in range(8):
+        bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, dict(ITR_SET, step=0x10000, nominal=[16, 32, 16]))
+        sent += bits
+    assert [bit["level"] for bit in sent[14:20]] == [-64, -32, 0, 0, 0, 0]
+    assert [bit["dec"] for bit in sent[14:20]] == [0, 1, 0, 1, 0, 1]
+
+
 def test_trellis_detector_skips_aided_lanes():
     # The same bits give a timing error unless they were aided, whose pairs the aided detector took
     rng = np.random.default_rng(16)
