@@ -9,7 +9,7 @@ from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
 from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
 from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, ESTIMATE_FLOOR,
-                  KICK_DELAY, PEER_DELAY, WINDOW_1, WINDOW_2, preamble_symbol, to_signed)
+                  DECISION_DELAY, KICK_DELAY, PEER_DELAY, WINDOW_1, WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -22,6 +22,7 @@ F_LIMIT = 1.0 / 16.0
 TAP_LIMIT = 2.0
 TARGET_LIMIT = 4.0
 WINDOW_SPACING = 32.0
+AIDED_PENALTY = 1.0e6
 FLOAT_RESET_CORR = dict(kick=0.0, freq=0.0, tracking=True, estimate=False)
 PREAMBLE_SAMPLES = PREAMBLE_BLOCKS * LANES
 
@@ -124,7 +125,79 @@ def wrap_bit(value):
     return value - math.floor(value + 0.5)
 
 
+class FloatTrellis:
+    """The trellis of the tentative decisions with exact squared distances and unbounded path metrics."""
+
+    def __init__(self, delay=DECISION_DELAY):
+        self.delay = delay
+        self.mask = (1 << delay) - 1
+        self.metrics = [0.0] * 4
+        self.paths = [0] * 4
+        self.registered = []
+        self.previous_count = 0
+        self.entered = []
+        self.sent = (0, 0)
+
+    def clock(self, count, y, erase, aided, known, side, tracked, nominal):
+        h0, h1, h2 = (to_signed(int(h), 8) for h in nominal)
+        levels = [float(h0 * (2 * (b & 1) - 1) + h1 * (2 * (b >> 1 & 1) - 1) + h2 * (2 * (b >> 2 & 1) - 1))
+                  for b in range(8)]
+
+        # Send the bits DELAY behind the input from the best state
+        total = len(self.entered)
+        best = self.paths[min(range(4), key=lambda s: (self.metrics[s], s))]
+        out = dict(count=count, y=[0.0] * 4, dec=[0] * 4, erase=[False] * 4, side=[None] * 4,
+                   valid_err=[False] * 4, err=[0.0] * 4, level=[0.0] * 4)
+        d1, d2 = self.sent
+        for k in range(count):
+            number = total - self.delay + k
+            dec = 0
+            if number >= 0:
+                dec = (best >> (self.delay - 1 - k - self.previous_count)) & 1
+                bit = self.entered[number]
+                level = levels[dec + 2 * d1 + 4 * d2]
+                out["y"][k] = bit["y"]
+                out["dec"][k] = dec
+                out["erase"][k] = bit["erase"]
+                out["side"][k] = bit["side"]
+                out["valid_err"][k] = bit["tracked"] and not bit["erase"]
+                out["level"][k] = level
+                out["err"][k] = bit["y"] - level
+            d1, d2 = dec, d1
+        self.sent = (d1, d2)
+
+        # Add, compare and select the bits of the clock before
+        for branch in self.registered:
+            metrics = [0.0] * 4
+            paths = [0] * 4
+            for s in range(4):
+                candidates = [(self.metrics[(s >> 1) + 2 * x] + branch[s + 4 * x], (s >> 1) + 2 * x) for x in (0, 1)]
+                choice = 1 if candidates[1][0] < candidates[0][0] else 0
+                metrics[s] = candidates[choice][0]
+                paths[s] = ((self.paths[candidates[choice][1]] << 1) | (s & 1)) & self.mask
+            low = min(metrics)
+            self.metrics = [m - low for m in metrics]
+            self.paths = paths
+
+        # Branch metrics of this clock's bits, with the aided bits forced to their known symbols
+        self.registered = []
+        for k in range(count):
+            value = float(y[k])
+            branch = []
+            for b in range(8):
+                metric = 0.0 if erase[k] else (value - levels[b]) ** 2
+                if aided[k] and (b & 1) != int(known[k]):
+                    metric += AIDED_PENALTY
+                branch.append(metric)
+            self.registered.append(branch)
+            self.entered.append(dict(y=value, erase=bool(erase[k]), side=side[k], tracked=bool(tracked)))
+        self.previous_count = count
+        return out
+
+
 class FloatTimingRecovery:
+    decisions = "trellis"
+
     def __init__(self):
         self.phase = 0.0
         self.freq = 0.0
@@ -151,6 +224,7 @@ class FloatTimingRecovery:
         self.start_freq = 0.0
         self.no_estimate_block = None
         self.corr_history = {}
+        self.trellis = FloatTrellis()
 
     def corr(self, block):
         return self.corr_history.get(block, FLOAT_RESET_CORR)
@@ -242,11 +316,19 @@ class FloatTimingRecovery:
             self.offset = (turn + slipped) % 4
             self.aiding = True
 
+        self.pending_start |= bool(start)
+        self.pending_fall |= bool(fall)
+        marks = (False, False)
+        if count:
+            marks = (self.pending_start, self.pending_fall)
+            self.pending_start = self.pending_fall = False
+
         tracked = self.tracking
         out = []
         ted = 0.0
         aided_ted = 0.0
         any_aided = False
+        entered = []
         for i in range(count):
             position = instants[i]
             base = int(math.floor(position))
@@ -268,27 +350,14 @@ class FloatTimingRecovery:
                     aided_ted += py * aided_level - y * plevel
             self.previous_aided = (y, aided_level) if aided and not erased else None
 
-            # Decide the pending bit from this bit's sample
-            if aided:
-                self.s1 = preamble_symbol(number - 2 + self.offset)
-                self.s2 = preamble_symbol(number - 3 + self.offset)
-                a = preamble_symbol(number - 1 + self.offset)
+            instant = (4 * block + position) * Q16
+            if self.decisions == "trellis":
+                known = preamble_symbol((number or 0) + self.offset) > 0
+                entered.append(dict(y=y, erase=erased, aided=aided, known=int(known),
+                                    side=dict(start=marks[0] and i == 0, fall=marks[1] and i == 0, aided=aided,
+                                              instant=instant, slipped=slipped)))
             else:
-                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
-            level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
-            err = self.pending_y - level
-            usable = tracked and not self.pending_erase
-            out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
-                            err=err, valid=usable, instant=self.pending_instant,
-                            nco_instant=(4 * block + position) * Q16, slipped=slipped))
-            if usable and self.previous is not None and self.previous[2]:
-                py, plevel, _ = self.previous
-                ted += py * level - self.pending_y * plevel
-            self.previous = (self.pending_y, level, usable)
-            self.s2, self.s1 = self.s1, a
-            self.pending_y = y
-            self.pending_erase = erased
-            self.pending_instant = (4 * block + position) * Q16
+                ted += self._slice(out, y, erased, aided, number, (h0, h1, h2), tracked, instant, slipped)
 
             acq = self.acq
             if acq is not None:
@@ -315,19 +384,59 @@ class FloatTimingRecovery:
                     self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
+        if self.decisions == "trellis":
+            ted = self._decide(out, entered, tracked, settings["nominal"])
         self.ted_sums[block] = (ted, any_aided)
         self.aided_sums[block] = (aided_ted, any_aided)
         self.corr_history[block] = dict(kick=0.0 if at_j or self.no_estimate_block == block else kick, freq=self.freq,
                                         tracking=self.tracking, estimate=self.estimate)
         self.corr_history.pop(block - 2 * PEER_DELAY, None)
 
-        self.pending_start |= bool(start)
-        self.pending_fall |= bool(fall)
-        marks = (False, False)
-        if count:
-            marks = (self.pending_start, self.pending_fall)
-            self.pending_start = self.pending_fall = False
-        return out, marks
+        return out, (False, False) if self.decisions == "trellis" else marks
+
+    def _slice(self, out, y, erased, aided, number, nominal, tracked, instant, slipped):
+        h0, h1, h2 = nominal
+        if aided:
+            self.s1 = preamble_symbol(number - 2 + self.offset)
+            self.s2 = preamble_symbol(number - 3 + self.offset)
+            a = preamble_symbol(number - 1 + self.offset)
+        else:
+            a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
+        level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
+        usable = tracked and not self.pending_erase
+        out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
+                        err=self.pending_y - level, valid=usable, instant=self.pending_instant,
+                        nco_instant=instant, slipped=slipped))
+        ted = 0.0
+        if usable and self.previous is not None and self.previous[2]:
+            py, plevel, _ = self.previous
+            ted = py * level - self.pending_y * plevel
+        self.previous = (self.pending_y, level, usable)
+        self.s2, self.s1 = self.s1, a
+        self.pending_y = y
+        self.pending_erase = erased
+        self.pending_instant = instant
+        return ted
+
+    def _decide(self, out, entered, tracked, nominal):
+        lanes = len(entered)
+        bits = entered + [dict(y=0.0, erase=False, aided=False, known=0, side=None)] * (4 - lanes)
+        sent = self.trellis.clock(lanes, [b["y"] for b in bits], [b["erase"] for b in bits],
+                                  [b["aided"] for b in bits], [b["known"] for b in bits], [b["side"] for b in bits],
+                                  tracked, nominal)
+        ted = 0.0
+        for k in range(sent["count"]):
+            side = sent["side"][k] or dict(start=False, fall=False, aided=False, instant=None, slipped=False)
+            usable = sent["valid_err"][k]
+            y, level = sent["y"][k], sent["level"][k]
+            out.append(dict(y=y, dec=sent["dec"][k], erase=sent["erase"][k], level=level, err=sent["err"][k],
+                            valid=usable, instant=side["instant"], nco_instant=side["instant"],
+                            slipped=side["slipped"], start=side["start"], fall=side["fall"]))
+            if usable and not side["aided"] and self.previous is not None and self.previous[2]:
+                py, plevel, _ = self.previous
+                ted += py * level - y * plevel
+            self.previous = (y, level, usable)
+        return ted
 
     def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq
