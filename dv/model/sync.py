@@ -16,6 +16,7 @@ PHASE_BITS = 8
 PHASE_SPAN = 12
 PHASE_BEFORE = 32
 PHASE_MISMATCH = 2
+JUDGE_TOLERANCE = 2
 
 
 def sat_int(value, width):
@@ -217,9 +218,13 @@ class Sync:
         for r in range(self.readers):
             predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
             step, phased = self._phase_correction(phases[r], phases[k], predicted, m_k)
-            predicted += step
-            derived = max(LEAD, min(predicted, limits[r]))
-            corrected = len(judged) >= 2 and r in judged and abs(sector.mark[r] - predicted) > (0 if phased else 1)
+            derived = max(LEAD, min(predicted + step, limits[r]))
+
+            # Judge a mark against its count prediction within two bits and against the reference's phase exactly
+            corrected = False
+            if len(judged) >= 2 and r in judged:
+                off_phase = phased and (sector.mark[r] + phases[r] - m_k - phases[k]) % 4 != 0
+                corrected = abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE or off_phase
             if found[r] and not corrected:
                 start.append(sector.mark[r])
             else:

@@ -954,6 +954,16 @@ def test_sync_median_corrects_the_late_reader_only():
     assert sync.stored == [0, 16, 34] and sync.valid == [True] * 3
 
 
+def test_sync_count_prediction_allows_two_bits_in_phase():
+    # Reader 2's mark is in phase with the reference and 2 bits from its count prediction, so it stays;
+    # 4 bits off, it is corrected
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 76)]
+    sector = run_sync(streams, window=120, stored=[0, 16, 34], valid=[True] * 3).history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 72]
+    sector = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3).history[0]
+    assert sector.skew_fix == [False, False, True] and sector.start == [36, 52, 68]
+
+
 def test_sync_cleaner_of_two_is_the_reference():
     # Reader 0's mark, one bit late at distance 1, is corrected from reader 1's exact mark
     streams = [sync_stream(200, 41, errors=(5,)), sync_stream(200, 56)]
