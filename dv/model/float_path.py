@@ -6,10 +6,10 @@ from collections import deque
 import numpy as np
 
 from . import signed
-from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY
-from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, TA_HOLD_BLOCKS, TA_WINDOW
-from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, BIT_COUNT_MAX, KICK_DELAY, WINDOW_1,
-                  WINDOW_2, preamble_symbol, to_signed)
+from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
+from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
+from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, ESTIMATE_FLOOR,
+                  DECISION_DELAY, KICK_DELAY, PEER_DELAY, WINDOW_1, WINDOW_2, preamble_symbol, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -22,6 +22,8 @@ F_LIMIT = 1.0 / 16.0
 TAP_LIMIT = 2.0
 TARGET_LIMIT = 4.0
 WINDOW_SPACING = 32.0
+AIDED_PENALTY = 1.0e6
+FLOAT_RESET_CORR = dict(kick=0.0, freq=0.0, tracking=True, estimate=False)
 PREAMBLE_SAMPLES = PREAMBLE_BLOCKS * LANES
 
 
@@ -29,42 +31,28 @@ class FloatFrontEnd:
     def __init__(self):
         self.gain = GAIN_START / float(1 << 18)
         self.base = 0.0
-        self.hangover = 0
-        self.holding = False
-        self.positive = False
-        self.hold_blocks = 0
-        self.previous = [0] * (2 * LANES)
+        self.detector = AsperityDetector()
+        self.blocks = 0
         self.preamble = None
+
+    def detect(self, samples, settings):
+        self.detector.block([float(a) for a in samples], settings)
+
+    def idle(self, settings, gain_sums, base_sums):
+        if not settings["gain_freeze"]:
+            step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
+            self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
+        if not settings["baseline_freeze"]:
+            self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
+                            BASE_LIMIT)
 
     def block(self, samples, start, settings, gain_sums, base_sums):
         asym = to_signed(int(settings["asym"]), 8)
         corrected = [4.0 * a + asym * a * a / 1024.0 for a in (float(v) for v in samples)]
 
         # Flag thermal asperities as the fixed-point unit does
-        window = self.previous + [float(a) for a in samples]
-        erase = [False] * LANES
-        raw_seen = False
-        if settings["ta_enable"]:
-            threshold = int(settings["ta_threshold"])
-            count = self.hangover
-            holding = self.holding
-            for lane in range(LANES):
-                total = sum(window[lane + 2 * LANES + 1 - TA_WINDOW:lane + 2 * LANES + 1])
-                raw = abs(total) > threshold
-                if raw:
-                    self.positive = total > 0
-                same = total > 0 if self.positive else total < 0
-                holding = raw or (holding and same and (raw_seen or self.hold_blocks < TA_HOLD_BLOCKS))
-                raw_seen = raw_seen or raw
-                erase[lane] = holding or count > 0
-                count = int(settings["ta_hangover"]) if holding else count - 1 if count > 0 else 0
-            self.hangover = count
-            self.holding = holding
-        else:
-            self.hangover = 0
-            self.holding = False
-        self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
-        self.previous = window[LANES:]
+        erase = self.detector.flags(self.blocks)
+        self.blocks += 1
         erased = any(erase)
 
         # Measure the preamble as the fixed-point unit does
@@ -103,7 +91,7 @@ class FloatFrontEnd:
         # Baseline
         start_base = float(to_signed(int(settings["baseline"]), 8))
         base = start_base if start else self.base
-        x = [p - base for p in products]
+        x = [0.0 if flag else p - base for p, flag in zip(products, erase)]
         if start:
             self.base = start_base
         elif apply:
@@ -137,7 +125,79 @@ def wrap_bit(value):
     return value - math.floor(value + 0.5)
 
 
+class FloatTrellis:
+    """The trellis of the tentative decisions with exact squared distances and unbounded path metrics."""
+
+    def __init__(self, delay=DECISION_DELAY):
+        self.delay = delay
+        self.mask = (1 << delay) - 1
+        self.metrics = [0.0] * 4
+        self.paths = [0] * 4
+        self.registered = []
+        self.previous_count = 0
+        self.entered = []
+        self.sent = (0, 0)
+
+    def clock(self, count, y, erase, aided, known, side, tracked, nominal):
+        h0, h1, h2 = (to_signed(int(h), 8) for h in nominal)
+        levels = [float(h0 * (2 * (b & 1) - 1) + h1 * (2 * (b >> 1 & 1) - 1) + h2 * (2 * (b >> 2 & 1) - 1))
+                  for b in range(8)]
+
+        # Send the bits DELAY behind the input from the best state
+        total = len(self.entered)
+        best = self.paths[min(range(4), key=lambda s: (self.metrics[s], s))]
+        out = dict(count=count, y=[0.0] * 4, dec=[0] * 4, erase=[False] * 4, side=[None] * 4,
+                   valid_err=[False] * 4, err=[0.0] * 4, level=[0.0] * 4)
+        d1, d2 = self.sent
+        for k in range(count):
+            number = total - self.delay + k
+            dec = 0
+            if number >= 0:
+                dec = (best >> (self.delay - 1 - k - self.previous_count)) & 1
+                bit = self.entered[number]
+                level = levels[dec + 2 * d1 + 4 * d2]
+                out["y"][k] = bit["y"]
+                out["dec"][k] = dec
+                out["erase"][k] = bit["erase"]
+                out["side"][k] = bit["side"]
+                out["valid_err"][k] = bit["tracked"] and not bit["erase"]
+                out["level"][k] = level
+                out["err"][k] = bit["y"] - level
+            d1, d2 = dec, d1
+        self.sent = (d1, d2)
+
+        # Add, compare and select the bits of the clock before
+        for branch in self.registered:
+            metrics = [0.0] * 4
+            paths = [0] * 4
+            for s in range(4):
+                candidates = [(self.metrics[(s >> 1) + 2 * x] + branch[s + 4 * x], (s >> 1) + 2 * x) for x in (0, 1)]
+                choice = 1 if candidates[1][0] < candidates[0][0] else 0
+                metrics[s] = candidates[choice][0]
+                paths[s] = ((self.paths[candidates[choice][1]] << 1) | (s & 1)) & self.mask
+            low = min(metrics)
+            self.metrics = [m - low for m in metrics]
+            self.paths = paths
+
+        # Branch metrics of this clock's bits, with the aided bits forced to their known symbols
+        self.registered = []
+        for k in range(count):
+            value = float(y[k])
+            branch = []
+            for b in range(8):
+                metric = 0.0 if erase[k] else (value - levels[b]) ** 2
+                if aided[k] and (b & 1) != int(known[k]):
+                    metric += AIDED_PENALTY
+                branch.append(metric)
+            self.registered.append(branch)
+            self.entered.append(dict(y=value, erase=bool(erase[k]), side=side[k], tracked=bool(tracked)))
+        self.previous_count = count
+        return out
+
+
 class FloatTimingRecovery:
+    decisions = "trellis"
+
     def __init__(self):
         self.phase = 0.0
         self.freq = 0.0
@@ -148,18 +208,51 @@ class FloatTimingRecovery:
         self.pending_instant = None
         self.tracking = True
         self.ted_sums = {}
+        self.aided_sums = {}
         self.previous = None
+        self.previous_aided = None
         self.pending_start = False
         self.pending_fall = False
         self.acq = None
         self.number = None
         self.aiding = False
         self.offset = 0
+        self.reader = 0
+        self.peers = None
+        self.estimate = False
+        self.followed = False
+        self.start_freq = 0.0
+        self.no_estimate_block = None
+        self.corr_history = {}
+        self.trellis = FloatTrellis()
 
-    def _filter(self, block, start_acq, settings):
-        ted = self.ted_sums.pop(block - KICK_DELAY, 0.0)
+    def corr(self, block):
+        return self.corr_history.get(block, FLOAT_RESET_CORR)
+
+    def _peer(self, reader):
+        return self.peers[reader] if self.peers is not None else FLOAT_RESET_CORR
+
+    def _fallback_freq(self, source):
+        readers = len(self.peers) if self.peers is not None else 0
+        if source != self.reader and source < readers and self._peer(source)["estimate"]:
+            return self._peer(source)["freq"]
+        for other in range(readers):
+            if other != self.reader and self._peer(other)["estimate"]:
+                return self._peer(other)["freq"]
+        return self.start_freq
+
+    def _filter(self, block, start_acq, settings, source):
+        aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0.0, False))
+        slicer_sum, slicer_aided = self.ted_sums.pop(block - KICK_DELAY, (0.0, False))
+        if aided_block:
+            ted, kp, ki = aided_sum, settings["kp_pre_shift"], settings["ki_pre_shift"]
+        else:
+            ted = 0.0 if slicer_aided else slicer_sum
+            kp, ki = settings["kp_shift"], settings["ki_shift"]
         if start_acq:
+            self.start_freq = self.freq
             self.freq = 0.0
+            self.estimate = False
             return 0.0, None
         acq = self.acq
         if acq is not None:
@@ -167,12 +260,22 @@ class FloatTimingRecovery:
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
-                return -acq["C"], None if acq.get("erased") else acq["k"]
+                self.estimate = not acq["dropped"]
+                if acq["dropped"]:
+                    self.no_estimate_block = block
+                return -acq["C"], None if acq["dropped"] else acq["k"]
             return 0.0, None
+        leader = self._peer(source)
+        self.followed = self.tracking and source != self.reader and leader["tracking"] and leader["estimate"]
+        if self.followed:
+            if settings["loop_freeze"]:
+                return 0.0, None
+            self.freq = leader["freq"]
+            return leader["kick"], None
         if not self.tracking or settings["loop_freeze"]:
             return 0.0, None
-        kick = min(max(-ted * 16.0 / 2.0 ** int(settings["kp_shift"]) / Q16, -KICK_LIMIT), KICK_LIMIT)
-        self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(settings["ki_shift"]) / Q24, -F_LIMIT), F_LIMIT)
+        kick = min(max(-ted * 16.0 / 2.0 ** int(kp) / Q16, -KICK_LIMIT), KICK_LIMIT)
+        self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(ki) / Q24, -F_LIMIT), F_LIMIT)
         return kick, None
 
     def block(self, block, window, erase_window, start, fall, settings):
@@ -180,14 +283,17 @@ class FloatTimingRecovery:
         start_acq = bool(start and settings["acq_enable"])
         h0, h1, h2 = [to_signed(int(h), 8) for h in settings["nominal"]]
 
+        source = int(settings["source"][self.reader]) if "source" in settings else self.reader
         acq = self.acq
         if start_acq:
             s = step
         elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            if acq["dropped"]:
+                acq["F"] = self._fallback_freq(source)
             s = step + acq["F"]
         else:
             s = step + self.freq
-        kick, turn = self._filter(block, start_acq, settings)
+        kick, turn = self._filter(block, start_acq, settings, source)
         at_j = turn is not None
         if start_acq:
             self.tracking = False
@@ -210,9 +316,19 @@ class FloatTimingRecovery:
             self.offset = (turn + slipped) % 4
             self.aiding = True
 
+        self.pending_start |= bool(start)
+        self.pending_fall |= bool(fall)
+        marks = (False, False)
+        if count:
+            marks = (self.pending_start, self.pending_fall)
+            self.pending_start = self.pending_fall = False
+
         tracked = self.tracking
         out = []
         ted = 0.0
+        aided_ted = 0.0
+        any_aided = False
+        entered = []
         for i in range(count):
             position = instants[i]
             base = int(math.floor(position))
@@ -221,27 +337,27 @@ class FloatTimingRecovery:
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
             number = self.number
 
-            # Decide the pending bit from this bit's sample
-            if self.aiding and number is not None and number < AIDED_BITS:
-                self.s1 = preamble_symbol(number - 2 + self.offset)
-                self.s2 = preamble_symbol(number - 3 + self.offset)
-                a = preamble_symbol(number - 1 + self.offset)
+            # Detect the timing error of aided bits from the preamble symbols
+            aided = self.aiding and number is not None and number < AIDED_BITS
+            any_aided |= aided
+            aided_level = 0.0
+            if aided:
+                aided_level = float(h0 * preamble_symbol(number + self.offset)
+                                    + h1 * preamble_symbol(number - 1 + self.offset)
+                                    + h2 * preamble_symbol(number - 2 + self.offset))
+                if self.previous_aided is not None and not erased:
+                    py, plevel = self.previous_aided
+                    aided_ted += py * aided_level - y * plevel
+            self.previous_aided = (y, aided_level) if aided and not erased else None
+
+            instant = (4 * block + position) * Q16
+            if self.decisions == "trellis":
+                known = preamble_symbol((number or 0) + self.offset) > 0
+                entered.append(dict(y=y, erase=erased, aided=aided, known=int(known),
+                                    side=dict(start=marks[0] and i == 0, fall=marks[1] and i == 0, aided=aided,
+                                              instant=instant, slipped=slipped)))
             else:
-                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
-            level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
-            err = self.pending_y - level
-            usable = tracked and not self.pending_erase
-            out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
-                            err=err, valid=usable, instant=self.pending_instant,
-                            nco_instant=(4 * block + position) * Q16, slipped=slipped))
-            if usable and self.previous is not None and self.previous[2]:
-                py, plevel, _ = self.previous
-                ted += py * level - self.pending_y * plevel
-            self.previous = (self.pending_y, level, usable)
-            self.s2, self.s1 = self.s1, a
-            self.pending_y = y
-            self.pending_erase = erased
-            self.pending_instant = (4 * block + position) * Q16
+                ted += self._slice(out, y, erased, aided, number, (h0, h1, h2), tracked, instant, slipped)
 
             acq = self.acq
             if acq is not None:
@@ -268,15 +384,59 @@ class FloatTimingRecovery:
                     self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
-        self.ted_sums[block] = ted
+        if self.decisions == "trellis":
+            ted = self._decide(out, entered, tracked, settings["nominal"])
+        self.ted_sums[block] = (ted, any_aided)
+        self.aided_sums[block] = (aided_ted, any_aided)
+        self.corr_history[block] = dict(kick=0.0 if at_j or self.no_estimate_block == block else kick, freq=self.freq,
+                                        tracking=self.tracking, estimate=self.estimate)
+        self.corr_history.pop(block - 2 * PEER_DELAY, None)
 
-        self.pending_start |= bool(start)
-        self.pending_fall |= bool(fall)
-        marks = (False, False)
-        if count:
-            marks = (self.pending_start, self.pending_fall)
-            self.pending_start = self.pending_fall = False
-        return out, marks
+        return out, (False, False) if self.decisions == "trellis" else marks
+
+    def _slice(self, out, y, erased, aided, number, nominal, tracked, instant, slipped):
+        h0, h1, h2 = nominal
+        if aided:
+            self.s1 = preamble_symbol(number - 2 + self.offset)
+            self.s2 = preamble_symbol(number - 3 + self.offset)
+            a = preamble_symbol(number - 1 + self.offset)
+        else:
+            a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
+        level = float(h0 * a + h1 * self.s1 + h2 * self.s2)
+        usable = tracked and not self.pending_erase
+        out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
+                        err=self.pending_y - level, valid=usable, instant=self.pending_instant,
+                        nco_instant=instant, slipped=slipped))
+        ted = 0.0
+        if usable and self.previous is not None and self.previous[2]:
+            py, plevel, _ = self.previous
+            ted = py * level - self.pending_y * plevel
+        self.previous = (self.pending_y, level, usable)
+        self.s2, self.s1 = self.s1, a
+        self.pending_y = y
+        self.pending_erase = erased
+        self.pending_instant = instant
+        return ted
+
+    def _decide(self, out, entered, tracked, nominal):
+        lanes = len(entered)
+        bits = entered + [dict(y=0.0, erase=False, aided=False, known=0, side=None)] * (4 - lanes)
+        sent = self.trellis.clock(lanes, [b["y"] for b in bits], [b["erase"] for b in bits],
+                                  [b["aided"] for b in bits], [b["known"] for b in bits], [b["side"] for b in bits],
+                                  tracked, nominal)
+        ted = 0.0
+        for k in range(sent["count"]):
+            side = sent["side"][k] or dict(start=False, fall=False, aided=False, instant=None, slipped=False)
+            usable = sent["valid_err"][k]
+            y, level = sent["y"][k], sent["level"][k]
+            out.append(dict(y=y, dec=sent["dec"][k], erase=sent["erase"][k], level=level, err=sent["err"][k],
+                            valid=usable, instant=side["instant"], nco_instant=side["instant"],
+                            slipped=side["slipped"], start=side["start"], fall=side["fall"]))
+            if usable and not side["aided"] and self.previous is not None and self.previous[2]:
+                py, plevel, _ = self.previous
+                ted += py * level - y * plevel
+            self.previous = (y, level, usable)
+        return ted
 
     def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq
@@ -302,8 +462,10 @@ class FloatTimingRecovery:
         upper = 1 if th2 - th_ref >= 0 else 0
         acq["k"] = (turn2 - turn_ref + upper + shift) % 4
 
-        # Drop the estimate of a window that holds an erased bit
-        if acq.get("erased"):
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
+        acq["dropped"] = bool(acq.get("erased")) or weak
+        if acq["dropped"]:
             acq.update(F=0.0, C=0.0)
 
 
@@ -339,15 +501,14 @@ class FloatEqualizer:
         x = np.zeros((readers, pad - LEAD + 4 * total_words + CENTRE))
         flat = np.asarray(y, dtype=float)[:received].transpose(1, 0, 2).reshape(readers, -1)
         x[:, pad - LEAD:pad - LEAD + flat.shape[1]] = flat
-        erased = np.zeros(4 * total_words, dtype=bool)
-        erased[:4 * received] = np.asarray(erase, dtype=bool)[:received].any(axis=1).reshape(-1)
+        erased = track_erasures(erase, received, total_words, settings, tracks, readers)
         positions = 4 * total_words
         index = pad - LEAD + np.arange(positions)[:, None] + CENTRE - np.arange(EQ_TAPS)[None, :]
         windows = x[:, index].transpose(1, 0, 2)
         signs = np.where(windows >= 0, 1.0, -1.0)
-        mask = np.zeros(positions, dtype=bool)
-        mask[LEAD:LEAD + n_bits] = True
-        mask &= ~erased
+        data = np.zeros(positions, dtype=bool)
+        data[LEAD:LEAD + n_bits] = True
+        mask = data[None, :] & ~erased
 
         tap_step = np.array([2.0 ** -int(settings[t]["tap_shift"]) for t in range(tracks)])[:, None, None] / 2.0 ** 18
         target_step = np.array([2.0 ** -int(settings[t]["target_shift"]) for t in range(tracks)])[:, None] / 2.0 ** 15
@@ -379,7 +540,7 @@ class FloatEqualizer:
                     level = 32.0 * (2 * bit - 1) + isi
                     n = 4 * v + lane
                     decisions[t, n] = bit
-                    if mask[n]:
+                    if mask[t, n]:
                         errors[t, lane] = z - level
                         past[t, lane] = self.symbols[code]
                         err_energy[t] += (z - level) ** 2
@@ -403,7 +564,7 @@ class FloatEqualizer:
             tap_history.append(self.taps)
             target_history.append(self.target)
 
-        erase_out = np.tile(erased[LEAD:LEAD + n_bits], (tracks, 1))
+        erase_out = erased[:, LEAD:LEAD + n_bits].copy()
         return dict(
             z=z_out,
             erase=erase_out,

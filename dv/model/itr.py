@@ -8,6 +8,7 @@ FRAC = 16
 BLOCK = 4 << FRAC
 ITR_LAT = 7
 KICK_DELAY = 9
+AIDED_KICK_DELAY = 8
 F_LIMIT = 1 << 20
 PHASE_W = 10
 TARGET_OFFSET = 512
@@ -20,6 +21,19 @@ ACQ_BIT_B = 53
 ACQ_BLOCKS = 12
 BIT_COUNT_MAX = 255
 AIDED_BITS = 128
+ESTIMATE_FLOOR = 32
+PEER_DELAY = 2
+LANES = 4
+DECISION_DELAY = 14
+TRELLIS_INPUT_DELAY = 6
+
+def trellis_unit(delay):
+    # Import here because the trellis model takes its widths from this module
+    from .itr_trellis import Trellis
+    return Trellis(delay)
+
+
+RESET_CORR = dict(kick=0, freq=0, tracking=True, estimate=False)
 
 RECIP = [((1 << 18) + (128 + i) // 2) // (128 + i) for i in range(128)]
 
@@ -77,6 +91,9 @@ def interpolate(x, mu):
 class TimingRecovery:
     """One reader's timing recovery, one block per call."""
 
+    # Tentative decisions from the trellis, or from the one-bit slicer that it replaced
+    decisions = "trellis"
+
     def __init__(self):
         self.phase = 0
         self.freq = 0
@@ -87,19 +104,56 @@ class TimingRecovery:
         self.pending_instant = None
         self.tracking = True
         self.ted_sums = {}
+        self.aided_sums = {}
         self.previous = None
+        self.previous_aided = None
         self.pending_start = False
         self.pending_fall = False
         self.acq = None
         self.number = None
         self.aiding = False
         self.offset = 0
+        self.reader = 0
+        self.peers = None
+        self.estimate = False
+        self.followed = False
+        self.start_freq = 0
+        self.no_estimate_block = None
+        self.corr_history = {}
+        self.trellis = trellis_unit(DECISION_DELAY)
+        self.trellis_started = False
 
-    def _filter(self, block, start_acq, settings):
+    def corr(self, block):
+        """Loop corrections that this unit offers on corr in the clock after block."""
+        return self.corr_history.get(block, RESET_CORR)
+
+    def _peer(self, reader):
+        return self.peers[reader] if self.peers is not None else RESET_CORR
+
+    def _fallback_freq(self, source):
+        """Frequency of block J without an estimate: the leader's, another reader's, or the last sector's."""
+        readers = len(self.peers) if self.peers is not None else 0
+        if source != self.reader and source < readers and self._peer(source)["estimate"]:
+            return self._peer(source)["freq"]
+        for other in range(readers):
+            if other != self.reader and self._peer(other)["estimate"]:
+                return self._peer(other)["freq"]
+        return self.start_freq
+
+    def _filter(self, block, start_acq, settings, source):
         """Kick for this block, the quarter turn k if it is the acquisition's block J, and the next frequency."""
-        ted = self.ted_sums.pop(block - KICK_DELAY, 0)
+        # Take the aided detector's sum of a block with an aided bit one clock ahead of the slicer's
+        aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0, False))
+        slicer_sum, slicer_aided = self.ted_sums.pop(block - KICK_DELAY, (0, False))
+        if aided_block:
+            ted, kp, ki = aided_sum, settings["kp_pre_shift"], settings["ki_pre_shift"]
+        else:
+            ted = 0 if slicer_aided else slicer_sum
+            kp, ki = settings["kp_shift"], settings["ki_shift"]
         if start_acq:
+            self.start_freq = self.freq
             self.freq = 0
+            self.estimate = False
             return 0, None
         acq = self.acq
         if acq is not None:
@@ -107,13 +161,84 @@ class TimingRecovery:
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
-                return -acq["C"], None if acq.get("erased") else acq["k"]
+                self.estimate = not acq["dropped"]
+                if acq["dropped"]:
+                    self.no_estimate_block = block
+                return -acq["C"], None if acq["dropped"] else acq["k"]
             return 0, None
+
+        # Follow the leader's loop corrections while the leader tracks with an estimate of its own
+        leader = self._peer(source)
+        self.followed = self.tracking and source != self.reader and leader["tracking"] and leader["estimate"]
+        if self.followed:
+            if settings["loop_freeze"]:
+                return 0, None
+            self.freq = leader["freq"]
+            return leader["kick"], None
         if not self.tracking or settings["loop_freeze"]:
             return 0, None
-        kick = min(max(-((ted * 16) >> int(settings["kp_shift"])), -KICK_LIMIT), KICK_LIMIT)
-        self.freq = min(max(self.freq - ((ted * 16) >> int(settings["ki_shift"])), -F_LIMIT), F_LIMIT)
+        kick = min(max(-((ted * 16) >> int(kp)), -KICK_LIMIT), KICK_LIMIT)
+        self.freq = min(max(self.freq - ((ted * 16) >> int(ki)), -F_LIMIT), F_LIMIT)
         return kick, None
+
+    def _slice(self, out, y, erased, aided, number, nominal, tracked, instant, slipped):
+        """Decide the pending bit from the sample of bit n, send it, and return its timing error."""
+        h0, h1, h2 = nominal
+        if aided:
+            self.s1 = preamble_symbol(number - 2 + self.offset)
+            self.s2 = preamble_symbol(number - 3 + self.offset)
+            a = preamble_symbol(number - 1 + self.offset)
+        else:
+            a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
+        level = sat_int(h0 * a + h1 * self.s1 + h2 * self.s2, Y_W)
+        err = sat_int(self.pending_y - level, ERR_W)
+        usable = tracked and not self.pending_erase
+        out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
+                        err=err, valid=usable, instant=self.pending_instant, nco_instant=instant, slipped=slipped))
+
+        # Mueller-Muller timing error on the output stream
+        ted = 0
+        if usable and self.previous is not None and self.previous[2]:
+            py, plevel, _ = self.previous
+            ted = py * level - self.pending_y * plevel
+        self.previous = (self.pending_y, level, usable)
+        self.s2, self.s1 = self.s1, a
+        self.pending_y = y
+        self.pending_erase = erased
+        self.pending_instant = instant
+        return ted
+
+    def _decide(self, out, entered, tracked, nominal):
+        """Send the bits that leave the trellis in this clock and return their timing error."""
+        # Step the trellis through the clocks before block 0's bits reach it, which load its level tables
+        if not self.trellis_started:
+            self.trellis_started = True
+            for _ in range(TRELLIS_INPUT_DELAY):
+                self.trellis.clock(0, [0] * LANES, [False] * LANES, [False] * LANES, [0] * LANES, [None] * LANES,
+                                   tracked, nominal)
+
+        lanes = len(entered)
+        pad = [dict(y=0, erase=False, aided=False, known=0, side=None)] * (LANES - lanes)
+        bits = entered + pad
+        sent = self.trellis.clock(lanes, [b["y"] for b in bits], [b["erase"] for b in bits],
+                                  [b["aided"] for b in bits], [b["known"] for b in bits], [b["side"] for b in bits],
+                                  tracked, nominal)
+        ted = 0
+        for k in range(sent["count"]):
+            side = sent["side"][k] or dict(start=False, fall=False, aided=False, instant=None, nco_instant=None,
+                                          slipped=False)
+            usable = sent["valid_err"][k]
+            y, level = sent["y"][k], sent["level"][k]
+            out.append(dict(y=y, dec=sent["dec"][k], erase=sent["erase"][k], level=level, err=sent["err"][k],
+                            valid=usable, instant=side["instant"], nco_instant=side["nco_instant"],
+                            slipped=side["slipped"], start=side["start"], fall=side["fall"]))
+
+            # Mueller-Muller timing error on the output stream, leaving out bits that the aided detector took
+            if usable and not side["aided"] and self.previous is not None and self.previous[2]:
+                py, plevel, _ = self.previous
+                ted += py * level - y * plevel
+            self.previous = (y, level, usable)
+        return ted
 
     def block(self, block, window, erase_window, start, fall, settings):
         """Resample one block and send the bits one behind the NCO.
@@ -127,14 +252,18 @@ class TimingRecovery:
         h0, h1, h2 = nominal
 
         # Pick the step before this clock's loop update, block J taking the preset frequency
+        source = int(settings["source"][self.reader]) if "source" in settings else self.reader
         acq = self.acq
         if start_acq:
             s = step
         elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            # Take the frequency of a reader without an estimate from the peers of this clock
+            if acq["dropped"]:
+                acq["F"] = self._fallback_freq(source)
             s = step + (acq["F"] >> 8)
         else:
             s = step + (self.freq >> 8)
-        kick, turn = self._filter(block, start_acq, settings)
+        kick, turn = self._filter(block, start_acq, settings, source)
         at_j = turn is not None
         if start_acq:
             self.tracking = False
@@ -159,9 +288,20 @@ class TimingRecovery:
             self.offset = (turn + slipped) % 4
             self.aiding = True
 
+        # Carry markers to the first block that has a bit
+        self.pending_start |= bool(start)
+        self.pending_fall |= bool(fall)
+        marks = (False, False)
+        if count:
+            marks = (self.pending_start, self.pending_fall)
+            self.pending_start = self.pending_fall = False
+
         tracked = self.tracking
         out = []
         ted = 0
+        aided_ted = 0
+        any_aided = False
+        entered = []
         for i in range(count):
             position = instants[i]
             base = position >> FRAC
@@ -171,29 +311,28 @@ class TimingRecovery:
             erased = bool(erase_window[base + 1] or erase_window[base + 2])
             number = self.number
 
-            # Decide the pending bit from this bit's sample
-            if self.aiding and number is not None and number < AIDED_BITS:
-                self.s1 = preamble_symbol(number - 2 + self.offset)
-                self.s2 = preamble_symbol(number - 3 + self.offset)
-                a = preamble_symbol(number - 1 + self.offset)
-            else:
-                a = 1 if (y - h2 * self.s1) + (self.pending_y - h1 * self.s1 - h2 * self.s2) >= 0 else -1
-            level = sat_int(h0 * a + h1 * self.s1 + h2 * self.s2, Y_W)
-            err = sat_int(self.pending_y - level, ERR_W)
-            usable = tracked and not self.pending_erase
-            out.append(dict(y=self.pending_y, dec=1 if a > 0 else 0, erase=self.pending_erase, level=level,
-                            err=err, valid=usable, instant=self.pending_instant,
-                            nco_instant=(block << FRAC) * 4 + position, slipped=slipped))
+            # Detect the timing error of aided bits from the preamble symbols, ahead of the decisions
+            aided = self.aiding and number is not None and number < AIDED_BITS
+            any_aided |= aided
+            aided_level = 0
+            if aided:
+                aided_level = sat_int(h0 * preamble_symbol(number + self.offset)
+                                      + h1 * preamble_symbol(number - 1 + self.offset)
+                                      + h2 * preamble_symbol(number - 2 + self.offset), Y_W)
+                if self.previous_aided is not None and not erased:
+                    py, plevel = self.previous_aided
+                    aided_ted += py * aided_level - y * plevel
+            self.previous_aided = (y, aided_level) if aided and not erased else None
 
-            # Mueller-Muller timing error on the output stream
-            if usable and self.previous is not None and self.previous[2]:
-                py, plevel, _ = self.previous
-                ted += py * level - self.pending_y * plevel
-            self.previous = (self.pending_y, level, usable)
-            self.s2, self.s1 = self.s1, a
-            self.pending_y = y
-            self.pending_erase = erased
-            self.pending_instant = (block << FRAC) * 4 + position
+            # Hand the bit to the trellis, or decide the pending bit with the slicer
+            instant = (block << FRAC) * 4 + position
+            if self.decisions == "trellis":
+                known = preamble_symbol((number or 0) + self.offset) > 0
+                entered.append(dict(y=y, erase=erased, aided=aided, known=int(known),
+                                    side=dict(start=marks[0] and i == 0, fall=marks[1] and i == 0, aided=aided,
+                                              instant=instant, nco_instant=instant, slipped=slipped)))
+            else:
+                ted += self._slice(out, y, erased, aided, number, nominal, tracked, instant, slipped)
 
             # Preamble phase measurement
             acq = self.acq
@@ -221,16 +360,17 @@ class TimingRecovery:
                     self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
-        self.ted_sums[block] = ted
+        if self.decisions == "trellis":
+            ted = self._decide(out, entered, tracked, nominal)
+        self.ted_sums[block] = (ted, any_aided)
+        self.aided_sums[block] = (aided_ted, any_aided)
 
-        # Carry markers to the first block that has a bit
-        self.pending_start |= bool(start)
-        self.pending_fall |= bool(fall)
-        marks = (False, False)
-        if count:
-            marks = (self.pending_start, self.pending_fall)
-            self.pending_start = self.pending_fall = False
-        return out, marks
+        # Offer the loop on corr, with the acquisition kick of block J shown as 0
+        self.corr_history[block] = dict(kick=0 if at_j or self.no_estimate_block == block else kick, freq=self.freq,
+                                        tracking=self.tracking, estimate=self.estimate)
+        self.corr_history.pop(block - 2 * PEER_DELAY, None)
+
+        return out, (False, False) if self.decisions == "trellis" else marks
 
     def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq
@@ -259,6 +399,8 @@ class TimingRecovery:
         acq["k"] = (turn2 - turn_ref + upper + shift) % 4
         acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)
 
-        # Drop the estimate of a window that holds an erased bit
-        if acq.get("erased"):
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
+        acq["dropped"] = bool(acq.get("erased")) or weak
+        if acq["dropped"]:
             acq.update(F=0, C=0)

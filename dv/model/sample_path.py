@@ -6,7 +6,7 @@ import numpy as np
 
 from .eq2d import EQ_TAPS, Equalizer
 from .fe import FE_LAT, FrontEnd
-from .itr import ITR_LAT, TimingRecovery
+from .itr import ITR_LAT, PEER_DELAY, TimingRecovery
 from .sync import LANES, Sync
 
 GAIN_SUM_DELAY = 10
@@ -67,7 +67,7 @@ def default_settings(cfg):
         fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x10, 0x20, 0x10], kp_shift=5, ki_shift=4,
-                 loop_freeze=0, acq_enable=1, kp_pre_shift=5, ki_pre_shift=4,
+                 loop_freeze=0, acq_enable=1, kp_pre_shift=4, ki_pre_shift=3,
                  source=[reader_source(readers, tracks, r) for r in range(readers)]),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
         eq=eq,
@@ -100,14 +100,16 @@ def step_for_rate(rate):
 FIXED_UNITS = dict(front_end=FrontEnd, timing=TimingRecovery, equalizer=Equalizer, dtype=np.int64)
 
 
-def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None):
+def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None, skew_clears=()):
     """Run the sample path over a whole stimulus.
 
     settings_sequence holds one entry per sector pulse: None leaves the
     shadow set disarmed, and a dict (possibly empty) writes those fields into
     the shadow set and arms it. units swaps in other unit models, such as the
     double-precision ones. held is the ADC block that the unreset input
-    register holds when reset ends (zeros if None).
+    register holds when reset ends (zeros if None). skew_clears are the clocks
+    of the skew_clear pulses at sol_sync, counted like the trace clocks from
+    the clock in which sol_fe takes block 0.
     """
     units = FIXED_UNITS if units is None else units
     value = units["dtype"]
@@ -122,6 +124,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     # Banks as the registers hold them
     shadow = default_settings(cfg)
     banks = [copy.deepcopy(shadow), copy.deepcopy(shadow)]
+    banks_at_reset = banks[0]
     active = 0
     pulse_index = 0
     block_bank = np.zeros(clocks, dtype=np.int64)
@@ -129,8 +132,11 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     bank_pairs = [None] * clocks
     starts = []
 
+    raised = []
     fronts = [units["front_end"]() for _ in range(readers)]
     timers = [units["timing"]() for _ in range(readers)]
+    for r, timer in enumerate(timers):
+        timer.reader = r
     fe_x = np.zeros((clocks, readers, LANES), dtype=value)
     fe_erase = np.zeros((clocks, readers, LANES), dtype=bool)
     gain_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
@@ -141,22 +147,8 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     fall = np.zeros(clocks, dtype=bool)
     previous_gate = False
 
-    # Pass the input register's block through the front end as the last fill block
-    fill_settings = banks[0]
-    held = np.zeros((readers, LANES), dtype=value) if held is None else np.asarray(held, dtype=value)
-    for r in range(readers):
-        x, erase = fronts[r].block(held[r], False, fill_settings["fe"], 0, 0)
-        flat_x[r][-LANES:] = x
-        flat_e[r][-LANES:] = erase
-
-    # Resample the fill blocks, whose loop errors reach the front end like any other block's
-    fill_blocks = [[None] * readers for _ in range(FILL_BLOCKS)]
-    for c in range(-FILL_BLOCKS, -1):
-        _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
-                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
-
+    # Form every block's markers and bank
     for n in range(clocks):
-        # Form the block's markers and bank
         fall[n] = previous_gate and not gate[n]
         previous_gate = bool(gate[n])
         if pulse[n]:
@@ -168,17 +160,51 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
             starts.append(dict(clock=n, bank=active, settings=banks[active]))
             pulse_index += 1
         block_bank[n] = active
-        settings = banks[active]
-        block_settings[n] = settings
+        block_settings[n] = banks[active]
         bank_pairs[n] = (banks[0], banks[1])
+
+    # Run the asperity detectors over the input register's block and every ADC block
+    fill_settings = banks_at_reset
+    held = np.zeros((readers, LANES), dtype=value) if held is None else np.asarray(held, dtype=value)
+    for r in range(readers):
+        fronts[r].detect(held[r], fill_settings["fe"])
+        for n in range(clocks):
+            fronts[r].detect(adc[n, r], block_settings[n]["fe"])
+
+    def loop_sums(n, r):
+        # Registered loop-error sums that the updates of front-end block n use, zero before the first fill block
+        g_index = n - GAIN_SUM_DELAY
+        b_index = n - BASE_SUM_DELAY
+        sg = gain_sums[g_index + FILL_BLOCKS, r].item() if g_index >= -FILL_BLOCKS else 0
+        sb = base_sums[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
+        return sg, sb
+
+    # Resample the fill blocks whose windows hold only the pipeline's zeros
+    fill_blocks = [[None] * readers for _ in range(FILL_BLOCKS)]
+    for c in range(-FILL_BLOCKS, -2):
+        _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
+                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
+
+    # Update the loops in the clocks whose stages hold no block yet, because the first loop errors can
+    # reach the front end before the input register's block does
+    for n in range(-FILL_BLOCKS + 1, -1):
+        for r in range(readers):
+            fronts[r].idle(fill_settings["fe"], *loop_sums(n, r))
+
+    # Pass the input register's block through the front end as the last fill block
+    for r in range(readers):
+        x, erase = fronts[r].block(held[r], False, fill_settings["fe"], *loop_sums(-1, r))
+        flat_x[r][-LANES:] = x
+        flat_e[r][-LANES:] = erase
+    _itr_block(-2, readers, timers, flat_x, flat_e, False, False, fill_settings,
+               fill_blocks[-2 + FILL_BLOCKS], gain_sums, base_sums, 0)
+
+    for n in range(clocks):
+        settings = block_settings[n]
 
         # Front end of block n
         for r in range(readers):
-            g_index = n - GAIN_SUM_DELAY
-            b_index = n - BASE_SUM_DELAY
-            sg = gain_sums[g_index + FILL_BLOCKS, r].item() if g_index >= -FILL_BLOCKS else 0
-            sb = base_sums[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
-            x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], sg, sb)
+            x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], *loop_sums(n, r))
             fe_x[n, r] = x
             fe_erase[n, r] = erase
             flat_x[r] += x
@@ -188,22 +214,30 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         c = n - 1
         if c >= 0:
             _itr_block(c, readers, timers, flat_x, flat_e, bool(pulse[c]), bool(fall[c]),
-                       block_settings[c], itr_blocks[c], gain_sums, base_sums, int(block_bank[c]))
+                       block_settings[c], itr_blocks[c], gain_sums, base_sums, int(block_bank[c]), raised)
         else:
             _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
                        fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
 
+    # Raise no_estimate on the output clock after each block J without an estimate
+    for index, r in raised:
+        if 0 <= index < clocks and itr_blocks[index][r] is not None:
+            itr_blocks[index][r]["no_estimate"] = True
+
     # Align the readers
     sync = Sync(readers)
+    offset = FE_LAT + ITR_LAT
+    clears = {int(clock) - offset for clock in skew_clears}
     for c in range(clocks + 64):
         if c < clocks - 1:
-            per_reader = [(itr_blocks[c][r]["bits"], int(block_bank[c])) for r in range(readers)]
+            per_reader = [(itr_blocks[c][r]["bits"], int(block_bank[c]), itr_blocks[c][r].get("no_estimate", False))
+                          for r in range(readers)]
             pair = bank_pairs[c]
         else:
-            per_reader = [([], 0) for _ in range(readers)]
+            per_reader = [([], 0, False) for _ in range(readers)]
         sync_banks = [pair[0]["sync"], pair[1]["sync"]]
         sector_bits = [pair[0]["det"]["sector_bits"], pair[1]["det"]["sector_bits"]]
-        sync.clock(c, per_reader, sync_banks, sector_bits)
+        sync.clock(c, per_reader, sync_banks, sector_bits, c in clears)
 
     # Equalize every sector that reached the equalizer
     equalizer = units["equalizer"](tracks, readers, cfg["ISI_MEM"])
@@ -216,7 +250,6 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         return records
 
     # Count every trace clock from the clock in which sol_fe takes the block
-    offset = FE_LAT + ITR_LAT
     aligned = [dict(entry, clock=entry["clock"] + offset) for entry in sync.out]
     events = [(clock + offset, index, outcome) for clock, index, outcome in sync.events]
     return records, dict(
@@ -227,19 +260,26 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
 
 
 def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, block_out,
-               gain_sums, base_sums, bank):
+               gain_sums, base_sums, bank, raised=None):
     settings = block_settings["itr"]
     first = LANES * (c + FILL_BLOCKS)
     row = c + FILL_BLOCKS
+
+    # Give every reader the peers' loop corrections as the top-level register holds them
+    peers = [timer.corr(c - PEER_DELAY) for timer in timers]
+    for r in range(readers):
+        timers[r].peers = peers
     for r in range(readers):
         # Take the window from the last sample of block c - 1 to the second of block c + 1
         window = flat_x[r][first:first + 7]
         erase_window = flat_e[r][first:first + 7]
         bits, (start, fall_mark) = timers[r].block(c, window, erase_window, pulse, fall, settings)
         for i, bit in enumerate(bits):
-            bit["start"] = start and i == 0
-            bit["fall"] = fall_mark and i == 0
-        block_out[r] = dict(bits=bits, bank=bank)
+            bit.setdefault("start", start and i == 0)
+            bit.setdefault("fall", fall_mark and i == 0)
+        block_out[r] = dict(bits=bits, bank=bank, no_estimate=False)
+        if timers[r].no_estimate_block == c and raised is not None:
+            raised.append((c + 1 - ITR_LAT, r))
         sg = 0
         sb = 0
         for bit in bits:
@@ -259,6 +299,8 @@ def _record(cfg, start, sector, equalizer, value):
     record = dict(
         kind="sync_fail",
         missing=[False] * readers,
+        skew_fix=[False] * readers,
+        no_estimate=[False] * readers,
         skew=[0] * readers,
         n=n_bits,
         z=None,
@@ -276,8 +318,10 @@ def _record(cfg, start, sector, equalizer, value):
     if sector is None:
         record["kind"] = "abort"
         return record
+    record["no_estimate"] = list(sector.no_estimate)
     if sector.start is not None:
         record["missing"] = list(sector.missing)
+        record["skew_fix"] = list(sector.skew_fix)
         record["skew"] = list(sector.skew)
         record["start"] = list(sector.start)
     record["words_delivered"] = sector.popped

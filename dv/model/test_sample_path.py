@@ -9,10 +9,11 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     __package__ = "model"
 
-from model import chan, float_path, sample_path, selftest  # noqa: E402
-from model.eq2d import Equalizer  # noqa: E402
+from model import chan, float_path, lifecycle, sample_path, selftest  # noqa: E402
+from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
-from model.itr import TimingRecovery, angle, interpolate, wrap  # noqa: E402
+from model.itr import RESET_CORR, TimingRecovery, angle, interpolate, wrap  # noqa: E402
+from model.itr_trellis import Trellis, level_table  # noqa: E402
 from model.sync import Sync, preamble_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
@@ -66,17 +67,25 @@ def test_interpolator_saturates():
 
 
 # NCO
-ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, loop_freeze=0, acq_enable=0)
+ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, kp_pre_shift=4, ki_pre_shift=8,
+               loop_freeze=0, acq_enable=0)
+
+
+def slicer_timer():
+    # Take the decisions from the one-bit slicer, so that a block's bits leave with the block
+    timer = TimingRecovery()
+    timer.decisions = "slicer"
+    return timer
 
 
 def nco_run(settings, blocks, ted=None):
     # A zero input keeps every timing error at zero unless one is planted
-    timer = TimingRecovery()
+    timer = slicer_timer()
     result = []
     for c in range(blocks):
         bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
         if ted and c in ted:
-            timer.ted_sums[c] = ted[c]
+            timer.ted_sums[c] = (ted[c], False)
         result.append(([b["nco_instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
     return result
 
@@ -91,7 +100,7 @@ def test_nco_step_and_count():
 
 def test_nco_interpolates_ramp():
     # The window holds 0 .. 6, so a bit at time p reads p + 1, and each lane carries the bit before
-    timer = TimingRecovery()
+    timer = slicer_timer()
     bits, _ = timer.block(0, list(range(7)), [False] * 7, False, False, dict(ITR_SET, step=0x10000))
     assert [b["y"] for b in bits] == [0, 1, 2, 3]
     assert timer.pending_y == 4
@@ -107,7 +116,7 @@ def test_nco_tracking_kick_clamps_at_zero():
 
 
 def test_nco_acquisition_kick_slips_and_aids():
-    timer = TimingRecovery()
+    timer = slicer_timer()
     settings = dict(ITR_SET, step=0x14000)
     for c in range(8):
         timer.block(c, [0] * 7, [False] * 7, False, False, settings)
@@ -115,7 +124,7 @@ def test_nco_acquisition_kick_slips_and_aids():
     # Make block 9 the acquisition block and give it a kick 100 past the block start
     timer.tracking = False
     timer.number = 30
-    timer.acq = dict(c0=0, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1)
+    timer.acq = dict(c0=0, I=[0, 0], Q=[0, 0], step=0x14000, J=9, F=0, C=0, k=1, dropped=False)
     previous, _ = timer.block(8, [0] * 7, [False] * 7, False, False, settings)
     assert not any(b["valid"] for b in previous)
     timer.acq["C"] = timer.phase + 100
@@ -145,9 +154,53 @@ def test_nco_acquisition_kick_slips_and_aids():
         s2, s1 = s1, 2 * bit["dec"] - 1
 
 
+def test_trellis_decisions_leave_fourteen_bits_late():
+    # One sample per bit at mu 0 gives y = window[i + 1], so the sent y show which bit each lane holds,
+    # and a start marker on block 3 rides with the first bit of that block
+    timer = TimingRecovery()
+    settings = dict(ITR_SET, step=0x10000)
+    sent = []
+    for c in range(10):
+        window = [0] + [4 * c + i + 1 for i in range(4)] + [0, 0]
+        bits, marks = timer.block(c, window, [False] * 7, c == 3, False, settings)
+        assert marks == (False, False) and len(bits) == 4
+        sent += bits
+    assert [bit["y"] for bit in sent[14:]] == list(range(1, 27))
+    assert [n for n, bit in enumerate(sent) if bit["start"]] == [12 + 14]
+
+
+def test_trellis_tables_loaded_before_the_first_bits():
+    # Block 0's bits reach the trellis six clocks after reset, when the level tables hold the nominal target,
+    # so zero samples are decided as the alternating pattern whose levels are 0 from bit 1 on
+    timer = TimingRecovery()
+    sent = []
+    for c in range(8):
+        bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, dict(ITR_SET, step=0x10000, nominal=[16, 32, 16]))
+        sent += bits
+    assert [bit["level"] for bit in sent[14:20]] == [-64, -32, 0, 0, 0, 0]
+    assert [bit["dec"] for bit in sent[14:20]] == [0, 1, 0, 1, 0, 1]
+
+
+def test_trellis_detector_skips_aided_lanes():
+    # The same bits give a timing error unless they were aided, whose pairs the aided detector took
+    rng = np.random.default_rng(16)
+    samples = rng.integers(-60, 60, 64).tolist()
+    totals = []
+    for aided in (False, True):
+        timer = TimingRecovery()
+        total = 0
+        for c in range(16):
+            entered = [dict(y=samples[4 * c + i], erase=False, aided=aided, known=1,
+                            side=dict(start=False, fall=False, aided=aided, instant=0, nco_instant=0, slipped=False))
+                       for i in range(4)]
+            total += abs(timer._decide([], entered, True, [16, 32, 16]))
+        totals.append(total)
+    assert totals[0] > 0 and totals[1] == 0
+
+
 def test_slicer_decides_from_two_samples():
     # The samples of bits n - 1 and n together carry the sign of bit n - 1
-    timer = TimingRecovery()
+    timer = slicer_timer()
     settings = dict(ITR_SET, step=0x10000, nominal=[16, 32, 16])
     rng = np.random.default_rng(4)
     symbols = [-1, -1] + list(2 * rng.integers(0, 2, 40) - 1)
@@ -175,7 +228,7 @@ def test_slicer_recovers_on_110_data():
         ideal = [int(round(16 * symbols[n] + 32 * symbols[n - 1] + 16 * symbols[n - 2] + rng.normal(0.0, 0.5)))
                  for n in range(2, len(symbols))]
         samples = [0] + ideal + [0, 0]
-        timer = TimingRecovery()
+        timer = slicer_timer()
         decided = []
         for c in range(len(ideal) // 4):
             if c == 50:
@@ -198,7 +251,7 @@ def test_nco_parks_below_one_sample():
 
 def test_acquisition_hand_computed():
     # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
@@ -210,7 +263,7 @@ def test_acquisition_hand_computed():
 
 
 def test_acquisition_drift_and_wrap():
-    timer = TimingRecovery()
+    timer = slicer_timer()
     timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000)
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
@@ -222,14 +275,14 @@ def test_acquisition_drift_and_wrap():
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
 
-def preamble_run(banks, starts, blocks=48, step=0x11111, erased=()):
+def preamble_run(banks, starts, blocks=48, step=0x11111, erased=(), amplitude=40.0, timer=None):
     """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
     period = 4.0 * step / 65536.0
-    timer = TimingRecovery()
+    timer = slicer_timer() if timer is None else timer
     trace = []
     for c in range(blocks):
         times = np.arange(4 * c - 1, 4 * c + 6)
-        window = [int(v) for v in np.round(40.0 * np.cos(2.0 * np.pi * times / period + 0.4))]
+        window = [int(v) for v in np.round(amplitude * np.cos(2.0 * np.pi * times / period + 0.4))]
         settings = banks[c] if isinstance(banks, list) else banks
         erase = [bool(t // 4 in erased) for t in times]
         bits, _ = timer.block(c, window, erase, c in starts, False, dict(settings, step=step))
@@ -238,7 +291,7 @@ def preamble_run(banks, starts, blocks=48, step=0x11111, erased=()):
     return trace
 
 
-ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, acq_enable=1)
+ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, kp_pre_shift=5, ki_pre_shift=4, acq_enable=1)
 
 
 def block_j(trace):
@@ -297,8 +350,257 @@ def test_acquisition_preset_replaces_the_loop_update():
     banks = [ACQ_SET] * j + [frozen] + [ACQ_SET] * (48 - j - 1)
     trace = preamble_run(banks, {2})
     assert trace[j]["freq"] == acq["F"]
-    assert trace[j + 1]["freq"] == acq["F"]
-    assert trace[j + 9]["freq"] != acq["F"]
+    assert all(entry["freq"] == acq["F"] for entry in trace[j + 1:j + 8])
+
+
+def test_acquisition_without_signal_takes_a_peer_frequency():
+    # A tone of amplitude 2 leaves both windows under the floor of 32, so block J takes no kick and no aided bit
+    plain = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(plain)
+    leader = dict(kick=0, freq=900, tracking=True, estimate=True)
+    other = dict(kick=0, freq=-700, tracking=True, estimate=True)
+    none = dict(kick=0, freq=5, tracking=True, estimate=False)
+    for peers, source, want in (([none, other, leader], 2, 900), ([none, other, leader], 0, -700),
+                                ([none, none, none], 0, 555)):
+        timer = slicer_timer()
+        timer.freq = 555
+        timer.peers = peers
+        trace = preamble_run(dict(ACQ_SET, source=[source, 1, 2]), {2}, amplitude=2.0, timer=timer)
+        j_weak, acq = block_j(trace)
+        assert j_weak == j and acq["dropped"] and not acq["erased"]
+        assert trace[j]["freq"] == want and not trace[j]["aiding"], (source, want)
+        assert timer.no_estimate_block == j and not timer.corr(j)["estimate"]
+
+
+def test_follower_applies_its_leaders_corrections():
+    # Reader 1 follows reader 0 from reset on and loads the peer's kick and frequency every clock
+    timer = slicer_timer()
+    timer.reader = 1
+    follower = dict(ITR_SET, source=[0, 0])
+    for c in range(12):
+        timer.peers = [dict(kick=100 * c, freq=10 * c, tracking=True, estimate=True), RESET_CORR]
+        timer.block(c, [0] * 7, [False] * 7, False, False, follower)
+        assert timer.freq == 10 * c and timer.corr(c)["kick"] == 100 * c
+
+    # A frozen loop loads no kick and holds the frequency
+    timer.block(12, [0] * 7, [False] * 7, False, False, dict(follower, loop_freeze=1))
+    assert timer.freq == 110 and timer.corr(12)["kick"] == 0
+
+    # A leader without an estimate leaves the follower on its own loop, which takes its own detector's sum
+    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=False), RESET_CORR]
+    timer.ted_sums[4] = (100, False)
+    timer.block(13, [0] * 7, [False] * 7, False, False, follower)
+    assert timer.freq == 110 - (1600 >> 8) and timer.corr(13)["kick"] == -(1600 >> 4)
+
+    # A leader that acquires does the same, and a bank that names the reader as its own source makes it lead
+    timer.peers = [dict(kick=700, freq=70, tracking=False, estimate=True), RESET_CORR]
+    timer.block(14, [0] * 7, [False] * 7, False, False, follower)
+    assert timer.freq == 104
+    timer.peers = [dict(kick=700, freq=70, tracking=True, estimate=True), RESET_CORR]
+    timer.block(15, [0] * 7, [False] * 7, False, False, dict(ITR_SET, source=[0, 1]))
+    assert timer.freq == 104
+
+
+def test_path_follower_lags_its_leader_by_two_clocks():
+    # In the layout of three readers over two tracks reader 1 follows reader 0
+    c = chan.Channel(skew=[0, 0, 0], snr_db=30, rate=0.9375, phase=0.3)
+    stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=7)
+    cfg = sample_path.make_cfg(tracks=2)
+    settings = dict(det=dict(sector_bits=1024))
+    assert sample_path.default_settings(cfg)["itr"]["source"] == [0, 0, 2]
+    seen = {}
+    original = TimingRecovery.block
+
+    def block(self, c, *args):
+        out = original(self, c, *args)
+        seen[(self.reader, c)] = (self.freq, self.followed)
+        return out
+
+    TimingRecovery.block = block
+    try:
+        sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
+    finally:
+        TimingRecovery.block = original
+    followed = [c for (r, c), (_, following) in seen.items() if r == 1 and following]
+    assert len(followed) > 100
+    assert all(seen[(1, c)][0] == seen[(0, c - 2)][0] for c in followed[2:])
+
+
+def filter_run(settings, blocks, aided=None, slicer=None):
+    # Plant detector sums on a zero input and follow the loop filter
+    timer = slicer_timer()
+    result = []
+    for c in range(blocks):
+        timer.block(c, [0] * 7, [False] * 7, False, False, settings)
+        if aided and c in aided:
+            timer.aided_sums[c] = aided[c]
+        if slicer and c in slicer:
+            timer.ted_sums[c] = slicer[c]
+        result.append(timer.freq)
+    return result
+
+
+def test_aided_detector_reaches_the_filter_a_clock_early():
+    # Za of block 3 updates F in clock 11 with the preamble gains, the slicer's sum of block 3 in clock 12
+    settings = dict(ITR_SET, kp_pre_shift=2, ki_pre_shift=6)
+    freq = filter_run(settings, 14, aided={3: (100, True)})
+    assert freq[10] == 0 and freq[11] == -(1600 >> 6) and freq[13] == freq[11]
+    freq = filter_run(settings, 14, slicer={3: (100, False)})
+    assert freq[11] == 0 and freq[12] == -(1600 >> 8)
+
+    # The slicer's sum of a block that holds an aided bit does not count
+    assert filter_run(settings, 14, slicer={3: (100, True)})[12] == 0
+
+
+def test_aided_detector_sums_hand_computed():
+    # One sample per bit at mu 0 gives y = window[i + 1]; bits 10 to 13 have the preamble levels
+    # 40, -40, -40 and 40 with (20, 40, 20), and the pairs give 800 + 600 + 400
+    timer = slicer_timer()
+    timer.aiding = True
+    timer.number = 10
+    timer.offset = 0
+    timer.block(0, [0, 30, -50, -35, 45, 0, 0], [False] * 7, False, False, dict(ITR_SET, step=0x10000))
+    assert timer.aided_sums[0] == (1800, True)
+
+    # Bits 11 and 12 take the erasure from their interpolator samples, and their pairs drop out
+    timer = slicer_timer()
+    timer.aiding = True
+    timer.number = 10
+    timer.block(0, [0, 30, -50, -35, 45, 0, 0], [False, False, False, True, False, False, False], False, False,
+                dict(ITR_SET, step=0x10000))
+    assert timer.aided_sums[0] == (0, True)
+
+
+# Tentative decision trellis
+def trellis_run(y, counts, delay=14, nominal=(16, 32, 16), erase=None, aided=None, known=None, tracked=True):
+    """Feed a bit stream through the trellis with the given bits per clock, and collect every sent lane."""
+    trellis = Trellis(delay)
+    sent = []
+    position = 0
+    for count in list(counts) + [0, 0]:
+        lanes = range(position, position + count)
+        pick = (lambda values, default: [values[n] if values is not None else default for n in lanes]
+                + [default] * (4 - count))
+        out = trellis.clock(count, pick(y, 0), pick(erase, False), pick(aided, False), pick(known, 0),
+                            [n for n in lanes] + [0] * (4 - count), tracked, nominal)
+        sent += [dict((key, out[key][k]) for key in ("y", "dec", "erase", "side", "valid_err", "err", "level"))
+                 for k in range(out["count"])]
+        position += count
+    return sent
+
+
+def trellis_stream(bits, nominal=(16, 32, 16), noise=None):
+    a = 2 * np.asarray(bits) - 1
+    h0, h1, h2 = nominal
+    y = h0 * a + h1 * np.r_[-1, a[:-1]] + h2 * np.r_[-1, -1, a[:-2]]
+    if noise is not None:
+        y = y + noise
+    return np.clip(y, -128, 127).astype(int).tolist()
+
+
+def test_trellis_levels():
+    assert level_table((16, 32, 16)) == [-64, -32, 0, 32, -32, 0, 32, 64]
+    assert level_table((100, 100, 0))[7] == 127 and level_table((0xF0, 0, 0))[1] == -16
+
+
+def test_trellis_clean_data_after_the_delay():
+    # Each sent bit is the one that entered DELAY bits before, with its own inputs, level and error
+    rng = np.random.default_rng(12)
+    bits = rng.integers(0, 2, 400)
+    counts = rng.integers(0, 5, 400)
+    counts = counts[np.cumsum(counts) <= 400]
+    total = int(np.sum(counts))
+    sent = trellis_run(trellis_stream(bits), counts)
+    assert len(sent) == total
+    assert all(lane["dec"] == 0 and lane["side"] == 0 for lane in sent[:14])
+    numbered = sent[14:]
+    assert [lane["side"] for lane in numbered] == list(range(len(numbered)))
+    assert [lane["dec"] for lane in numbered[2:]] == bits[2:len(numbered)].tolist()
+    assert all(lane["err"] == 0 for lane in numbered[4:])
+
+
+def traceback_reference(y, counts, delay, nominal=(16, 32, 16)):
+    """The same trellis decided by traceback from the best state instead of a register exchange."""
+    metrics = [0] * 4
+    history = []
+    decisions = []
+    entered = 0
+    pending = []
+    previous = 0
+    for clock, count in enumerate(counts):
+        # The level table reads as zeros in the first two clocks after reset
+        levels = level_table(nominal) if clock >= 2 else [0] * 8
+        best = min(range(4), key=lambda s: ((metrics[s] - metrics[0]) % 32768 ^ 16384, s))
+        for k in range(count):
+            depth = delay - 1 - k - previous
+            number = entered - delay + k
+            if number < 0 or depth >= len(history):
+                # The register exchange starts from zeros after reset
+                decisions.append(0)
+                continue
+            state = best
+            for step in range(depth):
+                state = history[-1 - step][state]
+            decisions.append(state & 1)
+        for branch in pending:
+            chosen = []
+            new = []
+            for s in range(4):
+                c = [((metrics[(s >> 1) + 2 * x] + branch[s + 4 * x]) % 32768) for x in (0, 1)]
+                x = 1 if 1 <= (c[0] - c[1]) % 32768 < 16384 else 0
+                new.append(c[x])
+                chosen.append((s >> 1) + 2 * x)
+            metrics = new
+            history.append(chosen)
+        pending = [[(levels[b] ** 2 - 2 * y[n] * levels[b] + 16384) >> 6 for b in range(8)]
+                   for n in range(entered, entered + count)]
+        entered += count
+        previous = count
+    return decisions
+
+
+def test_trellis_matches_traceback():
+    # Noisy data, where the register exchange and a traceback from the best state must agree bit for bit
+    rng = np.random.default_rng(13)
+    bits = rng.integers(0, 2, 3000)
+    y = trellis_stream(bits, noise=np.round(rng.normal(0, 9.3, 3000)).astype(int))
+    counts = [3 if c % 4 == 0 else 4 for c in range(800)]
+    counts = counts[:int(np.searchsorted(np.cumsum(counts), 3000, side="right"))]
+    sent = trellis_run(y, counts)
+    reference = traceback_reference(y, counts, 14)
+    assert [lane["dec"] for lane in sent[:len(reference)]] == reference
+    wrong = sum(lane["dec"] != bits[n - 14] for n, lane in enumerate(sent) if n >= 16)
+    assert wrong < 0.01 * len(sent)
+
+
+def test_trellis_aided_bits_force_the_survivors():
+    # Aided bits whose known symbols disagree with the samples decide the bits all the same
+    rng = np.random.default_rng(14)
+    bits = rng.integers(0, 2, 200)
+    forced = bits.copy()
+    forced[20:60] ^= 1
+    aided = [20 <= n < 60 for n in range(200)]
+    sent = trellis_run(trellis_stream(bits), [4] * 50, aided=aided, known=forced.tolist())
+    decided = [lane["dec"] for lane in sent[14:]]
+    assert decided[20:60] == forced[20:60].tolist()
+    assert decided[64:186] == bits[64:186].tolist()
+
+
+def test_trellis_erased_bits_carry_no_metric():
+    # An erased stretch of wild samples leaves the decisions outside it right, and its loop error invalid.
+    # The first bits meet the level table of zeros that follows reset.
+    rng = np.random.default_rng(15)
+    bits = rng.integers(0, 2, 300)
+    y = trellis_stream(bits)
+    erase = [100 <= n < 120 for n in range(300)]
+    for n in range(100, 120):
+        y[n] = 127
+    sent = trellis_run(y, [4] * 75, erase=erase)
+    decided = [lane["dec"] for lane in sent[14:]]
+    outside = [n for n in range(8, 286) if not 100 <= n < 120]
+    assert all(decided[n] == bits[n] for n in outside)
+    assert [lane["valid_err"] for lane in sent[14 + 100:14 + 120]] == [False] * 20
+    assert sent[14 + 99]["valid_err"] and sent[14 + 120]["valid_err"]
 
 
 # Front end
@@ -342,40 +644,73 @@ def test_fe_baseline_loop_step():
     assert x == [1] * 4
 
 
+def fe_run(blocks, settings, starts=(), gain_sums=0, base_sums=0):
+    # Let the detector see every block first, as it runs two blocks ahead of the samples
+    front = FrontEnd()
+    for block in blocks:
+        front.detect(block, settings)
+    out = [front.block(block, n in starts, settings, gain_sums, base_sums) for n, block in enumerate(blocks)]
+    return front, [x for x, _ in out], [flag for _, erase in out for flag in erase]
+
+
 def test_fe_thermal_asperity_flags():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
-    front = FrontEnd()
-    flags = []
-    for block in ([30] * 4, [30] * 4, [0] * 4, [0] * 4, [0] * 4):
-        _, erase = front.block(block, False, settings, 0, 0)
-        flags += erase
+    _, x, flags = fe_run([[30] * 4, [30] * 4] + [[0] * 4] * 6, settings)
     # Window sums pass 200 from the seventh to the ninth sample and reach 0 at the sixteenth, so
-    # the tail is held to the fifteenth and the hangover covers three more
-    assert flags == [False] * 6 + [True] * 12 + [False] * 2
+    # the tail is held to the 22nd, eight samples later, and the hangover covers three more. The
+    # first window over the threshold flags the six samples before it.
+    assert flags == [True] * 25 + [False] * 7
+    assert all(v == 0 for block in x[:6] for v in block) and x[6] == [0, 0, 0, 0]
+
+
+def test_fe_flag_covers_the_rising_edge():
+    # A burst of 12 samples at +31 from sample 40 on zero input, threshold 100 and hangover 4, has its
+    # first raw flag at 43 and is held to 65, so samples 28 to 69 are flagged and leave as zero
+    samples = np.zeros(96, dtype=np.int64)
+    samples[40:52] = 31
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=100, ta_hangover=4, baseline=-5)
+    _, x, flags = fe_run(samples.reshape(-1, 4).tolist(), settings, starts=(0,))
+    assert np.flatnonzero(flags).tolist() == list(range(28, 70))
+    values = [v for block in x for v in block]
+    assert all(values[p] == 0 for p in range(28, 70))
+    assert values[27] == 5 and values[70] == 5
+
+
+def test_fe_flag_reaches_into_the_block_before():
+    # A raw flag on the last sample of block 1 flags the fifteen samples before it, all of block 0
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=100, ta_hangover=0)
+    blocks = [[4, -4, 4, -4], [4, -4, 4, 127]] + [[4, -4, 4, -4]] * 6
+    _, x, flags = fe_run(blocks, settings)
+    assert flags[:8] == [True] * 8 and x[0] == [0] * 4 and x[1] == [0] * 4
+
+    # The sums are 0 from sample 15, and the hold ends eight samples later
+    assert flags[8:22] == [True] * 14 and not any(flags[22:])
+    assert x[6] == [16, -16, 16, -16]
 
 
 def test_fe_thermal_asperity_tail_hold():
     settings = dict(FE_SET, ta_enable=1, ta_threshold=200, ta_hangover=3)
 
-    # A negative burst holds while the sums stay negative, and a positive sum ends the hold
-    front = FrontEnd()
-    flags = []
-    for block in ([-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4):
-        _, erase = front.block(block, False, settings, 0, 0)
-        flags += erase
-    sums = np.convolve(np.r_[[-32] * 8, [-2] * 8, [8] * 4, [0] * 8], np.ones(8))[:28]
-    release = next(i for i in range(9, 28) if sums[i] >= 0)
-    assert flags == [i >= 6 and i < release + 3 for i in range(28)]
+    # A negative burst holds until the sums have not been negative for eight samples in a row
+    blocks = [[-32] * 4, [-32] * 4, [-2] * 4, [-2] * 4, [8] * 4, [0] * 4, [0] * 4, [0] * 4, [0] * 4]
+    _, _, flags = fe_run(blocks, settings)
+    sums = np.convolve(np.r_[[-32] * 8, [-2] * 8, [8] * 4, [0] * 16], np.ones(8))[:36]
+    release = next(i for i in range(16, 36) if (sums[i - 7:i + 1] >= 0).all())
+    assert flags == [i < release + 3 for i in range(36)]
+
+    # One sample of the other polarity does not end the hold
+    samples = np.r_[[-32] * 8, [-2] * 7, [16, -2, -16], [-2] * 6, [0] * 4]
+    _, _, flags = fe_run(samples.reshape(-1, 4).tolist(), settings)
+    sums = np.convolve(samples, np.ones(8))[:28]
+    assert (sums[15:17] >= 0).all() and (sums[17:24] < 0).all()
+    assert all(flags[:24])
 
     # A small offset of the same polarity is held through the 64 blocks after the last raw flag
     # in block 2, and the hangover ends in block 67
-    front = FrontEnd()
-    flags = []
-    for n in range(80):
-        _, erase = front.block([31] * 4 if n < 2 else [5] * 4, False, settings, 0, 0)
-        flags.append(erase)
-    assert flags[2] == [True] * 4 and flags[67] == [True, True, True, False]
-    assert all(all(f) for f in flags[3:67]) and not any(any(f) for f in flags[68:])
+    _, _, flags = fe_run([[31] * 4 if n < 2 else [5] * 4 for n in range(80)], settings)
+    flags = [flags[4 * n:4 * n + 4] for n in range(80)]
+    assert flags[67] == [True, True, True, False]
+    assert all(all(f) for f in flags[:67]) and not any(any(f) for f in flags[68:])
 
 
 def test_fe_preamble_acquisition():
@@ -418,10 +753,19 @@ def test_fe_preamble_baseline_at_frozen_gain():
 
 
 def test_fe_erasure_freezes_loops():
+    # A raw flag at sample 11 flags samples 0 to 28, and the loops hold on block 1
     settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
+    front, _, flags = fe_run([[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 6, settings, starts=(0,),
+                             gain_sums=500, base_sums=500)
+    assert np.flatnonzero(flags).tolist() == list(range(0, 29))
     front = FrontEnd()
+    for block in ([0] * 4, [0] * 4, [0, 0, 0, 31]):
+        front.detect(block, settings)
     front.block([0] * 4, True, settings, 0, 0)
-    front.block([31] * 4, False, settings, 500, 500)
+    front.block([0] * 4, False, settings, 500, 500)
+    assert front.gain_acc == 1024 * 256
+    assert front.base_acc == 0
+    front.block([0, 0, 0, 31], False, settings, 500, 500)
     assert front.gain_acc == 1024 * 256
     assert front.base_acc == 0
 
@@ -447,12 +791,15 @@ def slip(stream, at, bits):
     return stream[:at] + [stream[at]] * -bits + stream[at:], times[:at] + [times[at]] * -bits + times[at:]
 
 
-def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None):
+def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None,
+             valid=None, clears=(), no_estimate=(), pattern=PATTERN):
     readers = len(streams)
     sync = Sync(readers)
     if stored is not None:
         sync.stored = list(stored)
-    settings = dict(open=open_bits, window=window, pattern=PATTERN, threshold=2)
+    if valid is not None:
+        sync.valid = list(valid)
+    settings = dict(open=open_bits, window=window, pattern=pattern, threshold=2)
     longest = max(len(s) for s in streams)
     clocks = (longest + 3) // 4 + 80
     for t in range(clocks):
@@ -466,8 +813,8 @@ def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=N
                     continue
                 lanes.append(dict(y=j, dec=stream[j], erase=False, start=j == 0,
                                   fall=fall_at is not None and j == fall_at))
-            per_reader.append((lanes, 0))
-        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits])
+            per_reader.append((lanes, 0, (r, t) in no_estimate))
+        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits], t in clears)
     return sync
 
 
@@ -571,6 +918,133 @@ def test_sync_mark_at_limit_is_found():
     assert sector.skew == [0, 65]
 
 
+def test_sync_best_match_takes_the_best_position():
+    # With a pattern that repeats at a shift of two, the candidate two bits early is acceptable at
+    # distance 1, and the mark is the exact match after it
+    pattern = 0xAAAB
+    rng = np.random.default_rng(0)
+    stream = list(rng.integers(0, 2, 22)) + [1, 0] + [(pattern >> (15 - i)) & 1 for i in range(16)]
+    stream += list(rng.integers(0, 2, 160))
+    sector = run_sync([stream, stream], pattern=pattern).history[0]
+    assert sector.first_match == [34, 34]
+    assert sector.mark == [36, 36] and sector.distance == [0, 0]
+    assert sector.outcome == "ok"
+
+
+def test_sync_median_corrects_the_late_reader_only():
+    # Reader 2's mark comes two bits after where readers 0 and 1 and its stored skew put it
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
+    sync = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3)
+    sector = sync.history[0]
+    assert sector.outcome == "ok"
+    assert sector.skew_fix == [False, False, True] and sector.missing == [False] * 3
+    assert sector.start == [36, 52, 68] and sector.skew == [0, 16, 32]
+    assert sync.stored == [0, 16, 32] and sync.valid == [True] * 3
+
+    # One bit late is corrected too, because both readers have a preamble phase
+    streams[2] = sync_stream(200, 73)
+    sector = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3).history[0]
+    assert sector.skew_fix == [False, False, True] and sector.start == [36, 52, 68]
+
+    # Without valid skews every reader is read from its own mark and stores its skew
+    streams[2] = sync_stream(200, 74)
+    sync = run_sync(streams, window=120, stored=[0, 16, 32])
+    sector = sync.history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 70]
+    assert sync.stored == [0, 16, 34] and sync.valid == [True] * 3
+
+
+def test_sync_count_prediction_allows_two_bits_in_phase():
+    # Reader 2's mark is in phase with the reference and 2 bits from its count prediction, so it stays;
+    # 4 bits off, it is corrected
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 76)]
+    sector = run_sync(streams, window=120, stored=[0, 16, 34], valid=[True] * 3).history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 72]
+    sector = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3).history[0]
+    assert sector.skew_fix == [False, False, True] and sector.start == [36, 52, 68]
+
+
+def test_sync_cleaner_of_two_is_the_reference():
+    # Reader 0's mark, one bit late at distance 1, is corrected from reader 1's exact mark
+    streams = [sync_stream(200, 41, errors=(5,)), sync_stream(200, 56)]
+    sync = run_sync(streams, stored=[0, 16], valid=[True, True])
+    sector = sync.history[0]
+    assert sector.distance == [1, 0]
+    assert sector.skew_fix == [True, False] and sector.start == [36, 52]
+    assert sync.stored == [0, 16] and sync.valid == [True, True]
+
+    # A reader without a valid skew is not judged and keeps its own mark
+    sector = run_sync(streams, stored=[0, 16], valid=[True, False]).history[0]
+    assert sector.skew_fix == [False, False] and sector.start == [37, 52]
+
+
+def test_sync_one_judged_reader_corrects_nothing():
+    # Reader 1 alone has a valid skew, so it is the reference and reader 0 keeps its own late mark
+    streams = [sync_stream(200, 41, errors=(5,)), sync_stream(200, 56)]
+    sector = run_sync(streams, stored=[0, 16], valid=[False, True]).history[0]
+    assert sector.skew_fix == [False, False] and sector.start == [37, 52]
+
+
+def test_sync_stored_skews_move_into_place():
+    # After reset reader 0 misses its mark, so the others store their skews against a guessed reader 0
+    lost = sync_stream(200, 40, errors=(0, 1, 2, 5))
+    streams = [lost, sync_stream(200, 56), sync_stream(200, 72)]
+    sync = run_sync(streams)
+    assert sync.history[0].missing == [True, False, False]
+    assert sync.stored == [0, 0, 16] and sync.valid == [False, True, True]
+
+    # When reader 0 is found again it measures against the reference, and reader 0 returns to zero
+    streams[0] = sync_stream(200, 40)
+    again = run_sync(streams, stored=sync.stored, valid=sync.valid)
+    assert again.history[0].skew_fix == [False] * 3
+    assert again.stored == [0, 16, 32] and again.valid == [True] * 3
+
+
+def test_sync_phase_of_a_found_reader_tolerates_two_errors():
+    # Two wrong decisions among the twelve before the first candidate still give the phase
+    stream = sync_stream(200, 40)
+    for position in (10, 13):
+        stream[position + 4] ^= 1
+    sync = run_sync([stream, stream])
+    sector = sync.history[0]
+    assert [sync._phase(sector, r, True) for r in range(2)] == [0, 0]
+    stream[15 + 4] ^= 1
+    sector = run_sync([stream, stream]).history[0]
+    assert sync._phase(sector, 0, True) is None
+
+
+def test_sync_skew_clear():
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
+    reference = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3).history[0]
+    stored_at = reference.resolved_at
+
+    # A clear before the clock of the resolution condition leaves every reader at its own mark, and one
+    # in that clock does not
+    sector = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 4}).history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 70]
+    sector = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 3}).history[0]
+    assert sector.skew_fix == [False, False, True]
+
+    # A clear in the clock that stores the skews wins, and after one a clock earlier the corrected
+    # reader alone keeps its cleared bit
+    sync = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at})
+    assert sync.history[0].skew_fix == [False, False, True] and sync.valid == [False] * 3
+    sync = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 1})
+    assert sync.valid == [True, True, False]
+
+
+def test_sync_no_estimate_marks_the_newest_sector():
+    streams = [sync_stream(200, 40), sync_stream(200, 56)]
+    sector = run_sync(streams, no_estimate={(1, 5)}).history[0]
+    assert sector.no_estimate == [False, True]
+    assert sector.outcome == "ok"
+
+    # A flag counts up to the clock before the first pop, and not in that clock
+    first_pop = run_sync(streams).history[0].word_clocks[0] - 1
+    assert run_sync(streams, no_estimate={(0, first_pop - 1)}).history[0].no_estimate == [True, False]
+    assert run_sync(streams, no_estimate={(0, first_pop)}).history[0].no_estimate == [False, False]
+
+
 def test_sync_gate_fall():
     a = sync_stream(200, 40)
     # Needed positions end at m + N + 8 = 36 + 64 + 8, stream index + 4
@@ -591,17 +1065,22 @@ def test_sync_no_pop_in_abort_clock():
         kill = sector.end_clock - 1
         assert all(clock <= kill for clock in sector.word_clocks), fall_at
         marker = [e for e in sync.out if e["aborted"]]
+        if not sector.popped:
+            # A sector aborted before its first word shows nothing on out
+            assert not marker, fall_at
+            continue
         assert len(marker) == 1 and marker[0]["clock"] == kill + 1
         seen_pop_clock |= sector.word_clocks[-1] == kill
     assert seen_pop_clock
 
 
 # Equalizer
-def eq_settings(readers, mem, gain=256, freeze=0, target=None, shift=8):
+def eq_settings(readers, mem, gain=256, freeze=0, target=None, shift=8, carrying=None):
     taps = np.zeros((readers, 10), dtype=np.int64)
     taps[0, 4] = gain
     return [dict(taps=taps, target=np.zeros(mem, dtype=np.int64) if target is None else np.asarray(target),
-                 tap_shift=shift, target_shift=shift, tap_freeze=freeze, target_freeze=freeze)]
+                 tap_shift=shift, target_shift=shift, tap_freeze=freeze, target_freeze=freeze,
+                 readers=(1 << readers) - 1 if carrying is None else carrying)]
 
 
 def eq_words(symbols, scale, readers=2):
@@ -633,10 +1112,10 @@ def test_eq_gain_adapts_and_freeze_holds():
     first = adapting.sector(y, erase, n_bits, 0, eq_settings(2, 2, shift=0))
     second = adapting.sector(y, erase, n_bits, 0, eq_settings(2, 2, shift=0))
     assert second["err_energy"][0] < first["err_energy"][0]
-    assert (adapting.taps[0, 0, 4] >> 10) > 256
+    assert (adapting.taps[0, 0, 4] >> ACC_FRACTION) > 256
     frozen = Equalizer(1, 2, 2)
     frozen.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1, shift=0))
-    assert (frozen.taps[0, 0, 4] >> 10) == 256
+    assert (frozen.taps[0, 0, 4] >> ACC_FRACTION) == 256
 
 
 def test_eq_slicer_uses_target():
@@ -654,15 +1133,15 @@ def test_eq_slicer_uses_target():
 def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
     """Straight per-position equalizer for one track and one reader."""
     mem = len(target)
-    acc_taps = [(t << 10) + 512 for t in taps]
-    acc_target = [(g << 10) + 512 for g in target]
+    acc_taps = [(t << 25) + (1 << 24) for t in taps]
+    acc_target = [(g << 25) + (1 << 24) for g in target]
     states = [(list(acc_taps), list(acc_target))]
     bits = []
     z_out = []
     words = (n_bits + 16) // 4
     for v in range(words - 2):
-        use_taps = [a >> 10 for a in states[max(0, v - 7)][0]]
-        use_target = [b >> 10 for b in states[max(0, v - 5)][1]]
+        use_taps = [a >> 25 for a in states[max(0, v - 7)][0]]
+        use_target = [b >> 25 for b in states[max(0, v - 5)][1]]
         grad_taps = [0] * 10
         grad_target = [0] * mem
         for lane in range(4):
@@ -685,14 +1164,12 @@ def reference_equalizer(x, n_bits, taps, target, tap_shift, target_shift):
         if bits[-4:] == (bits[-8:-4] if len(bits) >= 8 else [0] * 4):
             grad_taps = [0] * 10
             grad_target = [0] * mem
-        tap_half = (1 << tap_shift) >> 1
-        target_half = (1 << target_shift) >> 1
-        acc_taps = [max(-(1 << 19), min((1 << 19) - 1, a - ((g + tap_half) >> tap_shift)))
+        acc_taps = [max(-(1 << 34), min((1 << 34) - 1, a - g * (1 << (15 - tap_shift))))
                     for a, g in zip(acc_taps, grad_taps)]
-        acc_target = [max(-(1 << 17), min((1 << 17) - 1, b + ((g + target_half) >> target_shift)))
+        acc_target = [max(-(1 << 32), min((1 << 32) - 1, b + g * (1 << (15 - target_shift))))
                       for b, g in zip(acc_target, grad_target)]
         states.append((list(acc_taps), list(acc_target)))
-    return z_out, [b >> 10 for b in acc_target]
+    return z_out, [b >> 25 for b in acc_target]
 
 
 def test_eq_matches_reference_with_fast_adaptation():
@@ -720,13 +1197,13 @@ def test_eq_repeated_words_do_not_adapt():
     settings = eq_settings(2, 2, target=[8, 0], shift=0)
     periodic = Equalizer(1, 2, 2)
     periodic.sector(y, erase, n_bits, 0, settings)
-    assert (periodic.taps[0] == (np.asarray(settings[0]["taps"]) << 10) + 512).all()
-    assert (periodic.target[0] == (np.array([8, 0]) << 10) + 512).all()
+    assert (periodic.taps[0] == (np.asarray(settings[0]["taps"]) << ACC_FRACTION) + HALF).all()
+    assert (periodic.target[0] == (np.array([8, 0]) << ACC_FRACTION) + HALF).all()
     bits[100:104] = [1, 0, 1, 0]
     y, erase, n_bits = eq_words(2 * bits - 1, 24)
     changed = Equalizer(1, 2, 2)
     changed.sector(y, erase, n_bits, 0, settings)
-    assert (changed.target[0] != (np.array([8, 0]) << 10) + 512).any()
+    assert (changed.target[0] != (np.array([8, 0]) << ACC_FRACTION) + HALF).any()
 
 
 def test_eq_noise_does_not_drift():
@@ -740,17 +1217,70 @@ def test_eq_noise_does_not_drift():
     equalizer = Equalizer(1, 2, 2)
     result = equalizer.sector(y, erase, n_bits, 0, settings)
     assert list(result["target"][0]) == [16, 0]
-    assert ((equalizer.taps[0] >> 10) == np.asarray(settings[0]["taps"])).all()
+    assert ((equalizer.taps[0] >> ACC_FRACTION) == np.asarray(settings[0]["taps"])).all()
 
 
-def test_eq_erasure_or_and_mask():
+def test_eq_erasure_spans_the_taps():
+    # A flag at position 14 of reader 1 marks positions 10 to 19, the taps that reach it
     bits = np.ones(64 + 16, dtype=np.int64)
     y, erase, n_bits = eq_words(2 * bits - 1, 20)
     erase[5, 1, 2] = True
     equalizer = Equalizer(1, 2, 2)
     result = equalizer.sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1))
-    assert result["erasures"][0] == 1
-    assert result["erase"][0][4 * 5 + 2 - 8]
+    assert result["erasures"][0] == 10
+    assert np.flatnonzero(result["erase"][0]).tolist() == list(range(10, 20))
+
+
+def test_eq_erasure_follows_carrying_readers():
+    # Only the tracks whose readers setting names the flagged reader are marked
+    bits = np.ones(64 + 16, dtype=np.int64)
+    y, erase, n_bits = eq_words(2 * bits - 1, 20)
+    erase[5, 1, 2] = True
+    erase[0, 0, 0] = True
+    settings = eq_settings(2, 2, freeze=1, carrying=0x1) + eq_settings(2, 2, freeze=1, carrying=0x2)
+    result = Equalizer(2, 2, 2).sector(y, erase, n_bits, 0, settings)
+    assert not result["erase"][0].any() and result["erasures"][0] == 0
+    assert np.flatnonzero(result["erase"][1]).tolist() == list(range(10, 20))
+
+    # A flag at position -8 reaches data positions up to -3 only, and one at N + 7 back to N + 3
+    erase[:] = False
+    erase[0, 0, 0] = True
+    erase[-1, 0, 3] = True
+    result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, eq_settings(2, 2, freeze=1))
+    assert not result["erase"][0].any()
+
+
+def test_eq_erased_positions_do_not_adapt():
+    # A flag that covers every data position leaves the taps and target as loaded
+    rng = np.random.default_rng(10)
+    bits = rng.integers(0, 2, 256 + 16)
+    y, erase, n_bits = eq_words(2 * bits - 1, 24)
+    erase[:, 1, :] = True
+    settings = eq_settings(2, 2, target=[8, 0], shift=0)
+    equalizer = Equalizer(1, 2, 2)
+    result = equalizer.sector(y, erase, n_bits, 0, settings)
+    assert result["erasures"][0] == n_bits and result["err_energy"][0] == 0
+    assert (equalizer.target[0] == (np.array([8, 0]) << ACC_FRACTION) + HALF).all()
+    settings[0]["readers"] = 0x1
+    result = Equalizer(1, 2, 2).sector(y, erase, n_bits, 0, settings)
+    assert result["erasures"][0] == 0 and result["err_energy"][0] > 0
+
+
+def test_eq_small_gradient_adds_up():
+    # A target one LSB under the channel gives G[1] = 4 per fresh word, below half a step of the
+    # rounded update at target shift 4, and the exact update reaches 48 after 2,048 fresh words
+    rng = np.random.default_rng(11)
+    equalizer = Equalizer(1, 2, 2)
+    reported = []
+    for _ in range(12):
+        bits = rng.integers(0, 2, 1024 + 16)
+        a = 2 * bits - 1
+        y, erase, n_bits = eq_words(32 * a + 48 * np.r_[-1, a[:-1]] + 24 * np.r_[-1, -1, a[:-2]], 1)
+        settings = eq_settings(2, 2, target=[47, 24], freeze=0, shift=4)
+        settings[0]["tap_freeze"] = 1
+        reported.append(int(equalizer.sector(y, erase, n_bits, 0, settings)["target"][0][0]))
+    assert reported[0] == 47 and reported[-1] == 48
+    assert reported == sorted(reported)
 
 
 # Channel generator
@@ -910,6 +1440,7 @@ def test_path_front_end_loop_delays():
     adc = stimulus["adc"].astype(np.int64)
     clocks = adc.shape[0]
     pulse = stimulus["pulse"]
+    fill = sample_path.FILL_BLOCKS
     for r in range(3):
         sg = np.zeros(clocks, dtype=np.int64)
         sb = np.zeros(clocks, dtype=np.int64)
@@ -921,25 +1452,28 @@ def test_path_front_end_loop_delays():
         fs = [sum(int(np.sign(b["level"])) * b["err"] for b in blk[r]["bits"] if b["valid"]) for blk in trace["fill"]]
         fb = [sum(b["err"] for b in blk[r]["bits"] if b["valid"]) for blk in trace["fill"]]
         gain_acc, base_acc = 1 << 18, 0
-        for n in range(clocks):
+
+        # Start with the clocks before ADC block 0, whose stages hold no block or the input register's
+        for n in range(1 - fill, clocks):
             bank = settings if n >= np.argmax(pulse) else sample_path.default_settings(cfg)
             fe = bank["fe"]
-            if pulse[n]:
+            if n >= 0 and pulse[n]:
                 g, bl = fe["gain"], 0
             else:
                 g, bl = gain_acc >> 8, base_acc >> 8
-            u = 4 * adc[n, r]
-            expected = np.clip(((u * g + 512) >> 10) - bl, -128, 127)
-            assert np.array_equal(trace["fe_x"][n, r], expected), (r, n)
-            if pulse[n]:
+            if n >= 0:
+                u = 4 * adc[n, r]
+                expected = np.clip(((u * g + 512) >> 10) - bl, -128, 127)
+                assert np.array_equal(trace["fe_x"][n, r], expected), (r, n)
+            if n >= 0 and pulse[n]:
                 gain_acc, base_acc = fe["gain"] * 256, 0
             else:
-                if n - 10 < 0 and n - 10 >= -7:
-                    gain_acc = min(max(gain_acc - ((fs[n - 10 + 7] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
+                if n - 10 < 0 and n - 10 >= -fill:
+                    gain_acc = min(max(gain_acc - ((fs[n - 10 + fill] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
                 if n >= 10:
                     gain_acc = min(max(gain_acc - ((sg[n - 10] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
-                if n - 9 < 0 and n - 9 >= -7:
-                    base_acc = min(max(base_acc + ((fb[n - 9 + 7] * 256) >> fe["baseline_shift"]), -32768), 32767)
+                if n - 9 < 0 and n - 9 >= -fill:
+                    base_acc = min(max(base_acc + ((fb[n - 9 + fill] * 256) >> fe["baseline_shift"]), -32768), 32767)
                 if n >= 9:
                     base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
 
@@ -1016,10 +1550,13 @@ def test_path_thermal_asperity_erases():
     _, records = multi_sector_case(sectors, sequence, asperities=[(0, 1, 900, 200, 40.0)])
     record = records[0]
     assert record["kind"] == "ok"
-    erased = np.nonzero(record["erase"][0])[0]
+
+    # Only track 1, which reader 1 carries alone, is flagged
+    erased = np.nonzero(record["erase"][1])[0]
     assert 100 <= len(erased) <= 240
     assert erased.min() >= 880 and erased.max() <= 1120
-    assert all(record["erasures"] == len(erased))
+    assert not record["erase"][0].any() and not record["erase"][2].any()
+    assert record["erasures"].tolist() == record["erase"].sum(axis=1).tolist()
 
 
 def test_path_missing_reader_realigned():
@@ -1031,8 +1568,23 @@ def test_path_missing_reader_realigned():
     assert records[1]["missing"] == [False, False, True]
     # Only the missing reader keeps its stored skew, and the found readers measure theirs again
     assert records[1]["skew"][2] == records[0]["skew"][2]
-    truth = stimulus["sectors"][1]["data"][2]
-    assert np.mean(records[1]["decisions"][2][8:-8] != truth[8:-8]) < 0.01
+    # The flagged samples leave as zero, so the equalizer's slicer errs only inside the flagged span and in
+    # the few bits after it that its decision feedback carries the span's errors into
+    truth = stimulus["sectors"][1]["data"][2][:1024]
+    wrong = np.flatnonzero(records[1]["decisions"][2] != truth)
+    flagged = np.flatnonzero(records[1]["erase"][2])
+    assert len(flagged) and wrong.max() <= flagged.max() + 8
+    assert np.isin(wrong[wrong < flagged.min()], flagged).all()
+
+
+def test_path_no_estimate_reaches_the_record():
+    # An asperity over reader 2's preamble windows in the second sector leaves that reader without an estimate
+    sectors = [chan.Sector(n=1024), chan.Sector(n=1024)]
+    sequence = [dict(det=dict(sector_bits=1024), fe=dict(ta_enable=1)), None]
+    _, records = multi_sector_case(sectors, sequence, snr=30.0, asperities=[(1, 2, -220, 30, 45.0)])
+    assert records[0]["no_estimate"] == [False] * 3
+    assert records[1]["no_estimate"] == [False, False, True]
+    assert lifecycle.sync_flags(records[1]) & (1 << 14) and not lifecycle.sync_flags(records[0])
 
 
 # Double-precision model
