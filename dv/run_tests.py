@@ -16,6 +16,7 @@ sys.path.insert(0, ROOT)
 
 from dv.model import run_case  # noqa: E402
 from dv.model.known import known_issues  # noqa: E402
+from dv import check_erasures  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TB_LIST = [os.path.join("dv", "tb", "tb.f")]
@@ -183,7 +184,9 @@ def run_one(entry, build_root, use_verilator):
         stdout = sys.stdout
         sys.stdout = handle
         try:
-            run_case.build(os.path.join(CASES, entry["case"]), out_dir, entry["build"], seed=entry["seed"])
+            with check_erasures.capture(os.path.join(CASES, entry["case"])) as erasures:
+                run_case.build(os.path.join(CASES, entry["case"]), out_dir, entry["build"], seed=entry["seed"])
+            check_erasures.prepare(erasures, out_dir)
         finally:
             sys.stdout = stdout
     with open(os.path.join(out_dir, "plusargs.txt")) as handle:
@@ -210,6 +213,8 @@ def run_one(entry, build_root, use_verilator):
     # Report the hard-decision errors of every track, which a run without them fails
     tracks = BIT_ERRORS.findall(text)
     ok = done.returncode == 0 and bool(found) and failed == 0 and bool(tracks)
+    erasure_failures = check_erasures.check(erasures, out_dir)
+    ok = ok and not erasure_failures
     if tracks:
         counts = "/".join(track[1] for track in tracks)
         bit_detail = f"bit errors {counts} per track (limit {tracks[0][4]}, {tracks[0][5]})"
@@ -220,6 +225,9 @@ def run_one(entry, build_root, use_verilator):
     else:
         errors = [line for line in text.splitlines() if "error" in line.lower()]
         detail = "no result line" + (f" ({errors[0].strip()})" if errors else "")
+    if erasure_failures:
+        detail += f", erasure check failed: {erasure_failures[0]}" + (
+            f" and {len(erasure_failures) - 1} more" if len(erasure_failures) > 1 else "")
     return ok, f"{detail}, exit {done.returncode}, {time.time() - started:.0f} s, log {sim_log}"
 
 
