@@ -155,6 +155,30 @@ messages with the written bits. It fails when a track's count exceeds the
 case's ``bit_errors`` limit (0 when the case gives none), and when a sector
 that the case means to deliver delivers no decisions.
 
+A case with ``erasure_check: true`` also runs the erasure check of
+``dv/check_erasures.py`` on every delivered round-0 sector. It takes each
+track's final erasure flags from the bit-exact model, which the messages match,
+and fails the test when one of these rules is broken:
+
+* No decision is wrong outside a track's flagged positions.
+* A track that no reader hit by the sector's asperity carries has no flag and
+  no wrong decision. A reader carries a track when its cross-track weight in
+  the channel generator is 0.1 or more.
+* On a track that a hit reader carries, every flag lies within the asperity,
+  widened by the front end's 7-sample window before it and the window and
+  ``ta_hangover`` after it, one bit for the interpolator and the equalizer's
+  support of 4 positions before and 5 after the centre tap.
+* The erasure count of the statistics record equals the number of flagged
+  positions, summed over the tracks. A case without the ``lifecycle`` key
+  reads every statistics record over APB for this.
+
+``asperity``, ``asperity_hangover``, ``asperity_weak``, ``stat_missing``,
+``ta_sync_offset``, ``ta_sync_lead``, ``ta_sync_reset`` and ``ta_sync_skew``
+run the check. On revision 6b9aed6 it fails in all eight, because an
+asperity on one reader flags every track, and in ``asperity``,
+``asperity_hangover`` and ``asperity_weak`` 3 to 11 wrong decisions of the hit
+reader's track lie outside its flags, on the rising edge and after the hold.
+
 Random cases
 ------------
 
@@ -277,6 +301,18 @@ test-throughput`` with ``--only``) the eight random cases pass,
 ``throughput``, ``throughput_ready``, ``throughput_stall`` and
 ``throughput_snr28`` pass, and ``throughput_stall_3pass`` and
 ``throughput_3pass_cut`` fail as listed in ``dv/known_issues.txt``.
+
+Since the rounded equalizer updates, early stop ends every sector of
+``throughput_3pass_cut`` after two passes at 34 dB, so its rounds no longer ran
+three passes. Its first sector now loads canceller taps of -56 at the centre,
+which makes its second pass change decisions, so that round runs all three
+passes. The sectors that follow load zero taps. The case expects sectors 0 to
+3 to be cut, which the pressure rule and the budgets of the scheduler
+specification give for a 9,914-clock period (the derivation is in the case
+file). Sector 0 is cut in its third pass and each of sectors 1 to 3 in its
+second. It passes in the simulator on revision 6b9aed6 (``make
+test-throughput TOP_ARGS="--only throughput_3pass_cut"``), with 5 wrong
+decisions on track 1 from the third pass of sector 0 against a limit of 10.
 
 Features
 --------
