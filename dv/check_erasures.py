@@ -27,8 +27,9 @@ CARRY_WEIGHT = 0.1
 WINDOW_LEAD = 7
 WINDOW_TRAIL = 7
 
-# Positions that a flagged sample reaches in a track's flags: one bit from the interpolator's
-# second sample, and the equalizer's support of 10 positions, 4 before the centre tap and 5 after.
+# Positions that a flagged sample reaches in a track's flags: one bit from the interpolator, which
+# flags a bit from either of its two middle samples, and the equalizer's support of 10 positions, 4
+# before the centre tap and 5 after.
 INTERPOLATOR_SPAN = 1
 TAPS_BEFORE = 4
 TAPS_AFTER = 5
@@ -108,7 +109,7 @@ def carried_tracks(case, cfg):
 def span_bounds(chan, settings_fe, first, length):
     """First and last data position that an asperity's flags may reach on a track that it erases."""
     hangover = int(settings_fe.get("ta_hangover", 16))
-    lead = math.ceil(WINDOW_LEAD * chan.rate) + TAPS_BEFORE
+    lead = math.ceil(WINDOW_LEAD * chan.rate) + INTERPOLATOR_SPAN + TAPS_BEFORE
     trail = math.ceil((WINDOW_TRAIL + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
     return first - lead, first + length - 1 + trail
 
@@ -158,6 +159,7 @@ def check(seen, out_dir):
     tracks = cfg["TRACKS"]
     carried, chan = carried_tracks(case, cfg)
     bits = read_bits(out_dir, tracks)
+    default_masks = [sum(1 << r for r in range(cfg["READERS"]) if carried[r, t]) for t in range(tracks)]
     settings = run_case.sector_settings(cfg, case, chan, run_case.sectors_from_case(case, tracks))
     failures = []
     lines = []
@@ -171,6 +173,8 @@ def check(seen, out_dir):
         hits = [a for a in case.get("channel", {}).get("asperities", []) if int(a[0]) == index]
         armed = [entry for entry in settings[:index + 1] if entry is not None]
         fe = armed[-1]["fe"] if armed else {}
+        masks = [int(armed[-1]["eq"][t].get("readers", default_masks[t])) if armed else default_masks[t]
+                 for t in range(tracks)]
 
         # Compare the statistic with the final flags
         counted = int(np.sum(record["erasures"]))
@@ -190,13 +194,16 @@ def check(seen, out_dir):
                 failures.append(f"tag {tag} track {t}: {len(outside)} wrong decisions outside the flagged span "
                                 f"(first at {outside[:4].tolist()})")
 
-            # Expect no flag and no wrong decision on a track that no hit reader carries
-            own = [(int(r), int(first), int(length)) for _, r, first, length, _ in hits if carried[int(r), t]]
-            if hits and not own:
-                if erase[t].any() or wrong.any():
-                    failures.append(f"tag {tag} track {t}: no hit reader carries it, but {int(erase[t].sum())} "
-                                    f"positions are flagged and {int(wrong.sum())} decisions are wrong")
-                continue
+            # Expect no wrong decision on a track that no hit reader carries
+            if hits and not any(carried[int(a[1]), t] for a in hits) and wrong.any():
+                failures.append(f"tag {tag} track {t}: no hit reader carries it, but {int(wrong.sum())} "
+                                "decisions are wrong")
+
+            # Expect flags only from the readers that EQ_READERS gives the track
+            own = [(int(r), int(first), int(length)) for _, r, first, length, _ in hits if masks[t] >> int(r) & 1]
+            if hits and not own and erase[t].any():
+                failures.append(f"tag {tag} track {t}: {int(erase[t].sum())} positions flagged by a reader that "
+                                "does not mark the track")
 
             # Keep the flags within the asperities, their hangover and the tap span
             allowed = np.zeros(n, dtype=bool)
@@ -207,6 +214,7 @@ def check(seen, out_dir):
             if own and len(stray):
                 failures.append(f"tag {tag} track {t}: {len(stray)} flagged positions outside the span allowed "
                                 f"for {own} (reader, first bit, length), first at {stray[:4].tolist()}")
+
     with open(os.path.join(out_dir, REPORT), "w") as handle:
         handle.write("\n".join(lines + failures) + "\n")
     log(f"{len(lines)} tracks of delivered sectors checked, {len(failures)} failures, see {REPORT}")
