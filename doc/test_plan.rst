@@ -77,6 +77,9 @@ Test                    Where                           What it drives
                                                         between sectors
 ``settings_eq``         top                             new equalizer taps and target values loaded
                                                         for a sector
+``gpr_target``          top                             target (48, 24, 0, 0) loaded against frozen
+                                                        taps solved for another target, target
+                                                        read back from ``EQ_TARGET_LAST``
 ``freeze_periodic``     top                             periodic and all-ones data, adaptation
                                                         frozen and then on
 ``abort_after_three``   top                             gate falls in the fourth of five sectors
@@ -156,7 +159,7 @@ case's ``bit_errors`` limit (0 when the case gives none), and when a sector
 that the case means to deliver delivers no decisions.
 
 A case with ``erasure_check: true`` also runs the erasure check of
-``dv/check_erasures.py`` on every delivered round-0 sector. It takes each
+``dv/case_checks.py`` on every delivered round-0 sector. It takes each
 track's final erasure flags from the bit-exact model, which the messages match,
 and fails the test when one of these rules is broken:
 
@@ -178,6 +181,16 @@ run the check. On revision 6b9aed6 it fails in all eight, because an
 asperity on one reader flags every track, and in ``asperity``,
 ``asperity_hangover`` and ``asperity_weak`` 3 to 11 wrong decisions of the hit
 reader's track lie outside its flags, on the rising edge and after the hold.
+
+A case with ``target_check`` reads every track's ``EQ_TARGET_LAST`` over APB
+once all its sectors are done and matches it with the adapted target of the
+model's last sector. The check also fails the test when a track's target has
+not closed the largest gap to the channel's target named in the case by
+``least_move`` LSBs, or has moved a coefficient away from it. ``gpr_target``
+runs it and passes in the simulator on revision 3855f6d with the target
+ending at 38 or 39 from 48 (``make test-top TOP_ARGS="--only gpr_target"``).
+It makes the adapted target differ from the loaded one (COVER_GPR), but the
+coverage run does not include it yet.
 
 Random cases
 ------------
@@ -328,7 +341,7 @@ Sync mark with up to two bit errors      ``unit sync``                       COV
 Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
 Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
 Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          partly
-GPR target adaptation                    top-level tests                     COVER_GPR         missed
+GPR target adaptation                    ``gpr_target``                      COVER_GPR         missed
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
 ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered

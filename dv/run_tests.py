@@ -16,7 +16,7 @@ sys.path.insert(0, ROOT)
 
 from dv.model import run_case  # noqa: E402
 from dv.model.known import known_issues  # noqa: E402
-from dv import check_erasures  # noqa: E402
+from dv import case_checks  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 TB_LIST = [os.path.join("dv", "tb", "tb.f")]
@@ -86,6 +86,7 @@ DEFAULT_SUITE = [
     test("settings_values", "settings_values.yaml", seed=39),
     test("settings_nominal", "settings_nominal.yaml", seed=39),
     test("settings_eq", "settings_eq.yaml", seed=39),
+    test("gpr_target", "gpr_target.yaml", seed=41),
     test("freeze_periodic", "freeze_periodic.yaml", seed=36),
     test("abort_after_three", "abort_after_three.yaml", seed=37),
     test("stat_missing", "stat_missing.yaml", seed=39),
@@ -184,9 +185,9 @@ def run_one(entry, build_root, use_verilator):
         stdout = sys.stdout
         sys.stdout = handle
         try:
-            with check_erasures.capture(os.path.join(CASES, entry["case"])) as erasures:
+            with case_checks.capture(os.path.join(CASES, entry["case"])) as captured:
                 run_case.build(os.path.join(CASES, entry["case"]), out_dir, entry["build"], seed=entry["seed"])
-            check_erasures.prepare(erasures, out_dir)
+            case_checks.prepare(captured, out_dir)
         finally:
             sys.stdout = stdout
     with open(os.path.join(out_dir, "plusargs.txt")) as handle:
@@ -213,8 +214,8 @@ def run_one(entry, build_root, use_verilator):
     # Report the hard-decision errors of every track, which a run without them fails
     tracks = BIT_ERRORS.findall(text)
     ok = done.returncode == 0 and bool(found) and failed == 0 and bool(tracks)
-    erasure_failures = check_erasures.check(erasures, out_dir)
-    ok = ok and not erasure_failures
+    check_failures = case_checks.check(captured, out_dir)
+    ok = ok and not check_failures
     if tracks:
         counts = "/".join(track[1] for track in tracks)
         bit_detail = f"bit errors {counts} per track (limit {tracks[0][4]}, {tracks[0][5]})"
@@ -225,9 +226,9 @@ def run_one(entry, build_root, use_verilator):
     else:
         errors = [line for line in text.splitlines() if "error" in line.lower()]
         detail = "no result line" + (f" ({errors[0].strip()})" if errors else "")
-    if erasure_failures:
-        detail += f", erasure check failed: {erasure_failures[0]}" + (
-            f" and {len(erasure_failures) - 1} more" if len(erasure_failures) > 1 else "")
+    if check_failures:
+        detail += f", case check failed: {check_failures[0]}" + (
+            f" and {len(check_failures) - 1} more" if len(check_failures) > 1 else "")
     return ok, f"{detail}, exit {done.returncode}, {time.time() - started:.0f} s, log {sim_log}"
 
 

@@ -1,4 +1,4 @@
-"""Asperity erasure check"""
+"""Erasure and adapted-target checks of top-level cases"""
 
 import contextlib
 import math
@@ -15,8 +15,12 @@ if ROOT not in sys.path:
 from dv.model import chan as channel  # noqa: E402
 from dv.model import lifecycle, messages, run_case  # noqa: E402
 
-OPTION = "erasure_check"
+ERASURE_OPTION = "erasure_check"
+TARGET_OPTION = "target_check"
 REPORT = "erasures.txt"
+
+SECTORS = 0x030
+TARGET_LAST = 0x110
 
 # Cross-track weight from which a reader carries a track
 CARRY_WEIGHT = 0.1
@@ -36,11 +40,7 @@ TAPS_AFTER = 5
 
 
 def log(message):
-    print(f"check_erasures: {message}", flush=True)
-
-
-def wanted(case):
-    return bool(case.get(OPTION))
+    print(f"case_checks: {message}", flush=True)
 
 
 class Capture:
@@ -49,7 +49,9 @@ class Capture:
     def __init__(self, case_path):
         with open(case_path) as handle:
             self.case = yaml.safe_load(handle) or {}
-        self.active = wanted(self.case)
+        self.erasures = bool(self.case.get(ERASURE_OPTION))
+        self.target = self.case.get(TARGET_OPTION)
+        self.active = self.erasures or bool(self.target)
         self.outcomes = []
         self.cfg = None
 
@@ -60,13 +62,13 @@ class Capture:
 
 @contextlib.contextmanager
 def capture(case_path):
-    """Keep the detection model's outcomes of a case that asks for the check."""
+    """Keep the detection model's outcomes of a case that asks for a check."""
     seen = Capture(case_path)
     if not seen.active:
         yield seen
         return
     if seen.case.get("reset"):
-        raise ValueError(f"{OPTION} does not support a case with a reset")
+        raise ValueError("the case checks do not support a case with a reset")
     original = run_case.detect_records
 
     # Wrap the model's detection step, which holds every record's per-track flags
@@ -120,10 +122,20 @@ def runs(flags):
     return [(int(a), int(b) - 1) for a, b in zip(edges[::2], edges[1::2])]
 
 
-def prepare(seen, out_dir):
-    """Read the statistics records of a case without the lifecycle key, so that STAT_ERASURES is checked."""
-    if not seen.active or seen.case.get("lifecycle"):
-        return
+def append_accesses(out_dir, accesses):
+    """Append (op, address, data, mask) accesses after the last access of the case's script."""
+    apb_path = os.path.join(out_dir, "apb.txt")
+    with open(apb_path) as handle:
+        lines = [line for line in handle.read().splitlines() if line.strip()]
+    cycle = (int(lines[-1].split()[0]) if lines else run_case.RESET_LINES) + run_case.APB_SPACING
+    with open(apb_path, "a") as handle:
+        for op, address, data, mask in accesses:
+            handle.write(f"{cycle} {op} {address:03x} {data & 0xFFFFFFFF:08x} {mask:08x}\n")
+            cycle += run_case.APB_SPACING
+
+
+def read_statistics(seen, out_dir):
+    """Read every statistics record of a case without the lifecycle key, so that STAT_ERASURES is checked."""
     cfg = seen.cfg
     groups = []
     for outcome in seen.outcomes:
@@ -132,16 +144,7 @@ def prepare(seen, out_dir):
         else:
             groups.append([messages.stat_words(cfg, outcome["tag"], [lifecycle.KIND_FLAG[outcome["kind"]]])])
     messages.write_stats(os.path.join(out_dir, "stats.txt"), groups)
-
-    # Append one record read per sector after the script's last access
-    apb_path = os.path.join(out_dir, "apb.txt")
-    with open(apb_path) as handle:
-        lines = [line for line in handle.read().splitlines() if line.strip()]
-    cycle = (int(lines[-1].split()[0]) if lines else run_case.RESET_LINES) + run_case.APB_SPACING
-    with open(apb_path, "a") as handle:
-        for _ in groups:
-            handle.write(f"{cycle} {lifecycle.OP_STAT} {run_case.STAT_LEVEL:03x} 00000000 ffffffff\n")
-            cycle += run_case.APB_SPACING
+    append_accesses(out_dir, [(lifecycle.OP_STAT, run_case.STAT_LEVEL, 0, 0xFFFFFFFF)] * len(groups))
     with open(os.path.join(out_dir, "plusargs.txt")) as handle:
         plusargs = handle.read().strip()
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
@@ -149,12 +152,84 @@ def prepare(seen, out_dir):
     log(f"{len(groups)} statistics records read after the script")
 
 
+def last_target(seen):
+    """The adapted target of the last sector that left the equalizer, per track."""
+    delivered = [outcome for outcome in seen.outcomes if outcome["kind"] == "ok"]
+    if not delivered:
+        raise ValueError("no sector left the equalizer")
+    record = delivered[-1]["record"]
+    return np.asarray(record["target"]).reshape(seen.cfg["TRACKS"], seen.cfg["ISI_MEM"])
+
+
+def read_targets(seen, out_dir):
+    """Wait until every sector is done, then read EQ_TARGET_LAST of every track against the model."""
+    cfg = seen.cfg
+    target = last_target(seen)
+    accesses = [(run_case.OP_POLL, SECTORS, len(seen.outcomes), 0xFFFFFFFF)]
+    for t in range(cfg["TRACKS"]):
+        for m in range(cfg["ISI_MEM"]):
+            address = run_case.TRACK_BASE + run_case.TRACK_STRIDE * t + TARGET_LAST + 4 * m
+            accesses.append((run_case.OP_CHECK, address, int(target[t, m]), 0xFF))
+    append_accesses(out_dir, accesses)
+    log(f"EQ_TARGET_LAST read after {len(seen.outcomes)} sectors, expecting {target.tolist()}")
+
+
+def prepare(seen, out_dir):
+    """Add the register reads that the case's checks need to its script."""
+    if not seen.active:
+        return
+    if seen.erasures and not seen.case.get("lifecycle"):
+        read_statistics(seen, out_dir)
+    if seen.target:
+        read_targets(seen, out_dir)
+
+
+def check_target(seen):
+    """Return the failures of the adapted target's move toward the channel's, empty when it moved enough."""
+    cfg, option = seen.cfg, seen.target
+    tracks, mem = cfg["TRACKS"], cfg["ISI_MEM"]
+    chan = run_case.channel_from_case(cfg, seen.case)
+    settings = run_case.sector_settings(cfg, seen.case, chan, run_case.sectors_from_case(seen.case, tracks))
+    armed = [entry for entry in settings if entry is not None]
+    loaded = np.array([np.asarray(armed[-1]["eq"][t]["target"])[:mem] for t in range(tracks)], dtype=np.int64)
+    toward = np.asarray(option["toward"], dtype=np.int64).reshape(tracks, mem)
+    ended = last_target(seen)
+    least = int(option["least_move"])
+    failures = []
+    for t in range(tracks):
+        gap = toward[t] - loaded[t]
+        moved = ended[t] - loaded[t]
+        log(f"track {t}: target loaded {loaded[t].tolist()}, ended {ended[t].tolist()}, channel "
+            f"{toward[t].tolist()}")
+
+        # Close the largest gap by the stated amount, without moving any coefficient away
+        m = int(np.argmax(np.abs(gap)))
+        if int(moved[m] * np.sign(gap[m])) < least:
+            failures.append(f"track {t}: target[{m}] moved {int(moved[m])} from {int(loaded[t, m])} toward "
+                            f"{int(toward[t, m])}, less than {least}")
+        away = np.flatnonzero(np.abs(toward[t] - ended[t]) > np.abs(gap) + 1)
+        if len(away):
+            failures.append(f"track {t}: target{away.tolist()} moved away from the channel's "
+                            f"({ended[t].tolist()} against {toward[t].tolist()})")
+    return failures
+
+
 def check(seen, out_dir):
-    """Return the failures of the erasure rules for the captured sectors, empty when they hold."""
+    """Return the failures of the case's checks, empty when they hold."""
     if not seen.active:
         return []
     if seen.cfg is None:
         return ["the model gave no sector to check"]
+    failures = check_erasures(seen, out_dir) if seen.erasures else []
+    if seen.target:
+        failures += check_target(seen)
+    for failure in failures:
+        log(f"FAIL {failure}")
+    return failures
+
+
+def check_erasures(seen, out_dir):
+    """Return the failures of the erasure rules for the captured sectors, empty when they hold."""
     case, cfg = seen.case, seen.cfg
     tracks = cfg["TRACKS"]
     carried, chan = carried_tracks(case, cfg)
@@ -217,7 +292,5 @@ def check(seen, out_dir):
 
     with open(os.path.join(out_dir, REPORT), "w") as handle:
         handle.write("\n".join(lines + failures) + "\n")
-    log(f"{len(lines)} tracks of delivered sectors checked, {len(failures)} failures, see {REPORT}")
-    for failure in failures:
-        log(f"FAIL {failure}")
+    log(f"erasures of {len(lines)} delivered tracks checked, {len(failures)} failures, see {REPORT}")
     return failures
