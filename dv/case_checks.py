@@ -25,11 +25,14 @@ TARGET_LAST = 0x110
 # Cross-track weight from which a reader carries a track
 CARRY_WEIGHT = 0.1
 
-# Samples that the front end flags around the held part of an asperity. The flag starts with the
-# first sample of the first window over the threshold (7 samples before the window's last one) and
-# the hold lasts until the window has passed the last sample over it.
+# Samples that the front end flags around an asperity. The flag starts with the first sample of the
+# first window over the threshold, up to 7 samples before the asperity, and the detector adds 8
+# samples to the held ones before the hangover. The hold itself lasts while the window sum keeps its
+# polarity, which data can stretch by a few samples past the asperity, so a span is bounded by its
+# start and its length, not by its end.
 WINDOW_LEAD = 7
-WINDOW_TRAIL = 7
+DETECTOR_SPAN = 8
+HOLD_AFTER = 7
 
 # Positions that a flagged sample reaches in a track's flags: one bit from the interpolator, which
 # flags a bit from either of its two middle samples, and the equalizer's support of 10 positions, 4
@@ -109,11 +112,14 @@ def carried_tracks(case, cfg):
 
 
 def span_bounds(chan, settings_fe, first, length):
-    """First and last data position that an asperity's flags may reach on a track that it erases."""
+    """Earliest start, latest start and longest length of the flagged run of an asperity on a track
+    that it erases, in data positions."""
     hangover = int(settings_fe.get("ta_hangover", 16))
-    lead = math.ceil(WINDOW_LEAD * chan.rate) + INTERPOLATOR_SPAN + TAPS_BEFORE
-    trail = math.ceil((WINDOW_TRAIL + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
-    return first - lead, first + length - 1 + trail
+    earliest = first - math.ceil(WINDOW_LEAD * chan.rate) - INTERPOLATOR_SPAN - TAPS_BEFORE
+    latest = first + length - 1 + math.ceil((HOLD_AFTER + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
+    longest = (length + math.ceil((WINDOW_LEAD + DETECTOR_SPAN + hangover) * chan.rate) + 2 * INTERPOLATOR_SPAN
+               + TAPS_BEFORE + TAPS_AFTER)
+    return earliest, latest, longest
 
 
 def runs(flags):
@@ -274,21 +280,28 @@ def check_erasures(seen, out_dir):
                 failures.append(f"tag {tag} track {t}: no hit reader carries it, but {int(wrong.sum())} "
                                 "decisions are wrong")
 
+            # Expect no flag in a sector without an asperity
+            if not hits and erase[t].any():
+                failures.append(f"tag {tag} track {t}: {int(erase[t].sum())} positions flagged in a sector "
+                                "without an asperity")
+
             # Expect flags only from the readers that EQ_READERS gives the track
             own = [(int(r), int(first), int(length)) for _, r, first, length, _ in hits if masks[t] >> int(r) & 1]
             if hits and not own and erase[t].any():
                 failures.append(f"tag {tag} track {t}: {int(erase[t].sum())} positions flagged by a reader that "
                                 "does not mark the track")
 
-            # Keep the flags within the asperities, their hangover and the tap span
-            allowed = np.zeros(n, dtype=bool)
-            for reader, first, length in own:
-                low, high = span_bounds(chan, fe, first, length)
-                allowed[max(low, 0):max(high + 1, 0)] = True
-            stray = np.flatnonzero(erase[t] & ~allowed)
-            if own and len(stray):
-                failures.append(f"tag {tag} track {t}: {len(stray)} flagged positions outside the span allowed "
-                                f"for {own} (reader, first bit, length), first at {stray[:4].tolist()}")
+            # Start every flagged run at an asperity and keep it within the asperity, hangover and tap span
+            for start, end in (spans if own else []):
+                bounds = [span_bounds(chan, fe, first, length) for _, first, length in own]
+                fitting = [(earliest, longest) for earliest, latest, longest in bounds
+                           if earliest <= start <= latest]
+                if not fitting:
+                    failures.append(f"tag {tag} track {t}: flagged run {start} to {end} starts at no asperity of "
+                                    f"{own} (reader, first bit, length)")
+                elif end - start + 1 > max(longest for _, longest in fitting):
+                    failures.append(f"tag {tag} track {t}: flagged run {start} to {end} is longer than the "
+                                    f"{max(longest for _, longest in fitting)} positions allowed for {own}")
 
     with open(os.path.join(out_dir, REPORT), "w") as handle:
         handle.write("\n".join(lines + failures) + "\n")
