@@ -167,10 +167,16 @@ and fails the test when one of these rules is broken:
 * A track that no reader hit by the sector's asperity carries has no flag and
   no wrong decision. A reader carries a track when its cross-track weight in
   the channel generator is 0.1 or more.
-* On a track that a hit reader carries, every flag lies within the asperity,
-  widened by the front end's 7-sample window before it and the window and
-  ``ta_hangover`` after it, one bit for the interpolator and the equalizer's
-  support of 4 positions before and 5 after the centre tap.
+* No track has a flag in a sector without an asperity, and a track has flags
+  only from the readers that its ``EQ_READERS`` names.
+* On a track that a hit reader carries, every flagged run starts no earlier
+  than the front end's 7-sample window, one interpolator bit and 4 equalizer
+  positions before the asperity, and no later than its end plus 7 samples, the
+  ``ta_hangover`` samples, one bit and 5 positions. A run is no longer than the
+  asperity plus 15 samples of detector window, the ``ta_hangover`` samples, 2
+  bits and the equalizer's 9 further positions. The end is not bounded on its
+  own, because data can keep the window sum's polarity, and so the hold, for a
+  few samples after the asperity.
 * The erasure count of the statistics record equals the number of flagged
   positions, summed over the tracks. A case without the ``lifecycle`` key
   reads every statistics record over APB for this.
@@ -181,6 +187,14 @@ run the check. On revision 6b9aed6 it fails in all eight, because an
 asperity on one reader flags every track, and in ``asperity``,
 ``asperity_hangover`` and ``asperity_weak`` 3 to 11 wrong decisions of the hit
 reader's track lie outside its flags, on the rising edge and after the hold.
+With the front end and equalizer that flag only the carrying readers' tracks
+and the model that follows them (a merge of this branch with the equalizer
+and model branches, not yet in main) the check holds in seven of the eight.
+``asperity_hangover``, ``ta_sync_reset``, ``ta_sync_skew`` and ``ta_sync_lead``
+pass, and ``asperity``, ``stat_missing`` and ``ta_sync_offset`` fail only on
+their bit-error limits, which count the guesses inside the flagged span. In
+``asperity_weak`` 8 wrong decisions on track 1 follow its flags (bits 1057 to
+1071), where the asperity's tail is still about 6 ADC steps.
 
 A case with ``target_check`` reads every track's ``EQ_TARGET_LAST`` over APB
 once all its sectors are done and matches it with the adapted target of the
