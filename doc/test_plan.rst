@@ -188,8 +188,9 @@ asperity on one reader flags every track, and in ``asperity``,
 ``asperity_hangover`` and ``asperity_weak`` 3 to 11 wrong decisions of the hit
 reader's track lie outside its flags, on the rising edge and after the hold.
 With the front end and equalizer that flag only the carrying readers' tracks
-and the model that follows them (a merge of this branch with the equalizer
-and model branches, not yet in main) the check holds in seven of the eight.
+and the model that follows them (equalizer revision 99ad896 and model
+revision 583615a, run together in the simulator) the check holds in seven of
+the eight.
 ``asperity_hangover``, ``ta_sync_reset``, ``ta_sync_skew`` and ``ta_sync_lead``
 pass, and ``asperity``, ``stat_missing`` and ``ta_sync_offset`` fail only on
 their bit-error limits, which count the guesses inside the flagged span. In
