@@ -342,6 +342,19 @@ second. It passes in the simulator on revision 6b9aed6 (``make
 test-throughput TOP_ARGS="--only throughput_3pass_cut"``), with 5 wrong
 decisions on track 1 from the third pass of sector 0 against a limit of 10.
 
+``throughput_stall_3pass`` does not run three passes a round, although its
+comment says so. Its canceller taps of -34 change no decision in the second
+pass at 34 dB, so in the model early stop ends all six rounds after two, and
+the case checks the absorbed-stall rules with two-pass rounds only. Its
+stimulus was not derived again, because no setting tried in the model makes
+every round change decisions in its second pass and still end within the
+case's limit of 10 wrong decisions per track. On the six back-to-back sectors
+of ``throughput_3pass_cut`` centre taps of -44 or less in size change nothing,
+-48 changes one decision in some sectors only, and -56 changes about 55 per
+sector but leaves 1 to 9 wrong decisions per sector after the third pass. With
+zero taps at 28, 24 and 22 dB every round, or all but two, also stops after
+two passes.
+
 Features
 --------
 
