@@ -204,8 +204,9 @@ not closed the largest gap to the channel's target named in the case by
 ``least_move`` LSBs, or has moved a coefficient away from it. ``gpr_target``
 runs it and passes in the simulator on revision 3855f6d with the target
 ending at 38 or 39 from 48 (``make test-top TOP_ARGS="--only gpr_target"``).
-It makes the adapted target differ from the loaded one (COVER_GPR), but the
-coverage run does not include it yet.
+Its adapted target differs from the loaded one on every track, and a coverage
+run of this test alone (``dv/coverage/run_coverage.py --units --top
+gpr_target``) hits COVER_GPR, but ``make coverage`` does not include it yet.
 
 Random cases
 ------------
