@@ -170,13 +170,14 @@ and fails the test when one of these rules is broken:
 * No track has a flag in a sector without an asperity, and a track has flags
   only from the readers that its ``EQ_READERS`` names.
 * On a track that a hit reader carries, every flagged run starts no earlier
-  than the front end's 7-sample window, one interpolator bit and 4 equalizer
-  positions before the asperity, and no later than its end plus 7 samples, the
-  ``ta_hangover`` samples, one bit and 5 positions. A run is no longer than the
-  asperity plus 15 samples of detector window, the ``ta_hangover`` samples, 2
-  bits and the equalizer's 9 further positions. The end is not bounded on its
-  own, because data can keep the window sum's polarity, and so the hold, for a
-  few samples after the asperity.
+  than the front end's 15-sample look-ahead, one interpolator bit and 4
+  equalizer positions before the asperity, and no later than its end plus the
+  14 samples for which a burst can be held, the ``ta_hangover`` samples, one
+  bit and 5 positions. A run is no longer than the asperity plus 30 samples of
+  look-ahead and hold, the ``ta_hangover`` samples, 2 bits and the equalizer's
+  9 further positions. The end is not bounded on its own, because data can
+  keep the window sum's polarity, and so the hold, for a few samples after the
+  asperity.
 * The erasure count of the statistics record equals the number of flagged
   positions, summed over the tracks. A case without the ``lifecycle`` key
   reads every statistics record over APB for this.
@@ -195,7 +196,13 @@ the eight.
 pass, and ``asperity``, ``stat_missing`` and ``ta_sync_offset`` fail only on
 their bit-error limits, which count the guesses inside the flagged span. In
 ``asperity_weak`` 8 wrong decisions on track 1 follow its flags (bits 1057 to
-1071), where the asperity's tail is still about 6 ADC steps.
+1071), where the asperity's tail is still about 6 ADC steps. With the front end's
+later rule, which looks 15 samples ahead and ends the hold only after eight
+samples without the asperity's polarity (model revision 71b1d25, checked on
+the model alone), the check holds in all eight, and ``asperity`` (111 wrong
+decisions inside the span against 70), ``asperity_hangover`` (135 against 120),
+``stat_missing`` (30 against 0) and ``ta_sync_offset`` (10 against 0) exceed
+their bit-error limits with guesses inside the span.
 
 A case with ``target_check`` reads every track's ``EQ_TARGET_LAST`` over APB
 once all its sectors are done and matches it with the adapted target of the

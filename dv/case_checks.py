@@ -25,14 +25,12 @@ TARGET_LAST = 0x110
 # Cross-track weight from which a reader carries a track
 CARRY_WEIGHT = 0.1
 
-# Samples that the front end flags around an asperity. The flag starts with the first sample of the
-# first window over the threshold, up to 7 samples before the asperity, and the detector adds 8
-# samples to the held ones before the hangover. The hold itself lasts while the window sum keeps its
-# polarity, which data can stretch by a few samples past the asperity, so a span is bounded by its
-# start and its length, not by its end.
-WINDOW_LEAD = 7
-DETECTOR_SPAN = 8
-HOLD_AFTER = 7
+# Samples that the front end flags around an asperity. Raw flags reach 15 samples back, so the flag
+# starts up to 15 samples before the asperity, and a burst is held up to 14 samples after its last
+# sample. Data can keep the window sum's polarity a little longer, so a run is bounded by its start
+# and its length, not by its end.
+FLAG_LEAD = 15
+HOLD_TRAIL = 14
 
 # Positions that a flagged sample reaches in a track's flags: one bit from the interpolator, which
 # flags a bit from either of its two middle samples, and the equalizer's support of 10 positions, 4
@@ -115,9 +113,9 @@ def span_bounds(chan, settings_fe, first, length):
     """Earliest start, latest start and longest length of the flagged run of an asperity on a track
     that it erases, in data positions."""
     hangover = int(settings_fe.get("ta_hangover", 16))
-    earliest = first - math.ceil(WINDOW_LEAD * chan.rate) - INTERPOLATOR_SPAN - TAPS_BEFORE
-    latest = first + length - 1 + math.ceil((HOLD_AFTER + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
-    longest = (length + math.ceil((WINDOW_LEAD + DETECTOR_SPAN + hangover) * chan.rate) + 2 * INTERPOLATOR_SPAN
+    earliest = first - math.ceil(FLAG_LEAD * chan.rate) - INTERPOLATOR_SPAN - TAPS_BEFORE
+    latest = first + length - 1 + math.ceil((HOLD_TRAIL + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
+    longest = (length + math.ceil((FLAG_LEAD + 1 + HOLD_TRAIL + hangover) * chan.rate) + 2 * INTERPOLATOR_SPAN
                + TAPS_BEFORE + TAPS_AFTER)
     return earliest, latest, longest
 
