@@ -77,6 +77,9 @@ Test                    Where                           What it drives
                                                         between sectors
 ``settings_eq``         top                             new equalizer taps and target values loaded
                                                         for a sector
+``gpr_target``          top                             target (48, 24, 0, 0) loaded against frozen
+                                                        taps solved for another target, target
+                                                        read back from ``EQ_TARGET_LAST``
 ``freeze_periodic``     top                             periodic and all-ones data, adaptation
                                                         frozen and then on
 ``abort_after_three``   top                             gate falls in the fourth of five sectors
@@ -154,6 +157,63 @@ Every top-level test also compares the hard decisions of each track's data
 messages with the written bits. It fails when a track's count exceeds the
 case's ``bit_errors`` limit (0 when the case gives none), and when a sector
 that the case means to deliver delivers no decisions.
+
+A case with ``erasure_check: true`` also runs the erasure check of
+``dv/case_checks.py`` on every delivered round-0 sector. It takes each
+track's final erasure flags from the bit-exact model, which the messages match,
+and fails the test when one of these rules is broken:
+
+* No decision is wrong outside a track's flagged positions.
+* A track that no reader hit by the sector's asperity carries has no flag and
+  no wrong decision. A reader carries a track when its cross-track weight in
+  the channel generator is 0.1 or more.
+* No track has a flag in a sector without an asperity, and a track has flags
+  only from the readers that its ``EQ_READERS`` names.
+* On a track that a hit reader carries, every flagged run starts no earlier
+  than the front end's 15-sample look-ahead, one interpolator bit and 4
+  equalizer positions before the asperity, and no later than its end plus the
+  14 samples for which a burst can be held, the ``ta_hangover`` samples, one
+  bit and 5 positions. A run is no longer than the asperity plus 30 samples of
+  look-ahead and hold, the ``ta_hangover`` samples, 2 bits and the equalizer's
+  9 further positions. The end is not bounded on its own, because data can
+  keep the window sum's polarity, and so the hold, for a few samples after the
+  asperity.
+* The erasure count of the statistics record equals the number of flagged
+  positions, summed over the tracks. A case without the ``lifecycle`` key
+  reads every statistics record over APB for this.
+
+``asperity``, ``asperity_hangover``, ``asperity_weak``, ``stat_missing``,
+``ta_sync_offset``, ``ta_sync_lead``, ``ta_sync_reset`` and ``ta_sync_skew``
+run the check. On revision 6b9aed6 it fails in all eight, because an
+asperity on one reader flags every track, and in ``asperity``,
+``asperity_hangover`` and ``asperity_weak`` 3 to 11 wrong decisions of the hit
+reader's track lie outside its flags, on the rising edge and after the hold.
+With the front end and equalizer that flag only the carrying readers' tracks
+and the model that follows them (equalizer revision 99ad896 and model
+revision 583615a, run together in the simulator) the check holds in seven of
+the eight.
+``asperity_hangover``, ``ta_sync_reset``, ``ta_sync_skew`` and ``ta_sync_lead``
+pass, and ``asperity``, ``stat_missing`` and ``ta_sync_offset`` fail only on
+their bit-error limits, which count the guesses inside the flagged span. In
+``asperity_weak`` 8 wrong decisions on track 1 follow its flags (bits 1057 to
+1071), where the asperity's tail is still about 6 ADC steps. With the front end's
+later rule, which looks 15 samples ahead and ends the hold only after eight
+samples without the asperity's polarity (model revision 71b1d25, checked on
+the model alone), the check holds in all eight, and ``asperity`` (111 wrong
+decisions inside the span against 70), ``asperity_hangover`` (135 against 120),
+``stat_missing`` (30 against 0) and ``ta_sync_offset`` (10 against 0) exceed
+their bit-error limits with guesses inside the span.
+
+A case with ``target_check`` reads every track's ``EQ_TARGET_LAST`` over APB
+once all its sectors are done and matches it with the adapted target of the
+model's last sector. The check also fails the test when a track's target has
+not closed the largest gap to the channel's target named in the case by
+``least_move`` LSBs, or has moved a coefficient away from it. ``gpr_target``
+runs it and passes in the simulator on revision 3855f6d with the target
+ending at 38 or 39 from 48 (``make test-top TOP_ARGS="--only gpr_target"``).
+Its adapted target differs from the loaded one on every track, and a coverage
+run of this test alone (``dv/coverage/run_coverage.py --units --top
+gpr_target``) hits COVER_GPR, but ``make coverage`` does not include it yet.
 
 Random cases
 ------------
@@ -278,6 +338,31 @@ test-throughput`` with ``--only``) the eight random cases pass,
 ``throughput_snr28`` pass, and ``throughput_stall_3pass`` and
 ``throughput_3pass_cut`` fail as listed in ``dv/known_issues.txt``.
 
+Since the rounded equalizer updates, early stop ends every sector of
+``throughput_3pass_cut`` after two passes at 34 dB, so its rounds no longer ran
+three passes. Its first sector now loads canceller taps of -56 at the centre,
+which makes its second pass change decisions, so that round runs all three
+passes. The sectors that follow load zero taps. The case expects sectors 0 to
+3 to be cut, which the pressure rule and the budgets of the scheduler
+specification give for a 9,914-clock period (the derivation is in the case
+file). Sector 0 is cut in its third pass and each of sectors 1 to 3 in its
+second. It passes in the simulator on revision 6b9aed6 (``make
+test-throughput TOP_ARGS="--only throughput_3pass_cut"``), with 5 wrong
+decisions on track 1 from the third pass of sector 0 against a limit of 10.
+
+``throughput_stall_3pass`` does not run three passes a round, although its
+comment says so. Its canceller taps of -34 change no decision in the second
+pass at 34 dB, so in the model early stop ends all six rounds after two, and
+the case checks the absorbed-stall rules with two-pass rounds only. Its
+stimulus was not derived again, because no setting tried in the model makes
+every round change decisions in its second pass and still end within the
+case's limit of 10 wrong decisions per track. On the six back-to-back sectors
+of ``throughput_3pass_cut`` centre taps of -44 or less in size change nothing,
+-48 changes one decision in some sectors only, and -56 changes about 55 per
+sector but leaves 1 to 9 wrong decisions per sector after the third pass. With
+zero taps at 28, 24 and 22 dB every round, or all but two, also stops after
+two passes.
+
 Features
 --------
 
@@ -292,7 +377,7 @@ Sync mark with up to two bit errors      ``unit sync``                       COV
 Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
 Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
 Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          partly
-GPR target adaptation                    top-level tests                     COVER_GPR         missed
+GPR target adaptation                    ``gpr_target``                      COVER_GPR         missed
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
 ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered

@@ -1,0 +1,307 @@
+"""Erasure and adapted-target checks of top-level cases"""
+
+import contextlib
+import math
+import os
+import sys
+
+import numpy as np
+import yaml
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+if ROOT not in sys.path:
+    sys.path.insert(0, ROOT)
+
+from dv.model import chan as channel  # noqa: E402
+from dv.model import lifecycle, messages, run_case  # noqa: E402
+
+ERASURE_OPTION = "erasure_check"
+TARGET_OPTION = "target_check"
+REPORT = "erasures.txt"
+
+SECTORS = 0x030
+TARGET_LAST = 0x110
+
+# Cross-track weight from which a reader carries a track
+CARRY_WEIGHT = 0.1
+
+# Samples that the front end flags around an asperity. Raw flags reach 15 samples back, so the flag
+# starts up to 15 samples before the asperity, and a burst is held up to 14 samples after its last
+# sample. Data can keep the window sum's polarity a little longer, so a run is bounded by its start
+# and its length, not by its end.
+FLAG_LEAD = 15
+HOLD_TRAIL = 14
+
+# Positions that a flagged sample reaches in a track's flags: one bit from the interpolator, which
+# flags a bit from either of its two middle samples, and the equalizer's support of 10 positions, 4
+# before the centre tap and 5 after.
+INTERPOLATOR_SPAN = 1
+TAPS_BEFORE = 4
+TAPS_AFTER = 5
+
+
+def log(message):
+    print(f"case_checks: {message}", flush=True)
+
+
+class Capture:
+    """Round-0 outcomes of the detection model, kept while the case is built."""
+
+    def __init__(self, case_path):
+        with open(case_path) as handle:
+            self.case = yaml.safe_load(handle) or {}
+        self.erasures = bool(self.case.get(ERASURE_OPTION))
+        self.target = self.case.get(TARGET_OPTION)
+        self.active = self.erasures or bool(self.target)
+        self.outcomes = []
+        self.cfg = None
+
+    def record(self, cfg, outcomes):
+        self.cfg = cfg
+        self.outcomes.extend(outcomes)
+
+
+@contextlib.contextmanager
+def capture(case_path):
+    """Keep the detection model's outcomes of a case that asks for a check."""
+    seen = Capture(case_path)
+    if not seen.active:
+        yield seen
+        return
+    if seen.case.get("reset"):
+        raise ValueError("the case checks do not support a case with a reset")
+    original = run_case.detect_records
+
+    # Wrap the model's detection step, which holds every record's per-track flags
+    def recording(cfg, records, tag_start, gates):
+        outcomes = original(cfg, records, tag_start, gates)
+        seen.record(cfg, outcomes)
+        return outcomes
+
+    run_case.detect_records = recording
+    try:
+        yield seen
+    finally:
+        run_case.detect_records = original
+
+
+def read_bits(out_dir, tracks):
+    """Written data bits per track and tag, from the files the model gives the testbench."""
+    bits = [dict() for _ in range(tracks)]
+    for t in range(tracks):
+        with open(os.path.join(out_dir, f"bits_t{t}.txt")) as handle:
+            lines = handle.read().split()
+        position = 0
+        while position < len(lines):
+            if lines[position] != "S":
+                raise ValueError(f"bits_t{t}.txt: expected a sector header at word {position}")
+            tag, beats = int(lines[position + 2]), int(lines[position + 3])
+            words = [int(word, 16) for word in lines[position + 5:position + 5 + beats]]
+            bits[t][tag] = np.array([(word >> i) & 1 for word in words for i in range(messages.BEAT_LLRS)],
+                                    dtype=np.int64)
+            position += 5 + beats
+    return bits
+
+
+def carried_tracks(case, cfg):
+    chan = run_case.channel_from_case(cfg, case)
+    weights, _ = channel.cross_track_weights(chan)
+    return weights[:, 1:1 + cfg["TRACKS"]] >= CARRY_WEIGHT, chan
+
+
+def span_bounds(chan, settings_fe, first, length):
+    """Earliest start, latest start and longest length of the flagged run of an asperity on a track
+    that it erases, in data positions."""
+    hangover = int(settings_fe.get("ta_hangover", 16))
+    earliest = first - math.ceil(FLAG_LEAD * chan.rate) - INTERPOLATOR_SPAN - TAPS_BEFORE
+    latest = first + length - 1 + math.ceil((HOLD_TRAIL + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
+    longest = (length + math.ceil((FLAG_LEAD + 1 + HOLD_TRAIL + hangover) * chan.rate) + 2 * INTERPOLATOR_SPAN
+               + TAPS_BEFORE + TAPS_AFTER)
+    return earliest, latest, longest
+
+
+def runs(flags):
+    """Contiguous runs of set flags as (first, last)."""
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], flags.astype(np.int8), [0]])))
+    return [(int(a), int(b) - 1) for a, b in zip(edges[::2], edges[1::2])]
+
+
+def append_accesses(out_dir, accesses):
+    """Append (op, address, data, mask) accesses after the last access of the case's script."""
+    apb_path = os.path.join(out_dir, "apb.txt")
+    with open(apb_path) as handle:
+        lines = [line for line in handle.read().splitlines() if line.strip()]
+    cycle = (int(lines[-1].split()[0]) if lines else run_case.RESET_LINES) + run_case.APB_SPACING
+    with open(apb_path, "a") as handle:
+        for op, address, data, mask in accesses:
+            handle.write(f"{cycle} {op} {address:03x} {data & 0xFFFFFFFF:08x} {mask:08x}\n")
+            cycle += run_case.APB_SPACING
+
+
+def read_statistics(seen, out_dir):
+    """Read every statistics record of a case without the lifecycle key, so that STAT_ERASURES is checked."""
+    cfg = seen.cfg
+    groups = []
+    for outcome in seen.outcomes:
+        if outcome["kind"] == "ok":
+            groups.append([lifecycle.data_stat(cfg, outcome, outcome["passes"], 0)])
+        else:
+            groups.append([messages.stat_words(cfg, outcome["tag"], [lifecycle.KIND_FLAG[outcome["kind"]]])])
+    messages.write_stats(os.path.join(out_dir, "stats.txt"), groups)
+    append_accesses(out_dir, [(lifecycle.OP_STAT, run_case.STAT_LEVEL, 0, 0xFFFFFFFF)] * len(groups))
+    with open(os.path.join(out_dir, "plusargs.txt")) as handle:
+        plusargs = handle.read().strip()
+    with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
+        handle.write(f"{plusargs} +stats={out_dir}/stats.txt\n")
+    log(f"{len(groups)} statistics records read after the script")
+
+
+def last_target(seen):
+    """The adapted target of the last sector that left the equalizer, per track."""
+    delivered = [outcome for outcome in seen.outcomes if outcome["kind"] == "ok"]
+    if not delivered:
+        raise ValueError("no sector left the equalizer")
+    record = delivered[-1]["record"]
+    return np.asarray(record["target"]).reshape(seen.cfg["TRACKS"], seen.cfg["ISI_MEM"])
+
+
+def read_targets(seen, out_dir):
+    """Wait until every sector is done, then read EQ_TARGET_LAST of every track against the model."""
+    cfg = seen.cfg
+    target = last_target(seen)
+    accesses = [(run_case.OP_POLL, SECTORS, len(seen.outcomes), 0xFFFFFFFF)]
+    for t in range(cfg["TRACKS"]):
+        for m in range(cfg["ISI_MEM"]):
+            address = run_case.TRACK_BASE + run_case.TRACK_STRIDE * t + TARGET_LAST + 4 * m
+            accesses.append((run_case.OP_CHECK, address, int(target[t, m]), 0xFF))
+    append_accesses(out_dir, accesses)
+    log(f"EQ_TARGET_LAST read after {len(seen.outcomes)} sectors, expecting {target.tolist()}")
+
+
+def prepare(seen, out_dir):
+    """Add the register reads that the case's checks need to its script."""
+    if not seen.active:
+        return
+    if seen.erasures and not seen.case.get("lifecycle"):
+        read_statistics(seen, out_dir)
+    if seen.target:
+        read_targets(seen, out_dir)
+
+
+def check_target(seen):
+    """Return the failures of the adapted target's move toward the channel's, empty when it moved enough."""
+    cfg, option = seen.cfg, seen.target
+    tracks, mem = cfg["TRACKS"], cfg["ISI_MEM"]
+    chan = run_case.channel_from_case(cfg, seen.case)
+    settings = run_case.sector_settings(cfg, seen.case, chan, run_case.sectors_from_case(seen.case, tracks))
+    armed = [entry for entry in settings if entry is not None]
+    loaded = np.array([np.asarray(armed[-1]["eq"][t]["target"])[:mem] for t in range(tracks)], dtype=np.int64)
+    toward = np.asarray(option["toward"], dtype=np.int64).reshape(tracks, mem)
+    ended = last_target(seen)
+    least = int(option["least_move"])
+    failures = []
+    for t in range(tracks):
+        gap = toward[t] - loaded[t]
+        moved = ended[t] - loaded[t]
+        log(f"track {t}: target loaded {loaded[t].tolist()}, ended {ended[t].tolist()}, channel "
+            f"{toward[t].tolist()}")
+
+        # Close the largest gap by the stated amount, without moving any coefficient away
+        m = int(np.argmax(np.abs(gap)))
+        if int(moved[m] * np.sign(gap[m])) < least:
+            failures.append(f"track {t}: target[{m}] moved {int(moved[m])} from {int(loaded[t, m])} toward "
+                            f"{int(toward[t, m])}, less than {least}")
+        away = np.flatnonzero(np.abs(toward[t] - ended[t]) > np.abs(gap) + 1)
+        if len(away):
+            failures.append(f"track {t}: target{away.tolist()} moved away from the channel's "
+                            f"({ended[t].tolist()} against {toward[t].tolist()})")
+    return failures
+
+
+def check(seen, out_dir):
+    """Return the failures of the case's checks, empty when they hold."""
+    if not seen.active:
+        return []
+    if seen.cfg is None:
+        return ["the model gave no sector to check"]
+    failures = check_erasures(seen, out_dir) if seen.erasures else []
+    if seen.target:
+        failures += check_target(seen)
+    for failure in failures:
+        log(f"FAIL {failure}")
+    return failures
+
+
+def check_erasures(seen, out_dir):
+    """Return the failures of the erasure rules for the captured sectors, empty when they hold."""
+    case, cfg = seen.case, seen.cfg
+    tracks = cfg["TRACKS"]
+    carried, chan = carried_tracks(case, cfg)
+    bits = read_bits(out_dir, tracks)
+    default_masks = [sum(1 << r for r in range(cfg["READERS"]) if carried[r, t]) for t in range(tracks)]
+    settings = run_case.sector_settings(cfg, case, chan, run_case.sectors_from_case(case, tracks))
+    failures = []
+    lines = []
+    for outcome in seen.outcomes:
+        if outcome["kind"] != "ok":
+            continue
+        tag, index, record = outcome["tag"], outcome["index"], outcome["record"]
+        n = record["n"]
+        erase = np.asarray(record["erase"], dtype=bool).reshape(tracks, n)
+        decided = (np.asarray(outcome["l_out"]) > 0).astype(np.int64)
+        hits = [a for a in case.get("channel", {}).get("asperities", []) if int(a[0]) == index]
+        armed = [entry for entry in settings[:index + 1] if entry is not None]
+        fe = armed[-1]["fe"] if armed else {}
+        masks = [int(armed[-1]["eq"][t].get("readers", default_masks[t])) if armed else default_masks[t]
+                 for t in range(tracks)]
+
+        # Compare the statistic with the final flags
+        counted = int(np.sum(record["erasures"]))
+        if counted != int(erase.sum()):
+            failures.append(f"tag {tag}: STAT_ERASURES {counted} against {int(erase.sum())} flagged positions")
+
+        for t in range(tracks):
+            wrong = decided[t] != bits[t][tag % 256][:n]
+            outside = np.flatnonzero(wrong & ~erase[t])
+            inside = int((wrong & erase[t]).sum())
+            spans = runs(erase[t])
+            lines.append(f"tag {tag} track {t}: {int(erase[t].sum())} flagged in {spans}, {inside} wrong inside, "
+                         f"{len(outside)} wrong outside")
+
+            # Allow no wrong decision outside the flags
+            if len(outside):
+                failures.append(f"tag {tag} track {t}: {len(outside)} wrong decisions outside the flagged span "
+                                f"(first at {outside[:4].tolist()})")
+
+            # Expect no wrong decision on a track that no hit reader carries
+            if hits and not any(carried[int(a[1]), t] for a in hits) and wrong.any():
+                failures.append(f"tag {tag} track {t}: no hit reader carries it, but {int(wrong.sum())} "
+                                "decisions are wrong")
+
+            # Expect no flag in a sector without an asperity
+            if not hits and erase[t].any():
+                failures.append(f"tag {tag} track {t}: {int(erase[t].sum())} positions flagged in a sector "
+                                "without an asperity")
+
+            # Expect flags only from the readers that EQ_READERS gives the track
+            own = [(int(r), int(first), int(length)) for _, r, first, length, _ in hits if masks[t] >> int(r) & 1]
+            if hits and not own and erase[t].any():
+                failures.append(f"tag {tag} track {t}: {int(erase[t].sum())} positions flagged by a reader that "
+                                "does not mark the track")
+
+            # Start every flagged run at an asperity and keep it within the asperity, hangover and tap span
+            for start, end in (spans if own else []):
+                bounds = [span_bounds(chan, fe, first, length) for _, first, length in own]
+                fitting = [(earliest, longest) for earliest, latest, longest in bounds
+                           if earliest <= start <= latest]
+                if not fitting:
+                    failures.append(f"tag {tag} track {t}: flagged run {start} to {end} starts at no asperity of "
+                                    f"{own} (reader, first bit, length)")
+                elif end - start + 1 > max(longest for _, longest in fitting):
+                    failures.append(f"tag {tag} track {t}: flagged run {start} to {end} is longer than the "
+                                    f"{max(longest for _, longest in fitting)} positions allowed for {own}")
+
+    with open(os.path.join(out_dir, REPORT), "w") as handle:
+        handle.write("\n".join(lines + failures) + "\n")
+    log(f"erasures of {len(lines)} delivered tracks checked, {len(failures)} failures, see {REPORT}")
+    return failures
