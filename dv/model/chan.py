@@ -29,7 +29,7 @@ class Channel:
     # Pulse and head geometry, in bits and track pitches
     pw50: float = 2.0
     reader_pos: list | None = None
-    reader_width: float = 0.35
+    reader_width: float | None = None
     interferers: bool = True
 
     # Levels, in ADC steps
@@ -55,7 +55,8 @@ class Channel:
 class Sector:
     # gate_fall drops the gate when the latest reader reaches that data bit. gain_db is the
     # read-back gain error over the sector, and slip delays the sector's writing against the
-    # bit grid of the track by a fraction of a bit, as a write splice does.
+    # bit grid of the track by a fraction of a bit, as a write splice does. mark_shift maps a
+    # reader to a number of bits (1 to 4) by which that reader alone sees the sync mark late.
     n: int = 2048
     data: np.ndarray | None = None
     preamble: int = 256
@@ -67,6 +68,7 @@ class Sector:
     pulse: bool = True
     gain_db: float = 0.0
     slip: float = 0.0
+    mark_shift: dict | None = None
 
 
 def erf(x):
@@ -86,22 +88,46 @@ def sync_bits(pattern):
     return np.array([(pattern >> (SYNC_W - 1 - i)) & 1 for i in range(SYNC_W)], dtype=np.int8)
 
 
+# Reader layout of every build as (positions in track pitches, width as the Gaussian sigma of the
+# cross-track sensitivity, timing source of every reader), with track t centred at t. A source of None
+# is the reader's own loop, and a number names the lead reader that it follows.
+READER_LAYOUTS = {
+    (2, 1): ((-0.15, 0.15), 0.35, (None, None)),
+    (3, 1): ((-0.15, 0.0, 0.15), 0.35, (None, None, None)),
+    (4, 1): ((-0.15, -0.05, 0.05, 0.15), 0.35, (None, None, None, None)),
+    (2, 2): ((0.0, 1.0), 0.35, (None, None)),
+    (3, 2): ((0.0, 0.5, 1.0), 0.35, (None, 0, None)),
+    (4, 2): ((0.0, 1.0 / 3.0, 2.0 / 3.0, 1.0), 0.35, (None, 0, 3, None)),
+    (2, 3): ((0.25, 1.75), 0.5, (None, None)),
+    (3, 3): ((0.0, 1.0, 2.0), 0.35, (None, None, None)),
+    (4, 3): ((0.0, 2.0 / 3.0, 4.0 / 3.0, 2.0), 0.35, (None, 0, 3, None)),
+}
+CARRY_WEIGHT = 0.1
+
+
+def reader_layout(readers, tracks):
+    positions, width, sources = READER_LAYOUTS[(readers, tracks)]
+    return dict(positions=np.asarray(positions), width=width, sources=list(sources))
+
+
 def cross_track_weights(chan):
-    # Spread the readers evenly from the first detected track to the last
-    span = chan.tracks - 1
-    if chan.reader_pos is not None:
-        pos = np.asarray(chan.reader_pos, dtype=float)
-    elif span == 0:
-        pos = np.linspace(-0.15, 0.15, chan.readers)
-    else:
-        pos = np.linspace(-0.5 * span, 0.5 * span, chan.readers)
-    centres = np.arange(-1, chan.tracks + 1) - 0.5 * span
+    """Weights of every reader over the interferer below, the detected tracks and the interferer above."""
+    layout_row = reader_layout(chan.readers, chan.tracks)
+    pos = layout_row["positions"] if chan.reader_pos is None else np.asarray(chan.reader_pos, dtype=float)
+    width = layout_row["width"] if chan.reader_width is None else chan.reader_width
+    centres = np.arange(-1, chan.tracks + 1)
     dist = pos[:, None] - centres[None, :]
-    weights = np.exp(-0.5 * (dist / chan.reader_width) ** 2)
+    weights = np.exp(-0.5 * (dist / width) ** 2)
     if not chan.interferers:
         weights[:, 0] = 0.0
         weights[:, -1] = 0.0
     return weights, pos
+
+
+def carried_tracks(chan):
+    """Detected tracks that each reader carries, those with a cross-track weight of at least 0.1."""
+    weights, _ = cross_track_weights(chan)
+    return [[t for t in range(chan.tracks) if weights[r, 1 + t] >= CARRY_WEIGHT] for r in range(chan.readers)]
 
 
 def layout(chan, sectors, rng):
@@ -159,6 +185,27 @@ def asperity_shape(x, length, amplitude):
     return np.where(inside, amplitude * rise * decay, 0.0)
 
 
+def late_marks(track_bits, sectors, marks, reader):
+    """The bits as one reader sees them, with its marks moved later where a sector asks for it.
+
+    The preamble pattern runs on into the moved mark, and the mark's last bits cover the first data bits,
+    so the reader finds its mark late while its data stays in place.
+    """
+    seen = track_bits
+    for sector, mark in zip(sectors, marks):
+        shift = int((sector.mark_shift or {}).get(reader, 0))
+        if not shift:
+            continue
+        if not 0 < shift <= 4:
+            raise ValueError("a mark can be moved by 1 to 4 bits")
+        if seen is track_bits:
+            seen = track_bits.copy()
+        begin = mark["sync"]
+        seen[:, begin + shift:begin + shift + SYNC_W] = track_bits[:, begin:begin + SYNC_W]
+        seen[:, begin:begin + shift] = track_bits[:, begin - 4:begin - 4 + shift]
+    return seen
+
+
 def generate(chan, sectors, seed=1, keep_analog=False):
     """Return per-clock ADC samples, read gate, sector pulse and the truth."""
     rng = np.random.default_rng(seed)
@@ -199,10 +246,11 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     analog = np.zeros((readers, samples))
     for r in range(readers):
         u = position - skew[r]
+        seen = late_marks(track_bits, sectors, marks, r)
         signal = np.zeros(samples)
-        for row in range(track_bits.shape[0]):
+        for row in range(seen.shape[0]):
             if weights[r, row] > 1e-6:
-                signal += weights[r, row] * readback(track_bits[row], jitter_pos[row], u, chan.pw50)
+                signal += weights[r, row] * readback(seen[row], jitter_pos[row], u, chan.pw50)
         signal = signal + chan.asym * signal * signal
         level = chan.amplitude * signal
         for mark, begin, end in zip(marks, bounds[:-1], bounds[1:]):
