@@ -120,6 +120,16 @@ Test                    Where                           What it drives
                                                         stored one
 ``fe_gain_frozen``      top                             gain frozen, baseline free, preamble
                                                         estimate on, offset of 10 ADC steps
+``skew_reset_40``       top                             reader 2 trails by 40 bits from the first
+                                                        sector after reset
+``skew_late_mark``      top                             reader 0 alone finds the mark of one sector
+                                                        one bit late, at 20 dB
+``skew_limit_window``   top                             reader 2 trails by 64 bits while the mark
+                                                        search takes the best match in its window
+``leader_asperity``     top, READERS 4                  asperity over preamble window 2 of lead
+                                                        reader 0 at a rate offset of -0.5%
+``low_snr``             top                             four sectors at 18 dB with jitter, reader
+                                                        skew and a rate offset
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
@@ -319,6 +329,25 @@ The top-level suite runs ``single`` in every build that changes one parameter
 from the default (``readers_2`` to ``llr_w_7``) and two passes at WINDOWS 2, 7
 and 8, so every value of every build parameter runs at the top level.
 
+The channel generator places the readers of every build as the specification's
+reader layout gives them. ``dv/run_accuracy.py --layouts`` checks that each
+layout can decode every track at 30 dB with ideal timing, with samples taken
+at the bit centres, a least-squares equalizer and the double-precision
+detector.
+
+A case can ask for two checks beyond the bit-error limit. With
+``check_alignment`` the testbench counts each message's wrong decisions with
+the written bits moved by up to three bits either way, and fails a message
+whose count at its own position is not the smallest, which catches a track
+that slips by a bit within the limit. ``stat_flags`` gives the statistics
+flags that the record of each listed sector must carry, exactly, and
+``stat_flags_never`` the flags that no record may carry. The runner checks
+both apart from the model. The limit of a case below 30 dB is derived with
+``dv/run_accuracy.py --limit CASE``. It runs the double-precision chain on the
+case's channel 0.3 dB below its SNR over eight other seeds, leaves out (and
+reports) tracks that lose lock, and allows the worst track's mean count over
+the case's bits plus three standard deviations.
+
 Corner cases and targets
 ------------------------
 
@@ -384,6 +413,12 @@ COVER_F2     an erased, constant preamble window 2                 ``ta_window_2
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
 COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
              estimate whose gain differs from the frozen one
+COVER_R1     a large skew in the first sector after reset, and     ``skew_reset_40``,                   covered
+             one reader's mark one bit late against valid stored   ``skew_late_mark``
+             skews
+COVER_R4     a reader 64 bits behind with the best-match window    ``skew_limit_window``                covered
+COVER_R5     an asperity over the lead reader's preamble window    ``leader_asperity``                  covered
+             while another reader follows its timing
 ===========  ====================================================  ===================================  =======
 
 Every scenario now runs in at least one top-level test. The gaps that remain

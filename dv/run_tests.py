@@ -22,6 +22,8 @@ TB_LIST = [os.path.join("dv", "tb", "tb.f")]
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 BIT_ERRORS = re.compile(r"^bit errors of track (\d+): (\d+) in (\d+) bits over (\d+) data messages, "
                         r"limit (\d+) \((\w+)\)", re.MULTILINE)
+STAT_RECORD = re.compile(r"^apb: statistics record of tag (\d+) matched \(info ([0-9a-fA-F]+)\)", re.MULTILINE)
+STAT_FLAGS = dict(cut=0, aborted=1, sync_fail=2, overrun=3, missing=4, skew_fix=5, no_estimate=6)
 
 
 def test(name, case, seed=1, build=None, plusargs=""):
@@ -108,6 +110,12 @@ DEFAULT_SUITE = [
     test("ta_window_2", "ta_window_2.yaml", seed=5),
     test("skew_two_bits", "skew_two_bits.yaml", seed=1),
     test("fe_gain_frozen", "fe_gain_frozen.yaml", seed=6),
+    # Stored skews, the mark search window and lead readers
+    test("skew_reset_40", "skew_reset_40.yaml", seed=41),
+    test("skew_late_mark", "skew_late_mark.yaml", seed=42),
+    test("skew_limit_window", "skew_limit_window.yaml", seed=43),
+    test("leader_asperity", "leader_asperity.yaml", seed=44, build=dict(READERS=4)),
+    test("low_snr", "low_snr.yaml", seed=45),
 ]
 
 # Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
@@ -192,9 +200,11 @@ def run_one(entry, build_root, use_verilator):
 
     # Compare the boundary traces of a reset case only from its reset on
     with open(os.path.join(CASES, entry["case"])) as handle:
-        has_reset = bool((yaml.safe_load(handle) or {}).get("reset"))
-    if BOUNDARY and has_reset:
+        case = yaml.safe_load(handle) or {}
+    if BOUNDARY and case.get("reset"):
         plusargs.append("+traces_after_reset")
+    if case.get("check_alignment"):
+        plusargs.append("+check_alignment")
     if use_verilator:
         command = verilator_build(entry, build_root) + plusargs + [
             f"+verilator+seed+{entry['seed']}", "+verilator+rand+reset+2"]
@@ -210,6 +220,8 @@ def run_one(entry, build_root, use_verilator):
     # Report the hard-decision errors of every track, which a run without them fails
     tracks = BIT_ERRORS.findall(text)
     ok = done.returncode == 0 and bool(found) and failed == 0 and bool(tracks)
+    flag_faults = stat_flag_faults(case, text)
+    ok = ok and not flag_faults
     if tracks:
         counts = "/".join(track[1] for track in tracks)
         bit_detail = f"bit errors {counts} per track (limit {tracks[0][4]}, {tracks[0][5]})"
@@ -220,7 +232,36 @@ def run_one(entry, build_root, use_verilator):
     else:
         errors = [line for line in text.splitlines() if "error" in line.lower()]
         detail = "no result line" + (f" ({errors[0].strip()})" if errors else "")
+    if flag_faults:
+        detail += ", " + ", ".join(flag_faults)
     return ok, f"{detail}, exit {done.returncode}, {time.time() - started:.0f} s, log {sim_log}"
+
+
+def stat_flag_faults(case, text):
+    """Statistics flags that differ from those the case names for a tag, or that it names for no record,
+    whatever the model expects."""
+    wanted = case.get("stat_flags") or {}
+    seen = {}
+    for tag, info in STAT_RECORD.findall(text):
+        seen.setdefault(int(tag), (int(info, 16) >> 8) & 0xFF)
+    faults = []
+    for tag, names in sorted(wanted.items()):
+        mask = sum(1 << STAT_FLAGS[name] for name in names)
+        if int(tag) not in seen:
+            faults.append(f"no statistics record of tag {tag}")
+        elif seen[int(tag)] != mask:
+            faults.append(f"tag {tag} flags {seen[int(tag)]:02x}, case wants {mask:02x} ({', '.join(names) or 'none'})")
+    never = case.get("stat_flags_never") or []
+    mask = sum(1 << STAT_FLAGS[name] for name in never)
+    if never and not seen:
+        faults.append("no statistics record")
+    for tag, flags in sorted(seen.items()):
+        if flags & mask:
+            names = [name for name, bit in STAT_FLAGS.items() if flags & mask & (1 << bit)]
+            faults.append(f"tag {tag} flags {flags:02x}, carrying {', '.join(names)}")
+    for fault in faults:
+        log(f"  {fault}")
+    return faults
 
 
 def main():

@@ -21,6 +21,7 @@ module sol_tb_bit_check
 );
 
   localparam int unsigned EPOCH_KEYS = 1 << TAG_W;
+  localparam int MAX_SHIFT = 3;
 
   logic          [     7:0] written        [$];
   int                       first_beat     [int];
@@ -43,6 +44,12 @@ module sol_tb_bit_check
   int                       message_errors;
   sol_llr_user_t            user;
   logic signed   [LLRW-1:0] llr;
+  bit                       decided        [$];
+  bit                       check_shifts;
+  int                       shift_errors   [2*MAX_SHIFT+1];
+  int                       best_shift;
+  int                       position;
+  string                    shift_line;
 
   // Load the written bits of every sector, keyed by reset epoch and tag
   initial begin
@@ -55,6 +62,7 @@ module sol_tb_bit_check
     beat        = 0;
     skipping    = 1'b0;
     in_reset    = 1'b1;
+    check_shifts = $test$plusargs("check_alignment");
     if (!$value$plusargs("expected=%s", dir)) begin
       $fatal(1, "bit check %0d: no +expected folder given", TRACK);
     end
@@ -103,6 +111,7 @@ module sol_tb_bit_check
         user           = sol_llr_user_t'(tuser);
         key            = epoch * EPOCH_KEYS + int'(user.tag);
         message_errors = 0;
+        decided.delete();
         skipping       = user.aborted || user.sync_fail || user.overrun;
         if (!skipping && !first_beat.exists(key)) begin
           $display("bit check %0d: FAIL tag %0d round %0d has no written sector", TRACK, user.tag,
@@ -119,6 +128,7 @@ module sol_tb_bit_check
           if ((llr > 0) != beat_bits[i]) begin
             message_errors++;
           end
+          decided.push_back(llr > 0);
         end
       end
 
@@ -131,6 +141,36 @@ module sol_tb_bit_check
           end
           $display("bit check %0d: tag %0d round %0d, %0d bit errors in %0d bits at cycle %0d",
                    TRACK, user.tag, user.round, message_errors, BEAT_LLRS * (beat + 1), cycle);
+
+          // Count the errors against the written bits moved by up to three bits either way
+          if (check_shifts) begin
+            shift_line = "";
+            best_shift = 0;
+            for (int s = -MAX_SHIFT; s <= MAX_SHIFT; s++) begin
+              shift_errors[s+MAX_SHIFT] = 0;
+              for (int i = 0; i < decided.size(); i++) begin
+                position = i + s;
+                if (position >= 0 && position < BEAT_LLRS * sector_beats[key]
+                    && decided[i] != written[first_beat[key]+position/BEAT_LLRS][position%BEAT_LLRS]) begin
+                  shift_errors[s+MAX_SHIFT]++;
+                end
+              end
+              shift_line = $sformatf("%s %0d", shift_line, shift_errors[s+MAX_SHIFT]);
+            end
+            for (int s = -MAX_SHIFT; s <= MAX_SHIFT; s++) begin
+              if (s != 0 && shift_errors[s+MAX_SHIFT] <= shift_errors[MAX_SHIFT]) begin
+                best_shift = s;
+              end
+            end
+            if (best_shift != 0) begin
+              $display("bit check %0d: FAIL tag %0d round %0d is not aligned, errors at shifts -3 to 3:%s",
+                       TRACK, user.tag, user.round, shift_line);
+              unmatched++;
+            end else begin
+              $display("bit check %0d: tag %0d round %0d aligned, errors at shifts -3 to 3:%s", TRACK,
+                       user.tag, user.round, shift_line);
+            end
+          end
           if (due[key] && !delivered.exists(key)) begin
             undelivered--;
           end
