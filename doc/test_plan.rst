@@ -128,7 +128,7 @@ Test                    Where                           What it drives
                                                         search takes the best match in its window
 ``leader_asperity``     top, READERS 4                  asperity over preamble window 2 of lead
                                                         reader 0 at a rate offset of -0.5%
-``low_snr``             top                             four sectors at 18 dB with jitter, reader
+``low_snr``             top                             four sectors at 19 dB with jitter, reader
                                                         skew and a rate offset
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
