@@ -116,6 +116,7 @@ DEFAULT_SUITE = [
     test("skew_limit_window", "skew_limit_window.yaml", seed=43),
     test("leader_asperity", "leader_asperity.yaml", seed=44, build=dict(READERS=4)),
     test("low_snr", "low_snr.yaml", seed=45),
+    test("skew_missing_lead", "skew_missing_lead.yaml", seed=46),
 ]
 
 # Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
