@@ -264,6 +264,11 @@ def layout_check(snr, sectors):
         failed += 0 if ok else 1
         log(f"{'PASS' if ok else 'FAIL'} {readers} readers over {tracks} tracks at {snr:g} dB: bit errors per track "
             f"{[int(x) for x in counts.sum(axis=0)]} in {sectors * 2048} bits, worst sector {[int(x) for x in counts.max(axis=0)]}")
+
+        # Repeat a failing layout without noise, to tell a structural loss from a noise one
+        if not ok:
+            quiet = np.array([ideal_layout_errors(readers, tracks, None, SEED_BASE + seed) for seed in range(sectors)])
+            log(f"     without noise: bit errors per track {[int(x) for x in quiet.sum(axis=0)]} in {sectors * 2048} bits")
     print(f"{len(channel.READER_LAYOUTS) - failed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
 
