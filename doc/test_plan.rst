@@ -439,10 +439,14 @@ are these:
   keeps one rate for a whole case.
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
   described with their results in ``doc/performance.rst``. The accuracy run
-  (COVER_BER) misses its target as defined, because aborted sectors and
-  tracks that lose their bit alignment at the SNRs where the BER reaches 1e-3
-  keep it from measuring the gap over two million bits. Over the tracks that
-  keep their alignment the gap is 0.08 dB.
+  (COVER_BER) gives every sector its own reader skews over the deskew range,
+  a rate offset within 0.5% and 0.05 bit of position jitter, and it fails on
+  every lost sector and every track delivered away from its own position. It
+  has not been run in full on this channel, only on one sector per point to
+  check the script. On the former clean channel aborted sectors and tracks
+  that lost their bit alignment kept it from measuring the gap over two
+  million bits, and over the tracks that kept their alignment the gap was
+  0.08 dB.
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
