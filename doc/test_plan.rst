@@ -335,7 +335,9 @@ The channel generator places the readers of every build as the specification's
 reader layout gives them. ``dv/run_accuracy.py --layouts`` checks that each
 layout can decode every track at 30 dB with ideal timing, with samples taken
 at the bit centres, a least-squares equalizer and the double-precision
-detector. Every layout but one decodes without error. Two readers over three
+detector, and that the tracks each reader carries and the timing sources
+agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. Every layout
+but one decodes without error. Two readers over three
 tracks give two observations of three tracks, so that build makes 976, 4,190
 and 923 wrong bits on tracks 0 to 2 in 10,240 at 30 dB and 926, 4,172 and 851
 without noise, and ``readers_2`` fails on its default limit for that reason.

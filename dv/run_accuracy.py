@@ -261,6 +261,18 @@ def layout_check(snr, sectors):
     for readers, tracks in sorted(channel.READER_LAYOUTS, key=lambda key: (key[1], key[0])):
         counts = np.array([ideal_layout_errors(readers, tracks, snr, SEED_BASE + seed) for seed in range(sectors)])
         ok = not counts.any()
+
+        # Compare the carried tracks and timing sources with the register defaults of the model
+        chan = channel.Channel(readers=readers, tracks=tracks)
+        carried = channel.carried_tracks(chan)
+        masks = [sum(1 << r for r in range(readers) if t in carried[r]) for t in range(tracks)]
+        defaults = [sample_path.track_readers(readers, tracks, t) for t in range(tracks)]
+        sources = [r if source is None else source for r, source in enumerate(channel.reader_layout(readers, tracks)["sources"])]
+        model_sources = [sample_path.reader_source(readers, tracks, r) for r in range(readers)]
+        if masks != defaults or sources != model_sources:
+            log(f"FAIL {readers} readers over {tracks} tracks: carried reader masks {masks} and sources {sources}, "
+                f"register defaults {defaults} and {model_sources}")
+            ok = False
         failed += 0 if ok else 1
         log(f"{'PASS' if ok else 'FAIL'} {readers} readers over {tracks} tracks at {snr:g} dB: bit errors per track "
             f"{[int(x) for x in counts.sum(axis=0)]} in {sectors * 2048} bits, worst sector {[int(x) for x in counts.max(axis=0)]}")
