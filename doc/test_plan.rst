@@ -337,10 +337,10 @@ layout can decode every track at 30 dB with ideal timing, with samples taken
 at the bit centres, a least-squares equalizer and the double-precision
 detector, and that the tracks each reader carries and the timing sources
 agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. Every layout
-but one decodes without error. Two readers over three
-tracks give two observations of three tracks, so that build makes 976, 4,190
-and 923 wrong bits on tracks 0 to 2 in 10,240 at 30 dB and 926, 4,172 and 851
-without noise, and ``readers_2`` fails on its default limit for that reason.
+but one decodes without error. Two readers give only two observations of three
+tracks, so that build makes 976, 4,190 and 923 wrong bits on tracks 0 to 2 in
+10,240 at 30 dB and 926, 4,172 and 851 without noise, and ``readers_2`` fails
+on its default limit for that reason.
 
 A case can ask for two checks beyond the bit-error limit. With
 ``check_alignment`` the testbench counts each message's wrong decisions with
