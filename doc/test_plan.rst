@@ -132,6 +132,8 @@ Test                    Where                           What it drives
                                                         skew and a rate offset
 ``skew_missing_lead``   top                             reader 0 misses its mark in the first sector
                                                         after reset, reader 1 in the next
+``skew_seek``           top                             stored skews cleared by firmware before the
+                                                        sector from which two readers' skews change
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
@@ -422,7 +424,8 @@ COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_fro
              estimate whose gain differs from the frozen one
 COVER_R1     a large skew in the first sector after reset, and     ``skew_reset_40``,                   covered
              one reader's mark one bit late against valid stored   ``skew_late_mark``,
-             skews                                                 ``skew_missing_lead``
+             skews, and stored skews cleared before new ones       ``skew_missing_lead``,
+                                                                   ``skew_seek``
 COVER_R4     a reader 64 bits behind with the best-match window    ``skew_limit_window``                covered
 COVER_R5     an asperity over the lead reader's preamble window    ``leader_asperity``                  covered
              while another reader follows its timing

@@ -117,6 +117,7 @@ DEFAULT_SUITE = [
     test("leader_asperity", "leader_asperity.yaml", seed=44, build=dict(READERS=4)),
     test("low_snr", "low_snr.yaml", seed=45),
     test("skew_missing_lead", "skew_missing_lead.yaml", seed=46),
+    test("skew_seek", "skew_seek.yaml", seed=47),
 ]
 
 # Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules

@@ -57,6 +57,8 @@ class Sector:
     # read-back gain error over the sector, and slip delays the sector's writing against the
     # bit grid of the track by a fraction of a bit, as a write splice does. mark_shift maps a
     # reader to a number of bits (1 to 4) by which that reader alone sees the sync mark late.
+    # skew_step maps a reader to bits added to its skew from this sector's preamble on, as a
+    # seek to another track can do.
     n: int = 2048
     data: np.ndarray | None = None
     preamble: int = 256
@@ -69,6 +71,7 @@ class Sector:
     gain_db: float = 0.0
     slip: float = 0.0
     mark_shift: dict | None = None
+    skew_step: dict | None = None
 
 
 def erf(x):
@@ -214,11 +217,22 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     readers = chan.readers
     skew = np.zeros(readers) if chan.skew is None else np.asarray(chan.skew, dtype=float)
     skew = skew - skew.min()
-    spread = skew.max()
-    if spread > 64:
-        raise ValueError("skew spread exceeds 64 bits")
-    for sector in sectors:
-        if sector.postamble < chan.gate_tail + spread:
+
+    # Add the skew steps of every sector and the ones before it
+    steps = np.zeros((len(sectors), readers))
+    running = np.zeros(readers)
+    for i, sector in enumerate(sectors):
+        for r, bits in (sector.skew_step or {}).items():
+            if bits < 0:
+                raise ValueError("a skew step must not be negative")
+            running[int(r)] += bits
+        steps[i] = running
+    sector_skew = skew[None, :] + steps
+    spread = sector_skew.max()
+    for i, sector in enumerate(sectors):
+        if np.ptp(sector_skew[i]) > 64:
+            raise ValueError("skew spread exceeds 64 bits")
+        if sector.postamble < chan.gate_tail + np.ptp(sector_skew[i]):
             raise ValueError("postamble shorter than the gate tail plus skew spread")
         if sector.preamble < chan.pulse_lead:
             raise ValueError("preamble shorter than the pulse lead")
@@ -246,6 +260,8 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     analog = np.zeros((readers, samples))
     for r in range(readers):
         u = position - skew[r]
+        span = np.clip(np.searchsorted(np.asarray(bounds[:-1]), u, side="right") - 1, 0, len(sectors) - 1)
+        u = u - steps[span, r]
         seen = late_marks(track_bits, sectors, marks, r)
         signal = np.zeros(samples)
         for row in range(seen.shape[0]):
@@ -274,15 +290,12 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     adc = np.clip(np.floor(analog_noisy + 0.5), ADC_MIN, ADC_MAX).astype(np.int8)
     adc = adc.reshape(readers, clocks, LANES).transpose(1, 0, 2).copy()
 
-    # Time the formatter against the latest reader
-    latest = spread
-
-    # Find the first clock wholly at or past a bit, and the last clock wholly before one
-    def clock_at(bit):
+    # Time the formatter against the latest reader of each sector
+    def clock_at(bit, latest):
         sample = int(np.ceil((bit + latest - chan.phase) / bits_per_sample))
         return -(-max(0, sample) // LANES)
 
-    def last_clock_before(bit):
+    def last_clock_before(bit, latest):
         sample = int(np.floor((bit + latest - chan.phase) / bits_per_sample))
         return (sample + 1) // LANES - 1
 
@@ -292,27 +305,29 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     rise = None
     for i, (sector, mark) in enumerate(zip(sectors, marks)):
         slip = mark["slip"]
+        latest = sector_skew[i].max()
 
         # Place the pulse in the last clock that the latest reader spends pulse_lead bits before its mark
-        pulse_clock = last_clock_before(mark["sync"] + slip - chan.pulse_lead)
+        pulse_clock = last_clock_before(mark["sync"] + slip - chan.pulse_lead, latest)
         if sector.pulse:
             # Refuse a preamble that leaves no such clock inside it, because the acquisition would start in the gap
-            if pulse_clock < clock_at(mark["preamble"] + slip):
+            if pulse_clock < clock_at(mark["preamble"] + slip, latest):
                 raise ValueError(f"sector {i}: a preamble of {sector.preamble} bits leaves no clock in which the "
                                  f"latest reader is inside it and {chan.pulse_lead} bits before the mark")
             pulse[pulse_clock] = True
         if rise is None:
             rise = max(0, pulse_clock - chan.gate_lead)
         if sector.gate_fall is not None:
-            fall = clock_at(mark["data"] + slip + sector.gate_fall)
+            fall = clock_at(mark["data"] + slip + sector.gate_fall, latest)
         elif sector.gate_gap or i == len(sectors) - 1:
-            fall = clock_at(mark["end"] + slip - 1 + chan.gate_tail)
+            fall = clock_at(mark["end"] + slip - 1 + chan.gate_tail, latest)
         else:
             fall = None
         if fall is not None:
             gate[rise:min(fall, clocks)] = True
             rise = None
-        bit_time = (mark["data"] + slip + np.arange(sector.n)[None, :] + skew[:, None] - chan.phase) / bits_per_sample
+        bit_time = ((mark["data"] + slip + np.arange(sector.n)[None, :] + sector_skew[i][:, None] - chan.phase)
+                    / bits_per_sample)
         truth.append(dict(
             n=sector.n,
             data=mark["bits"][1:1 + chan.tracks].copy(),

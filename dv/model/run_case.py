@@ -29,6 +29,7 @@ TIMEOUT_FACTOR = 3
 CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTOR_BITS=36864)
 
 ARM = 0x010
+SYNC_SKEW_CLEAR = 0x14C
 ID = 0x000
 ID_VALUE = 0x534F0100
 IRQ_STATUS = 0x020
@@ -125,20 +126,29 @@ class ApbScript:
             handle.write("\n".join(self.lines) + ("\n" if self.lines else ""))
 
 
-def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, label):
-    """Write the registers that differ from the shadow set, then arm, all before the pulse."""
+def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, label, skew_clear=False):
+    """Write the registers that differ from the shadow set, then arm, all before the pulse.
+
+    Returns the number of shadow writes and the line of a skew clear write, or None.
+    """
     wanted = register_image(cfg, settings)
     changed = [(addr, value) for addr, value in sorted(wanted.items()) if shadow_regs.get(addr) != value]
     start = max(earliest, script.next_free)
-    finish = start + APB_SPACING * (len(changed) + 1) + 2
+    finish = start + APB_SPACING * (len(changed) + 1 + int(skew_clear)) + 2
     if finish + APB_MARGIN > pulse_line:
         raise ValueError(f"{label}: {len(changed)} register writes do not fit before the pulse at line {pulse_line}")
     cycle = start
     for addr, value in changed:
         cycle = script.access(cycle, OP_WRITE, addr, value)
         shadow_regs[addr] = value
+
+    # Clear the stored skews just before the pulse, after the sector before has stored its own
+    cleared = None
+    if skew_clear:
+        late = pulse_line - APB_MARGIN - 2 * APB_SPACING - 2
+        cycle = cleared = script.access(max(cycle, late), OP_WRITE, SYNC_SKEW_CLEAR, 1)
     script.access(cycle, OP_WRITE, ARM, 1)
-    return len(changed)
+    return len(changed), cleared
 
 
 def reset_accesses(script, cfg, kind, assert_line, release_line, rewritten):
@@ -188,6 +198,7 @@ def sectors_from_case(case, tracks=3):
         fields.update(entry or {})
         fields.pop("settings", None)
         fields.pop("verdict", None)
+        fields.pop("skew_clear", None)
         pattern = fields.pop("pattern", None)
         if pattern is not None:
             # Repeat a written bit pattern on every track
@@ -415,6 +426,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
         dropped = len(pulse_clocks) - len(segments[0][2]) - len(segments[1][2])
         log(f"reset from clock {asserted} to {release}, {dropped} sector pulses in reset")
 
+    entries = case.get("sectors", [{}])
     expected = [[] for _ in range(cfg["TRACKS"])]
     all_outcomes = []
     traced_outcomes = []
@@ -428,6 +440,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
             reset_accesses(script, cfg, reset.get("apb", "write_in_reset"), RESET_LINES + asserted,
                            RESET_LINES + release, rewritten)
         sequence = []
+        clears = []
         for position, index in enumerate(indices):
             line = RESET_LINES + pulse_clocks[index]
             entry = settings[index]
@@ -439,12 +452,22 @@ def build(case_path, out_dir, overrides=None, seed=None):
                 sequence.append(None)
                 continue
             previous = RESET_LINES + (pulse_clocks[index - 1] if position > 0 else first) + ARM_SETTLE
-            count = program_sector(script, cfg, shadow_regs, entry, previous, line, f"sector {index}")
+            clear = bool((entries[index] or {}).get("skew_clear")) if index < len(entries) else False
+            count, cleared = program_sector(script, cfg, shadow_regs, entry, previous, line, f"sector {index}", clear)
             log(f"sector {index}: {count} register writes before line {line}")
             sequence.append(entry)
+
+            # Count the clear pulse from the clock in which the front end takes the segment's first block, one
+            # line after the input register has taken it. The clear is written hundreds of clocks away from any
+            # mark resolution, so a clock more or less on this count cannot change an outcome.
+            if cleared is not None:
+                clears.append(cleared + 2 - RESET_LINES - first - 1)
+                log(f"sector {index}: stored skews cleared at line {cleared}")
         started = time.time()
         # Start every segment from a cleared ADC input register, which reset clears
-        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence)
+        extra = dict(skew_clears=clears) if clears else {}
+        records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence,
+                                              **extra)
         log(f"sample path: {len(records)} records in {time.time() - started:.1f} s")
         gates = [bool(gate[pulse_clocks[index]]) for index in indices]
         outcomes = detect_records(cfg, records, 0, gates)
