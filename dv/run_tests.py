@@ -23,6 +23,8 @@ RESULT = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.MULTILINE)
 BIT_ERRORS = re.compile(r"^bit errors of track (\d+): (\d+) in (\d+) bits over (\d+) data messages, "
                         r"limit (\d+) \((\w+)\)", re.MULTILINE)
 STAT_RECORD = re.compile(r"^apb: statistics record of tag (\d+) matched \(info ([0-9a-fA-F]+)\)", re.MULTILINE)
+STAT_UNMATCHED = re.compile(r"^apb: FAIL statistics record ([0-9a-fA-F]+) .*\(tag (\d+)\) matches no expected",
+                            re.MULTILINE)
 STAT_FLAGS = dict(cut=0, aborted=1, sync_fail=2, overrun=3, missing=4, skew_fix=5, no_estimate=6)
 
 
@@ -244,7 +246,8 @@ def stat_flag_faults(case, text):
     whatever the model expects."""
     wanted = case.get("stat_flags") or {}
     seen = {}
-    for tag, info in STAT_RECORD.findall(text):
+    records = STAT_RECORD.findall(text) + [(tag, info) for info, tag in STAT_UNMATCHED.findall(text)]
+    for tag, info in records:
         seen.setdefault(int(tag), (int(info, 16) >> 8) & 0xFF)
     faults = []
     for tag, names in sorted(wanted.items()):
