@@ -445,8 +445,10 @@ are these:
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
   described with their results in ``doc/performance.rst``. The accuracy run
   (COVER_BER) gives every sector its own reader skews over the deskew range,
-  a rate offset within 0.5% and 0.05 bit of position jitter, and it fails on
-  every lost sector and every track delivered away from its own position. It
+  a rate offset within 0.5% and 0.05 bit of position jitter. Each measured
+  sector follows a short sector on the same track that is not counted, so it
+  finds valid stored skews. The run fails on every lost sector and every
+  track delivered away from its own position. It
   has not been run in full on this channel, only on one sector per point to
   check the script. On the former clean channel aborted sectors and tracks
   that lost their bit alignment kept it from measuring the gap over two

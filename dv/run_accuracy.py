@@ -31,6 +31,8 @@ JITTER = 0.05
 MAX_SKEW = 64
 MAX_OFFSET = 0.005
 MAX_SHIFT = 3
+LEAD_IN_BITS = 2048
+LEAD_IN_GAP = 2000
 
 
 def log(message):
@@ -41,7 +43,9 @@ def sector_case(snr, index):
     """One full sector as a top-level case, so that the simulator can replay exactly the same stimulus.
 
     Every sector draws its own reader skews over the whole deskew range, rate offset within the timing
-    target's range and write phase, and the transitions carry position jitter.
+    target's range and write phase, and the transitions carry position jitter. A short sector on the same
+    track comes first and is not counted, so that the measured sector finds valid stored skews, as it
+    does in a drive that reads a track's sectors in a row.
     """
     seed = SEED_BASE + 100 * int(round(10 * snr)) + index
     rng = np.random.default_rng(seed)
@@ -52,7 +56,7 @@ def sector_case(snr, index):
         seed=seed,
         channel=dict(rate=0.9375, offset=offset, phase=phase, snr_db=snr, jitter=JITTER, skew=skew),
         sector=dict(n=SECTOR_BITS),
-        sectors=[{}],
+        sectors=[dict(n=LEAD_IN_BITS, gap=LEAD_IN_GAP), {}],
         settings=dict(itr=dict(kp_shift=5, ki_shift=4), det=dict(otf_passes=2, llr_scale=8)),
     )
 
@@ -68,7 +72,7 @@ def stimulus(case):
     gate = np.concatenate([np.zeros(idle, dtype=bool), generated["gate"]])
     pulse = np.concatenate([np.zeros(idle, dtype=bool), generated["pulse"]])
     settings = run_case.sector_settings(cfg, case, chan, sectors)
-    return cfg, adc, gate, pulse, settings, generated["sectors"][0]["data"]
+    return cfg, adc, gate, pulse, settings, generated["sectors"][-1]["data"]
 
 
 def detector_input(cfg, record):
@@ -79,7 +83,7 @@ def detector_input(cfg, record):
 
 
 def run_sector(job):
-    """Both models on one sector: bit errors per track, or None where the sector was not delivered."""
+    """Both models on one measured sector: bit errors per track, or None where it was not delivered."""
     snr, index = job
     case = sector_case(snr, index)
     cfg, adc, gate, pulse, settings, data = stimulus(case)
@@ -88,11 +92,17 @@ def run_sector(job):
     for name, path, detector in (("fixed", sample_path.run_sample_path, detect.detect_sector),
                                  ("float", float_path.run_float_sample_path, float_detect.detect_sector)):
         records = path(cfg, adc, gate, pulse, settings)
-        if len(records) != 1 or records[0]["kind"] != "ok":
+        result[name + "_lead_in"] = records[0]["kind"] if records else "none"
+        if len(records) != 2 or records[-1]["kind"] != "ok":
             result[name] = None
-            result[name + "_kind"] = records[0]["kind"] if records else "none"
+            result[name + "_kind"] = records[-1]["kind"] if len(records) == 2 else "none"
             continue
-        out = detector(cfg, detector_input(cfg, records[0]))
+
+        # Detect the lead-in first, because its canceller taps carry over into the measured sector
+        running = None
+        if records[0]["kind"] == "ok":
+            running = detector(cfg, detector_input(cfg, records[0]))["running"]
+        out = detector(cfg, detector_input(cfg, records[-1]), running=running)
         decided = (np.asarray(out["l_out"]) > 0).astype(np.int64)
         result[name] = [int(x) for x in (decided != data).sum(axis=1)]
         result[name + "_kind"] = "ok"
@@ -334,7 +344,8 @@ def main():
                     f"fixed {result['fixed'] if result['fixed'] is not None else result['fixed_kind']}, "
                     f"float {result['float'] if result['float'] is not None else result['float_kind']}, "
                     f"misaligned tracks {result.get('fixed_misaligned', [])} and "
-                    f"{result.get('float_misaligned', [])}, {result['seconds']:.0f} s")
+                    f"{result.get('float_misaligned', [])}, lead-in {result.get('fixed_lead_in')} and "
+                    f"{result.get('float_lead_in')}, {result['seconds']:.0f} s")
         with open(saved, "w") as handle:
             json.dump(results, handle, indent=1)
     model_seconds = time.time() - started
@@ -361,6 +372,12 @@ def main():
         cells = [f"{row[n]['ber']:.3e} ({row[n]['errors']}/{row[n]['bits']}, {row[n]['lost']}, "
                  f"{len(row[n]['misaligned'])})" for n in ("fixed", "float")]
         log(f"{row['snr']:6.1f}   {cells[0]:56s} {cells[1]}")
+
+    # Report lead-in sectors that were not delivered, which the measure leaves out
+    for name in ("fixed", "float"):
+        lost = [(r["snr"], r["index"], r.get(name + "_lead_in")) for r in results if r.get(name + "_lead_in") != "ok"]
+        if lost:
+            log(f"{name} model lead-in sectors not delivered (not counted): {lost}")
 
     # Fail on every lost sector and every track that is not delivered at its own position
     for row in table:
@@ -429,7 +446,7 @@ def main():
         for snr, index, ok, detail, errors in pool.imap_unordered(rtl_check, replays):
             # Check that the simulator's case is the sector that the models ran
             ours = [r for r in results if r["snr"] == snr and r["index"] == index][0]
-            if ok and ours["fixed"] is not None and errors != [sum(ours["fixed"])]:
+            if ok and ours["fixed"] is not None and (not errors or errors[-1] != sum(ours["fixed"])):
                 ok, detail = False, f"{detail}, but the case's model errors {errors} differ from {ours['fixed']}"
             log(f"{'PASS' if ok else 'FAIL'} simulator replay of sector {index} at {snr} dB: {detail}")
             passed += 1 if ok else 0
