@@ -380,13 +380,15 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     nominal = [level // 4, level // 2, level // 4]
 
     # Model each reader as its timing loop delivers it, one bit late
+    # Every reader starts from the one gain register and its gain loop moves slowly, so a reader between
+    # two tracks is modelled at that gain and not normalized to either track.
     rng = np.random.default_rng(seed)
     length = 4000
     symbols = 2.0 * rng.integers(0, 2, size=(chan.tracks + 2, length)) - 1.0
     span = np.concatenate([pulse[:0:-1], pulse])
     reader_y = np.zeros((chan.readers, length))
     for r in range(chan.readers):
-        scale = level / (main[r] * (pulse[0] + 2 * pulse[1]))
+        scale = level / (main.max() * (pulse[0] + 2 * pulse[1]))
         for row in range(chan.tracks + 2):
             response = np.convolve(symbols[row], span, mode="same")
             reader_y[r] += scale * weights[r, row] * np.roll(response, 1)
