@@ -123,6 +123,20 @@ Test                    Where                           What it drives
                                                         stored one
 ``fe_gain_frozen``      top                             gain frozen, baseline free, preamble
                                                         estimate on, offset of 10 ADC steps
+``skew_reset_40``       top                             reader 2 trails by 40 bits from the first
+                                                        sector after reset
+``skew_late_mark``      top                             reader 0 alone finds the mark of one sector
+                                                        one bit late, at 20 dB
+``skew_limit_window``   top                             reader 2 trails by 64 bits while the mark
+                                                        search takes the best match in its window
+``leader_asperity``     top, READERS 4                  asperity over preamble window 2 of lead
+                                                        reader 0 at a rate offset of -0.5%
+``low_snr``             top                             four sectors at 19 dB with jitter, reader
+                                                        skew and a rate offset
+``skew_missing_lead``   top                             reader 0 misses its mark in the first sector
+                                                        after reset, reader 1 in the next
+``skew_seek``           top                             stored skews cleared by firmware before the
+                                                        sector from which two readers' skews change
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
@@ -404,6 +418,30 @@ The top-level suite runs ``single`` in every build that changes one parameter
 from the default (``readers_2`` to ``llr_w_7``) and two passes at WINDOWS 2, 7
 and 8, so every value of every build parameter runs at the top level.
 
+The channel generator places the readers of every build as the specification's
+reader layout gives them. ``dv/run_accuracy.py --layouts`` checks that each
+layout can decode every track at 30 dB with ideal timing, with samples taken
+at the bit centres, a least-squares equalizer and the double-precision
+detector, and that the tracks each reader carries and the timing sources
+agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. Every layout
+but one decodes without error. Two readers give only two observations of three
+tracks, so that build makes 976, 4,190 and 923 wrong bits on tracks 0 to 2 in
+10,240 at 30 dB and 926, 4,172 and 851 without noise, and ``readers_2`` fails
+on its default limit for that reason.
+
+A case can ask for two checks beyond the bit-error limit. With
+``check_alignment`` the testbench counts each message's wrong decisions with
+the written bits moved by up to three bits either way, and fails a message
+whose count at its own position is not the smallest, which catches a track
+that slips by a bit within the limit. ``stat_flags`` gives the statistics
+flags that the record of each listed sector must carry, exactly, and
+``stat_flags_never`` the flags that no record may carry. The runner checks
+both apart from the model. The limit of a case below 30 dB is derived with
+``dv/run_accuracy.py --limit CASE``. It runs the double-precision chain on the
+case's channel 0.3 dB below its SNR over eight other seeds, leaves out (and
+reports) tracks that lose lock, and allows the worst track's mean count over
+the case's bits plus three standard deviations.
+
 Corner cases and targets
 ------------------------
 
@@ -469,6 +507,13 @@ COVER_F2     an erased, constant preamble window 2                 ``ta_window_2
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
 COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
              estimate whose gain differs from the frozen one
+COVER_R1     a large skew in the first sector after reset, and     ``skew_reset_40``,                   covered
+             one reader's mark one bit late against valid stored   ``skew_late_mark``,
+             skews, and stored skews cleared before new ones       ``skew_missing_lead``,
+                                                                   ``skew_seek``
+COVER_R4     a reader 64 bits behind with the best-match window    ``skew_limit_window``                covered
+COVER_R5     an asperity over the lead reader's preamble window    ``leader_asperity``                  covered
+             while another reader follows its timing
 ===========  ====================================================  ===================================  =======
 
 Every scenario now runs in at least one top-level test. The gaps that remain
@@ -484,10 +529,16 @@ are these:
   keeps one rate for a whole case.
 * The throughput tests and the latency monitor (COVER_9, COVER_LAT) are
   described with their results in ``doc/performance.rst``. The accuracy run
-  (COVER_BER) misses its target as defined, because aborted sectors and
-  tracks that lose their bit alignment at the SNRs where the BER reaches 1e-3
-  keep it from measuring the gap over two million bits. Over the tracks that
-  keep their alignment the gap is 0.08 dB.
+  (COVER_BER) gives every sector its own reader skews over the deskew range,
+  a rate offset within 0.5% and 0.05 bit of position jitter. Each measured
+  sector follows a short sector on the same track that is not counted, so it
+  finds valid stored skews. The run fails on every lost sector and every
+  track delivered away from its own position. It
+  has not been run in full on this channel, only on one sector per point to
+  check the script. On the former clean channel aborted sectors and tracks
+  that lost their bit alignment kept it from measuring the gap over two
+  million bits, and over the tracks that kept their alignment the gap was
+  0.08 dB.
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does

@@ -29,7 +29,7 @@ class Channel:
     # Pulse and head geometry, in bits and track pitches
     pw50: float = 2.0
     reader_pos: list | None = None
-    reader_width: float = 0.35
+    reader_width: float | None = None
     interferers: bool = True
 
     # Levels, in ADC steps
@@ -55,7 +55,10 @@ class Channel:
 class Sector:
     # gate_fall drops the gate when the latest reader reaches that data bit. gain_db is the
     # read-back gain error over the sector, and slip delays the sector's writing against the
-    # bit grid of the track by a fraction of a bit, as a write splice does.
+    # bit grid of the track by a fraction of a bit, as a write splice does. mark_shift maps a
+    # reader to a number of bits (1 to 4) by which that reader alone sees the sync mark late.
+    # skew_step maps a reader to bits added to its skew from this sector's preamble on, as a
+    # seek to another track can do.
     n: int = 2048
     data: np.ndarray | None = None
     preamble: int = 256
@@ -67,6 +70,8 @@ class Sector:
     pulse: bool = True
     gain_db: float = 0.0
     slip: float = 0.0
+    mark_shift: dict | None = None
+    skew_step: dict | None = None
 
 
 def erf(x):
@@ -86,22 +91,46 @@ def sync_bits(pattern):
     return np.array([(pattern >> (SYNC_W - 1 - i)) & 1 for i in range(SYNC_W)], dtype=np.int8)
 
 
+# Reader layout of every build as (positions in track pitches, width as the Gaussian sigma of the
+# cross-track sensitivity, timing source of every reader), with track t centred at t. A source of None
+# is the reader's own loop, and a number names the lead reader that it follows.
+READER_LAYOUTS = {
+    (2, 1): ((-0.15, 0.15), 0.35, (None, None)),
+    (3, 1): ((-0.15, 0.0, 0.15), 0.35, (None, None, None)),
+    (4, 1): ((-0.15, -0.05, 0.05, 0.15), 0.35, (None, None, None, None)),
+    (2, 2): ((0.0, 1.0), 0.35, (None, None)),
+    (3, 2): ((0.0, 0.5, 1.0), 0.35, (None, 0, None)),
+    (4, 2): ((0.0, 1.0 / 3.0, 2.0 / 3.0, 1.0), 0.35, (None, 0, 3, None)),
+    (2, 3): ((0.25, 1.75), 0.5, (None, None)),
+    (3, 3): ((0.0, 1.0, 2.0), 0.35, (None, None, None)),
+    (4, 3): ((0.0, 2.0 / 3.0, 4.0 / 3.0, 2.0), 0.35, (None, 0, 3, None)),
+}
+CARRY_WEIGHT = 0.1
+
+
+def reader_layout(readers, tracks):
+    positions, width, sources = READER_LAYOUTS[(readers, tracks)]
+    return dict(positions=np.asarray(positions), width=width, sources=list(sources))
+
+
 def cross_track_weights(chan):
-    # Spread the readers evenly from the first detected track to the last
-    span = chan.tracks - 1
-    if chan.reader_pos is not None:
-        pos = np.asarray(chan.reader_pos, dtype=float)
-    elif span == 0:
-        pos = np.linspace(-0.15, 0.15, chan.readers)
-    else:
-        pos = np.linspace(-0.5 * span, 0.5 * span, chan.readers)
-    centres = np.arange(-1, chan.tracks + 1) - 0.5 * span
+    """Weights of every reader over the interferer below, the detected tracks and the interferer above."""
+    layout_row = reader_layout(chan.readers, chan.tracks)
+    pos = layout_row["positions"] if chan.reader_pos is None else np.asarray(chan.reader_pos, dtype=float)
+    width = layout_row["width"] if chan.reader_width is None else chan.reader_width
+    centres = np.arange(-1, chan.tracks + 1)
     dist = pos[:, None] - centres[None, :]
-    weights = np.exp(-0.5 * (dist / chan.reader_width) ** 2)
+    weights = np.exp(-0.5 * (dist / width) ** 2)
     if not chan.interferers:
         weights[:, 0] = 0.0
         weights[:, -1] = 0.0
     return weights, pos
+
+
+def carried_tracks(chan):
+    """Detected tracks that each reader carries, those with a cross-track weight of at least 0.1."""
+    weights, _ = cross_track_weights(chan)
+    return [[t for t in range(chan.tracks) if weights[r, 1 + t] >= CARRY_WEIGHT] for r in range(chan.readers)]
 
 
 def layout(chan, sectors, rng):
@@ -159,6 +188,27 @@ def asperity_shape(x, length, amplitude):
     return np.where(inside, amplitude * rise * decay, 0.0)
 
 
+def late_marks(track_bits, sectors, marks, reader):
+    """The bits as one reader sees them, with its marks moved later where a sector asks for it.
+
+    The preamble pattern runs on into the moved mark, and the mark's last bits cover the first data bits,
+    so the reader finds its mark late while its data stays in place.
+    """
+    seen = track_bits
+    for sector, mark in zip(sectors, marks):
+        shift = int((sector.mark_shift or {}).get(reader, 0))
+        if not shift:
+            continue
+        if not 0 < shift <= 4:
+            raise ValueError("a mark can be moved by 1 to 4 bits")
+        if seen is track_bits:
+            seen = track_bits.copy()
+        begin = mark["sync"]
+        seen[:, begin + shift:begin + shift + SYNC_W] = track_bits[:, begin:begin + SYNC_W]
+        seen[:, begin:begin + shift] = track_bits[:, begin - 4:begin - 4 + shift]
+    return seen
+
+
 def generate(chan, sectors, seed=1, keep_analog=False):
     """Return per-clock ADC samples, read gate, sector pulse and the truth."""
     rng = np.random.default_rng(seed)
@@ -167,11 +217,22 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     readers = chan.readers
     skew = np.zeros(readers) if chan.skew is None else np.asarray(chan.skew, dtype=float)
     skew = skew - skew.min()
-    spread = skew.max()
-    if spread > 64:
-        raise ValueError("skew spread exceeds 64 bits")
-    for sector in sectors:
-        if sector.postamble < chan.gate_tail + spread:
+
+    # Add the skew steps of every sector and the ones before it
+    steps = np.zeros((len(sectors), readers))
+    running = np.zeros(readers)
+    for i, sector in enumerate(sectors):
+        for r, bits in (sector.skew_step or {}).items():
+            if bits < 0:
+                raise ValueError("a skew step must not be negative")
+            running[int(r)] += bits
+        steps[i] = running
+    sector_skew = skew[None, :] + steps
+    spread = sector_skew.max()
+    for i, sector in enumerate(sectors):
+        if np.ptp(sector_skew[i]) > 64:
+            raise ValueError("skew spread exceeds 64 bits")
+        if sector.postamble < chan.gate_tail + np.ptp(sector_skew[i]):
             raise ValueError("postamble shorter than the gate tail plus skew spread")
         if sector.preamble < chan.pulse_lead:
             raise ValueError("preamble shorter than the pulse lead")
@@ -199,10 +260,13 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     analog = np.zeros((readers, samples))
     for r in range(readers):
         u = position - skew[r]
+        span = np.clip(np.searchsorted(np.asarray(bounds[:-1]), u, side="right") - 1, 0, len(sectors) - 1)
+        u = u - steps[span, r]
+        seen = late_marks(track_bits, sectors, marks, r)
         signal = np.zeros(samples)
-        for row in range(track_bits.shape[0]):
+        for row in range(seen.shape[0]):
             if weights[r, row] > 1e-6:
-                signal += weights[r, row] * readback(track_bits[row], jitter_pos[row], u, chan.pw50)
+                signal += weights[r, row] * readback(seen[row], jitter_pos[row], u, chan.pw50)
         signal = signal + chan.asym * signal * signal
         level = chan.amplitude * signal
         for mark, begin, end in zip(marks, bounds[:-1], bounds[1:]):
@@ -226,15 +290,12 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     adc = np.clip(np.floor(analog_noisy + 0.5), ADC_MIN, ADC_MAX).astype(np.int8)
     adc = adc.reshape(readers, clocks, LANES).transpose(1, 0, 2).copy()
 
-    # Time the formatter against the latest reader
-    latest = spread
-
-    # Find the first clock wholly at or past a bit, and the last clock wholly before one
-    def clock_at(bit):
+    # Time the formatter against the latest reader of each sector
+    def clock_at(bit, latest):
         sample = int(np.ceil((bit + latest - chan.phase) / bits_per_sample))
         return -(-max(0, sample) // LANES)
 
-    def last_clock_before(bit):
+    def last_clock_before(bit, latest):
         sample = int(np.floor((bit + latest - chan.phase) / bits_per_sample))
         return (sample + 1) // LANES - 1
 
@@ -244,27 +305,29 @@ def generate(chan, sectors, seed=1, keep_analog=False):
     rise = None
     for i, (sector, mark) in enumerate(zip(sectors, marks)):
         slip = mark["slip"]
+        latest = sector_skew[i].max()
 
         # Place the pulse in the last clock that the latest reader spends pulse_lead bits before its mark
-        pulse_clock = last_clock_before(mark["sync"] + slip - chan.pulse_lead)
+        pulse_clock = last_clock_before(mark["sync"] + slip - chan.pulse_lead, latest)
         if sector.pulse:
             # Refuse a preamble that leaves no such clock inside it, because the acquisition would start in the gap
-            if pulse_clock < clock_at(mark["preamble"] + slip):
+            if pulse_clock < clock_at(mark["preamble"] + slip, latest):
                 raise ValueError(f"sector {i}: a preamble of {sector.preamble} bits leaves no clock in which the "
                                  f"latest reader is inside it and {chan.pulse_lead} bits before the mark")
             pulse[pulse_clock] = True
         if rise is None:
             rise = max(0, pulse_clock - chan.gate_lead)
         if sector.gate_fall is not None:
-            fall = clock_at(mark["data"] + slip + sector.gate_fall)
+            fall = clock_at(mark["data"] + slip + sector.gate_fall, latest)
         elif sector.gate_gap or i == len(sectors) - 1:
-            fall = clock_at(mark["end"] + slip - 1 + chan.gate_tail)
+            fall = clock_at(mark["end"] + slip - 1 + chan.gate_tail, latest)
         else:
             fall = None
         if fall is not None:
             gate[rise:min(fall, clocks)] = True
             rise = None
-        bit_time = (mark["data"] + slip + np.arange(sector.n)[None, :] + skew[:, None] - chan.phase) / bits_per_sample
+        bit_time = ((mark["data"] + slip + np.arange(sector.n)[None, :] + sector_skew[i][:, None] - chan.phase)
+                    / bits_per_sample)
         truth.append(dict(
             n=sector.n,
             data=mark["bits"][1:1 + chan.tracks].copy(),
@@ -317,13 +380,15 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     nominal = [level // 4, level // 2, level // 4]
 
     # Model each reader as its timing loop delivers it, one bit late
+    # Every reader starts from the one gain register and its gain loop moves slowly, so a reader between
+    # two tracks is modelled at that gain and not normalized to either track.
     rng = np.random.default_rng(seed)
     length = 4000
     symbols = 2.0 * rng.integers(0, 2, size=(chan.tracks + 2, length)) - 1.0
     span = np.concatenate([pulse[:0:-1], pulse])
     reader_y = np.zeros((chan.readers, length))
     for r in range(chan.readers):
-        scale = level / (main[r] * (pulse[0] + 2 * pulse[1]))
+        scale = level / (main.max() * (pulse[0] + 2 * pulse[1]))
         for row in range(chan.tracks + 2):
             response = np.convolve(symbols[row], span, mode="same")
             reader_y[r] += scale * weights[r, row] * np.roll(response, 1)
