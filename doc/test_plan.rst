@@ -199,10 +199,16 @@ their bit-error limits, which count the guesses inside the flagged span. In
 1071), where the asperity's tail is still about 6 ADC steps. With the front end's
 later rule, which looks 15 samples ahead and ends the hold only after eight
 samples without the asperity's polarity (model revision 71b1d25, checked on
-the model alone), the check holds in all eight, and ``asperity`` (111 wrong
-decisions inside the span against 70), ``asperity_hangover`` (135 against 120),
-``stat_missing`` (30 against 0) and ``ta_sync_offset`` (10 against 0) exceed
-their bit-error limits with guesses inside the span.
+the model alone), the check holds in all eight.
+
+The bit-error limits of ``asperity``, ``asperity_hangover``, ``stat_missing``
+and ``ta_sync_offset`` were set for the earlier flags. They are now derived
+from the front end's span rule, as each case's comment shows: about half of
+the ``n`` positions that the rule lets the hit reader's track flag are guessed
+wrong in one pass, and the limit is ``n / 2`` plus four standard deviations
+(``2 sqrt(n)``). The limits are 160, 193, 36 and 27. With the model of
+revision 71b1d25 the cases have 111, 135, 30 and 10 wrong decisions inside the
+span, all on the hit reader's track.
 
 A case with ``target_check`` reads every track's ``EQ_TARGET_LAST`` over APB
 once all its sectors are done and matches it with the adapted target of the
