@@ -233,7 +233,7 @@ runs it and passes in the simulator on revision 3855f6d with the target
 ending at 38 or 39 from 48 (``make test-top TOP_ARGS="--only gpr_target"``).
 Its adapted target differs from the loaded one on every track, and a coverage
 run of this test alone (``dv/coverage/run_coverage.py --units --top
-gpr_target``) hits COVER_GPR, but ``make coverage`` does not include it yet.
+gpr_target``) hits COVER_GPR, and ``make coverage`` now includes it.
 
 Random cases
 ------------
@@ -397,7 +397,7 @@ Sync mark with up to two bit errors      ``unit sync``                       COV
 Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
 Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
 Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          partly
-GPR target adaptation                    ``gpr_target``                      COVER_GPR         missed
+GPR target adaptation                    ``gpr_target``                      COVER_GPR         covered
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
 ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered
@@ -507,8 +507,8 @@ COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``,
                                                                    ``wait_release``
 COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                         covered
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
-COVER_F1     110-periodic data with the target (16, 32, 16), the   ``slicer_110``                       missed
-             slicer one bit late from the start of the data
+COVER_F1     110 and 100-periodic data with the target (16, 32,   ``unit trellis``, ``slicer_110``     covered
+             16), tentative decisions upset by one bit
 COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      covered
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
 COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
@@ -551,11 +551,12 @@ are these:
   not tie the cut flag of a message to that of its statistics record.
 * The faults F1, F2, F4 and F5 of the third review each have a top-level
   case that failed on the written bits before its fix. ``ta_window_2``,
-  ``skew_two_bits`` and ``fe_gain_frozen`` pass with the fixes. F1 is still
-  open, and with the loop gains of 5 and 4 ``slicer_110`` no longer enters the
-  one-bit-late state, so its cover point is missed at the top level.
-  ``test_slicer_recovers_on_110_data`` in ``make test-model`` reaches the
-  fault and fails on it. F3 is covered by the collision runs of ``unit itr``
+  ``skew_two_bits`` and ``fe_gain_frozen`` passed with the fixes. F1 is
+  fixed by the trellis that replaced the slicer: ``unit trellis`` upsets its
+  decisions on noisy 110 and 100-periodic data and checks that they recover,
+  and ``slicer_110`` passes. ``test_slicer_recovers_on_110_data`` in
+  ``make test-model`` still runs the retired slicer rule of the model and
+  fails on it. With the trellis ``ta_window_2`` fails again (a known issue). F3 is covered by the collision runs of ``unit itr``
   and three model self-tests, and F8 by ``unit regs``.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.

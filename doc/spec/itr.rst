@@ -85,8 +85,8 @@ fraction ``mu_i = (p_i >> 8) & 255``. Its instant lies at time
 Block 0 is the first block on ``in`` after reset, and it starts at ``p = 0``.
 The front end's pipeline fill blocks (zeros with bank 0 and no marker) come
 first on ``in``, and they advance the NCO and the loops like any other block.
-In the top level seven blocks come before the first ADC block. Six are the
-front end's latency and read as zeros. The seventh is the front end's result
+In the top level eleven blocks come before the first ADC block. Ten are the
+front end's latency and read as zeros. The eleventh is the front end's result
 for the ADC input register's reset value, a block of zeros.
 
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the

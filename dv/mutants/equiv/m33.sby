@@ -8,8 +8,10 @@
 # checker bound into sol_itr, that the kick written by every tracking update
 # equals the mutant's clamp of kick_next. The checker forms kick_next and the
 # clamp from the mutant's own lines. The loop filter sum z_sum is cut to a free
-# value, which only widens the set of traces checked, and kp_shift comes from
-# the free setting banks, so every value of both is covered.
+# value, which only widens the set of traces checked, and both proportional
+# gains come from the free setting banks, so every value of both is covered.
+# A follower's update takes its leader's kick, so it is left out like a frozen
+# loop's.
 
 [options]
 mode prove
@@ -19,7 +21,7 @@ depth 4
 smtbmc
 
 [script]
-read_slang -D SYNTHESIS sol_pkg.sv sol_itr_farrow.sv sol_itr_angle.sv sol_itr.sv m33_env.sv --top m33_env
+read_slang -D SYNTHESIS sol_pkg.sv sol_itr_farrow.sv sol_itr_angle.sv sol_itr_acq.sv sol_itr_trellis.sv sol_itr.sv m33_env.sv --top m33_env
 prep -top m33_env
 flatten
 cutpoint w:u_itr.z_sum
@@ -30,6 +32,8 @@ async2sync
 gold/rtl/sol_pkg.sv
 gold/rtl/sol_itr_farrow.sv
 gold/rtl/sol_itr_angle.sv
+gold/rtl/sol_itr_acq.sv
+gold/rtl/sol_itr_trellis.sv
 gold/rtl/sol_itr.sv
 
 [file m33_env.sv]
@@ -43,8 +47,11 @@ module m33_check #(
     input logic                     rst_n,
     input logic                     acq_begin,
     input logic                     acquiring,
+    input logic                     leader_ok,
     input logic                     loop_freeze,
+    input logic                     z_preamble,
     input logic        [       3:0] kp_shift,
+    input logic        [       3:0] kp_pre_shift,
     input logic signed [ZSUM_W-1:0] z_sum,
     input logic signed [KICK_W-1:0] kick
 );
@@ -62,8 +69,8 @@ module m33_check #(
       logic signed [ZSUM_W+ZGAIN:0] scaled;
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
       scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
-      kick_next = -(scaled >>> kp_shift);
-      updated <= !acq_begin && !acquiring && !loop_freeze;
+      kick_next = -(scaled >>> (z_preamble ? kp_pre_shift : kp_shift));
+      updated <= !acq_begin && !acquiring && !leader_ok && !loop_freeze;
       if (kick_next >= (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) expected <= KICK_W'(KICK_LIMIT);
       else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) expected <= KICK_W'(-KICK_LIMIT);
       else expected <= KICK_W'(kick_next);
@@ -96,8 +103,11 @@ bind sol_itr m33_check #(
     .rst_n      (rst_n),
     .acq_begin  (acq_begin),
     .acquiring  (acquiring),
+    .leader_ok  (leader_ok),
     .loop_freeze(set_loop.loop_freeze),
+    .z_preamble (z_preamble),
     .kp_shift   (set_loop.kp_shift),
+    .kp_pre_shift(set_loop.kp_pre_shift),
     .z_sum      (z_sum),
     .kick       (kick)
 );
@@ -106,17 +116,21 @@ module m33_env (
     input logic                  clk,
     input logic                  rst_n,
     input sol_pkg::sol_fe_out_t  in,
-    input sol_pkg::sol_itr_set_t set_bank[2]
+    input sol_pkg::sol_itr_set_t set_bank[2],
+    input sol_pkg::sol_itr_corr_t peer[sol_pkg::NREADERS]
 );
 
-  sol_pkg::sol_bits_t     out;
-  sol_pkg::sol_loop_err_t loop_err;
+  sol_pkg::sol_bits_t      out;
+  sol_pkg::sol_loop_err_t  loop_err;
+  sol_pkg::sol_itr_corr_t  corr;
 
   sol_itr u_itr (
       .clk     (clk),
       .rst_n   (rst_n),
       .in      (in),
       .set_bank(set_bank),
+      .peer    (peer),
+      .corr    (corr),
       .out     (out),
       .loop_err(loop_err)
   );

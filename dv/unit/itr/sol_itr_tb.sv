@@ -21,7 +21,7 @@ module sol_itr_tb;
   localparam int OTHER_H0 = 8;
   localparam int OTHER_H2 = 24;
   localparam int unsigned IDX_W = 8;
-  localparam int unsigned NCO_DELAY = 7;
+  localparam int unsigned NCO_DELAY = 11;
   localparam int unsigned PULSE_SPAN = 10;
   localparam int unsigned FALL_AFTER = 200;
   localparam int unsigned TABLE_RES = 256;
@@ -53,6 +53,8 @@ module sol_itr_tb;
   int                                   passed;
   int                                   failed;
   int unsigned                          acq_limit;
+  real                                  rms_limit;
+  bit                                   skip_upset;
   int                                   cycle;
   bit                                   zero_input;
   int                                   asperity_from;
@@ -717,6 +719,10 @@ module sol_itr_tb;
     // Take a looser acquisition bound where the mutant runs ask for one
     if (!$value$plusargs("acq_limit=%d", acq_limit)) acq_limit = ACQ_LIMIT;
     if (acq_limit != ACQ_LIMIT) $display("acquisition bound %0d bits", acq_limit);
+    if (!$value$plusargs("rms_limit=%f", rms_limit)) rms_limit = RMS_LIMIT;
+    if (rms_limit != RMS_LIMIT) $display("rms phase-error bound %0.4f bit", rms_limit);
+    skip_upset = $test$plusargs("no_upset");
+    if (skip_upset) $display("no trellis state upset");
     // Take other preamble gains at a ratio of 0.5 or 0.94 where asked
     void'($value$plusargs("kp_pre_low=%d", kp_pre_shifts[0]));
     void'($value$plusargs("ki_pre_low=%d", ki_pre_shifts[0]));
@@ -739,14 +745,14 @@ module sol_itr_tb;
           int  window_end;
           int  begin_delay;
           run(ratios[r], offsets[o], p, kp_shifts[r], ki_shifts[r], kp_pre_shifts[r],
-              ki_pre_shifts[r], p == 0, 0, acquired, rms, wrong,
+              ki_pre_shifts[r], p == 0 && !skip_upset, 0, acquired, rms, wrong,
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
               "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions",
               ratios[r], offsets[o], p, acquired, rms, wrong);
           check(acquired <= acq_limit, $sformatf("acquisition took %0d bits", acquired));
-          check(rms < RMS_LIMIT, $sformatf("steady-state rms %0.4f bit", rms));
+          check(rms < rms_limit, $sformatf("steady-state rms %0.4f bit", rms));
           if (acquired <= acq_limit) acquired_runs++;
           if (acquired > worst_acquired) worst_acquired = acquired;
           if (rms > worst_rms) worst_rms = rms;
@@ -771,7 +777,7 @@ module sol_itr_tb;
           wrong, window_end, begin_delay);
       $display("restart: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions", acquired, rms,
                wrong);
-      check(rms < RMS_LIMIT, $sformatf("restart: steady-state rms %0.4f bit", rms));
+      check(rms < rms_limit, $sformatf("restart: steady-state rms %0.4f bit", rms));
     end
 
     // Run the collisions last, so that their draws leave the stimulus of the runs above alone
