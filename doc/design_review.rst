@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 who worked concrete cases through it. A second review of the plan added five
-cases, and a third review of the changes to the timing recovery, front end,
-scheduler, sync and reset rules added eight. Each row gives the failing case, its severity, the fix now in the
+cases, a third review of the changes to the timing recovery, front end,
+scheduler, sync and reset rules added eight, and a fourth review of the
+sample-path change added five. Each row gives the failing case, its severity, the fix now in the
 specification and the test or run that covers it. Where the covering test does
 not exist yet, the row says so.
 
@@ -173,7 +174,9 @@ are listed with the known issues in the README.
        ``h1``, so the decisions follow the data one bit late for as long as
        the pattern lasts.
      - medium
-     - Open. The margin lost to a wrong second symbol is set by the channel's
+     - Fixed by the trellis that replaced the slicer (see the timing recovery
+       and its trellis section). The text below records why the slicer could
+       not be mended. The margin lost to a wrong second symbol is set by the channel's
        own response, so a limit of ``h1 > 2*|h2|`` on the nominal target
        leaves it at zero (or below) on a channel shaped like (16, 32, 16), and
        the specification now says so. Weighting the next sample more than the
@@ -183,8 +186,10 @@ are listed with the known issues in the README.
        default suite in the model, 2 to 1 aborts that sector, and both
        weightings abort the sector of ``readers_4`` and one more sector of
        ``random_02``, so neither was adopted.
-     - ``test_slicer_recovers_on_110_data`` in ``make test-model`` fails as
-       a known issue (bursts of up to 15 wrong decisions against 8), and
+     - ``unit trellis`` upsets the trellis on noisy 110 and 100-periodic data
+       and checks that its decisions recover, and ``slicer_110`` passes.
+       ``test_slicer_recovers_on_110_data`` in ``make test-model`` runs the
+       retired slicer rule and fails as a known issue (bursts of up to 15 wrong decisions against 8), and
        passes with either weighting. In runs of the model outside the suites,
        110 and 100-periodic sectors at 20 to 22 dB show bursts of wrong
        tentative decisions, but at 22 and 24 dB they decode without a bit
@@ -201,10 +206,11 @@ are listed with the known issues in the README.
        a wrong preamble offset.
      - medium
      - Fixed in part. When a bit of either window carries an erasure flag,
-       block J takes no kick and no preset (``F`` stays 0) and no bit is
-       aided, in the RTL and both models, as the specification now states.
-       The sector is not flagged, because that needs a field in the bit
-       stream or the sector record, which other units own.
+       block J takes no kick and no bit is aided, in the RTL and both models,
+       as the specification now states. The reader takes another reader's
+       frequency (see R5 below) and the sector is flagged ``no_estimate``.
+       With the trellis the loop no longer pulls in the phase of such a
+       reader, so ``ta_window_2`` fails again (a known issue).
      - ``test_acquisition_skips_an_erased_window`` in ``make test-model``,
        the asperity run of ``unit-itr``, and ``ta_window_2``, which gave 996
        wrong bits on track 1 before the fix and none after.
@@ -293,3 +299,90 @@ are listed with the known issues in the README.
        ``sol_regs`` already behaves so.
      - ``unit regs``, with reset asserted in the setup and in the access
        phase of reads of a setting, a counter and a statistics word.
+
+Review of the sample-path change
+--------------------------------
+
+A fourth review read the requirements and the amended plan for the reader
+layout, the lead and follower timing sources, the trellis for tentative
+decisions, the per-reader asperity erasures and the stored-skew check. Its
+five findings are fixed in the specification and the RTL. R2 and R5 are not
+yet met in every run, and the known issues list what remains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - After reset every stored skew is 0 and reader 2's true skew is +40.
+       A check of each mark against the stored skews rejects the true skew
+       and reads reader 2 40 bits early in every sector. At low SNR a late
+       reference reader moves every other reader instead of itself.
+     - high
+     - Each stored skew has a valid bit, cleared at reset and by a write of
+       ``SYNC_SKEW_CLEAR``. While it is clear the measured skew is used and
+       stored. Valid readers are judged against a reference reader, the
+       median of the readers' implied reader-0 marks, and a reader more than
+       2 bits off its prediction, or off the reference's preamble phase, is
+       read from the reference plus its stored skew and flags the sector
+       (``skew_fix``).
+     - ``skew_reset_40``, ``skew_late_mark`` (reader 0's mark one bit late at
+       20 dB), ``skew_missing_lead``, ``skew_seek`` and ``unit sync``.
+   * - R2
+     - Rate 0.94 and offset -0.5 %. The first estimate sets the phase near
+       bit 8 and the second only the frequency, so the phase is about 0.28
+       bit off when the closed loop first corrects it, after bit 98.
+     - high
+     - The kick at block J comes from window 2's phase, so the second
+       estimate sets phase and frequency. The detector runs on the known
+       preamble symbols until the sync search opens, without the decision
+       delay and with its own preamble gains (``ITR_PREAMBLE``). The timing
+       recovery specification states the 100-bit budget as a sum of steps.
+     - ``unit itr`` over 16 start phases at both rate ends and offsets. Not
+       met in every run: see the known issue ``unit-itr``.
+   * - R3
+     - A 200-bit asperity on reader 1 with a mask of track 1. Tracks 0 and 2
+       lose reader 1's term unflagged, and on track 1 the interpolator and
+       the FIR put replaced samples into outputs before the flagged span.
+     - high
+     - The front end flags a sample when any window sum over the threshold
+       covers it (a look-ahead of 15 samples) and replaces flagged samples
+       by zero. A track's flag is the OR, over the interpolator's samples
+       and the FIR's ten taps, of the flags of the readers that carry it
+       (``EQ_READERS``, reset from the reader layout). The erasure statistic
+       counts these flags.
+     - The erasure check of ``asperity``, ``asperity_hangover``,
+       ``asperity_weak``, ``stat_missing``, ``ta_sync_offset``,
+       ``ta_sync_lead``, ``ta_sync_reset`` and ``ta_sync_skew`` (no wrong
+       decision outside the flags, none on tracks the hit reader does not
+       carry, the span within the rule, the statistic equal to the flags),
+       ``unit fe`` and ``unit eq2d``.
+   * - R4
+     - Reader 2 at skew 64. Its best match is known only the window plus the
+       search latency after its first acceptable position, but the
+       missing-reader rule fires at 64 bits, and the rings have 2 bits of
+       slack.
+     - high
+     - The best-match window is 3 bits, the missing-reader deadline is the
+       found limit plus the window, and the rings hold 168 bits. An
+       assertion checks that no ring write passes a mark or an unpopped bit.
+     - ``skew_limit_window``, ``skew_limit`` and ``unit sync``, with the
+       assertion on.
+   * - R5
+     - READERS 4 with reader 1 following reader 0, offset -0.5 %. An
+       asperity in reader 0's second window gives a zero magnitude, so the
+       frequency preset is garbage or the nominal one, and both readers slip.
+     - high
+     - A window with an erased bit or a magnitude below 32 gives no
+       estimate. Such a reader takes the frequency of its leader, or of
+       another reader with an estimate, or its last sector's, and flags the
+       sector (``no_estimate``). A follower takes its leader's corrections
+       only while the leader tracks with an estimate of its own, and
+       otherwise runs its own loop.
+     - ``leader_asperity`` and the follower and no-estimate runs of
+       ``unit itr``. ``leader_asperity`` still fails (known issue).

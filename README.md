@@ -18,20 +18,29 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
 
 ## Features
 
+- A reader layout for every build (positions, width, carried tracks and
+  timing sources, in the specification), which the channel generator and the
+  register reset values follow.
 - Per reader: quadratic MR-asymmetry correction, gain and baseline loops with
   a preamble estimate of gain and baseline, and a thermal-asperity detector
-  whose erasure flags hold through a decaying tail and travel with the
-  samples.
+  that looks ahead 15 samples so its flag covers the rising edge, holds
+  through a decaying tail, and replaces flagged samples by zero.
 - Per reader: interpolated timing recovery with a cubic Farrow interpolator,
-  tentative decisions taken one bit late from two samples, preamble-aided
-  tracking until the sync search opens, a Mueller-Muller detector, a
-  second-order loop and feed-forward acquisition on the preamble.
-- Sync-mark search that tolerates up to two bit errors, per-reader skew
-  measurement and deskew rings of 160 bits, with a missing reader realigned
-  from its last skew and corrected to its preamble phase.
+  tentative decisions from a 4-state trellis with a 14-bit decision delay, a
+  Mueller-Muller detector that runs on the known preamble symbols with its
+  own gains until the sync search opens, a second-order loop and feed-forward
+  acquisition on the preamble. A reader between two tracks follows a lead
+  reader's loop corrections, and a reader whose preamble gives no estimate
+  takes another reader's frequency and flags the sector.
+- Sync-mark search that tolerates up to two bit errors with a 3-bit
+  best-match window, per-reader skew measurement and deskew rings of 168
+  bits. Stored skews carry valid bits, a register write clears them, and each
+  mark is judged against a reference reader, so a reader off its stored skew
+  or missing is read from the reference and the sector is flagged.
 - Per track: a READERS-input 10-tap FIR adapted by sign-data LMS toward a
-  monic GPR target that adapts too, with rounded updates held on words that
-  repeat the previous word's decisions.
+  monic GPR target that adapts too, with 25 fraction bits in the tap and
+  target accumulators so small gradients add up, and an erasure flag formed
+  only from the readers that carry the track, over the FIR's support.
 - A triple-buffered sector store per track on ASAP7 fakeram macros. Every
   setting a sector uses after its last bit (detector, canceller, target) is
   held in its slot, so retry rounds use the sector's own settings.
@@ -43,7 +52,8 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
   by the decoder's verdicts, pressure cuts, and one-beat abort, sync-fail and
   overrun messages that merge when the sink stalls.
 - APB4 registers with a shadow setting set copied at the sector pulse, a level
-  interrupt and a statistics queue. `sw/sol_regs.h` is the register header.
+  interrupt, a statistics queue and each track's last adapted target.
+  `sw/sol_regs.h` is the register header.
 
 The build parameters are fields of one struct, `sol_cfg_t` in
 `rtl/sol_pkg.sv`: READERS 2 to 4, TRACKS 1 to 3, ISI_MEM 2 to 4, WINDOWS 2 to
@@ -118,50 +128,27 @@ The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
 release.
 
-- Timing recovery. Acquisition within 100 bit times is missed in 11 of 64 unit
-  runs. A reader whose signal carries two tracks loses timing lock in data
-  (`readers_4`, `tracks_2`), and with two readers over tracks 0 and 2 no
-  reader reads track 1 (`readers_2`). For a channel shaped like the target
-  (16, 32, 16) one wrong second history symbol leaves the slicer no margin on
-  110 or 100-periodic data, so its decisions can run one bit late for a
-  stretch (third review, F1, `test_slicer_recovers_on_110_data`). The loop
-  gains must suit the data with the largest detector gain (see the
-  timing-recovery specification). The reset values are now 5 and 4, which
-  suit the reset rate of 0.94.
-- At the SNRs where the bit error rate reaches 1e-3 some full sectors abort
-  and some tracks lose their bit alignment in both models, so the accuracy gap
-  cannot be measured as the target defines it. Over the tracks that keep their
-  alignment it is 0.08 dB. A track that is delivered one bit late from data
-  bit 0 on points at a mark found one bit off or a slip between the mark and
-  the data, and its cause is not found.
-- The asperity detector holds its flag through a decaying tail, so the 200-bit
-  asperity of `asperity` erases 174 positions of every track, and their guessed
-  decisions exceed the case's limit of 70 (81 to 92 per track). Only 3 wrong
-  decisions lie outside the erased span, on the rising edge before the first
-  window over the threshold. In `stat_missing` the flag of the asperity over
-  reader 2's mark covers data bits 0 to 36, which gives 15 to 19 wrong
-  decisions per track where the case allows none, and `ta_sync_offset`, which
-  decoded without error before the hold, now has 1 or 2 wrong decisions per
-  track in its sector with an asperity over a mark.
-- `throughput_3pass_cut` no longer makes its rounds run three passes, because
-  after the rounded equalizer updates early stop ends every sector after two,
-  so the cuts that it expects do not happen. Its stimulus and cut list must be
-  derived again.
-- The equalizer's rounded target update drops every gradient below half an
-  accumulator LSB, so the target adapts only to a large mismatch, and no
-  coverage run ends a sector with a target other than the one it loaded
-  (COVER_GPR). Accumulating the gradients with more fraction bits would keep
-  the small ones.
-- The deskew rings hold the worst case of the 65-bit search limit with 2 bits
-  to spare.
-- Of the faults that the third review of the latest plan changes found, the
-  slicer state above is open, and an asperity over a preamble window now drops
-  the acquisition estimates but does not flag the sector
-  (`doc/design_review.rst`). The collisions at the end of acquisition are
-  specified, the stored skew two bits off and the baseline estimate with the
-  gain frozen are fixed, and the pass deadline missing from the absorbed-stall
-  rules and the value of an APB read across reset are now specified and
-  tested.
+- Timing recovery. Acquisition within 100 bit times is met in 52 of 64 unit
+  runs (worst 149 bits at rate 0.94), and two runs at 0.94 exceed the 2% RMS
+  phase error, one of them after an upset of the trellis state whose wrong
+  decisions push the phase out of its band for about 300 bits. The trellis's
+  decision delay adds about 3.5 clocks to the loop latency. A reader whose
+  preamble window 2 is erased gets no estimate and takes no kick, and with
+  the trellis its loop does not pull in the phase (`ta_window_2`, which
+  passed with the slicer). Using window 1 alone would fix that case.
+- Readers between tracks. With followers, three readers over two tracks
+  decode without error (`tracks_2`), but with four readers over three tracks
+  the outer tracks have about 300 wrong bits in 2,048 (`readers_4`,
+  `leader_asperity`); the cause is not found. Two readers over three tracks
+  give two observations of three tracks, which a per-track linear equalizer
+  cannot separate (`readers_2`), so that build does not decode all tracks.
+- Accuracy. `make accuracy` now runs on a channel with jitter, reader skews
+  over the deskew range and rate offsets, and fails on a lost sector or a
+  misaligned track. It has been run only in reduced form (one sector per
+  point), so the gap has no figure on that channel.
+- The timing-recovery model's retired slicer fails its 110-data self-test
+  (`test_slicer_recovers_on_110_data`). The trellis that replaced it passes
+  the same condition in `unit-trellis`, and `slicer_110` passes.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff, and the progress bound only from the
   states reachable 6 clocks after reset. Slot release has no proved bound and
