@@ -129,59 +129,39 @@ algorithm (gain, baseline, kick, frequency and equalizer tap ranges) are kept.
 Both models take the same 6-bit ADC samples, so the ADC is not part of the
 comparison.
 
-Each SNR point runs 19 single full sectors of 36,864 bits on three tracks
-(2,101,248 bits) with their own channel seed. The channel has the default
-pulse (PW50 of 2 bits), three readers, two outer interfering tracks and white
-noise, at a rate ratio of 0.9375 with no rate offset, jitter or skew. The SNR
-is the pulse amplitude over the noise deviation.
+Each SNR point runs 19 full sectors of 36,864 bits on three tracks
+(2,101,248 bits), each with its own channel seed. The channel has the default
+pulse (PW50 of 2 bits), three readers, two outer interfering tracks, white
+noise, 0.05 bit of position jitter, reader skews drawn over the 64-bit deskew
+range and a rate offset within 0.5% of the ratio 0.9375. Each measured sector
+follows an uncounted 2,048-bit sector on the same track, so it finds valid
+stored skews. The SNR is the pulse amplitude over the noise deviation.
 
-The fixed-point side is the bit-exact model, and the RTL is matched to it in
-the simulator on a subset of the sectors. One full sector took 8.6 s in the
-bit-exact model and about 15 s in the simulator on a lightly loaded machine
-(``make test-long``), and a replay in the simulator needs the model's
-messages as well. A replay therefore takes about 25 s per sector on a quiet
-machine, or about 8 minutes on three processes for the 57 sectors of a
-three-point run. On the
-loaded machine of these runs a replay took about a minute and a half per
-process. A replay passes
-when every message matches the model.
+The fixed-point side is the bit-exact model, and the simulator replays the
+first sector of each point and must match it message for message. A sector
+that aborts or fails sync in a model counts as lost, and a track whose errors
+are smallest at a shift other than zero counts as misaligned. The run fails on
+either, and a point counts toward the gap only if each model delivered at
+least two million bits there. The gap is interpolated on log10 BER between
+the two points around 1e-3.
 
-A sector that aborts or fails sync in a model is counted as lost and left out
-of that model's BER. A point counts toward the gap only if each model
-delivered at least two million bits there, and the gap is interpolated on
-log10 BER between the two points around 1e-3.
+The run below is ``make accuracy`` on revision 42ba8f3, with the loop gains
+of the timing-recovery specification (``kp_shift`` 5, ``ki_shift`` 4). The
+models took 14.0 minutes on three processes, and the three replays matched.
 
-The run below (``make accuracy`` on revision 32e3db5, at 18, 19 and 20 dB)
-used the loop gains of the timing-recovery specification for this ratio
-(``kp_shift`` 5, ``ki_shift`` 4). The models took 11.7 minutes on two
-processes.
+=======  ===================================  ===================================
+SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
+=======  ===================================  ===================================
+19.0     2.053e-03 (4,314, 0, 0)              1.853e-03 (3,894, 0, 0)
+20.0     7.852e-04 (1,650, 0, 0)              6.596e-04 (1,386, 0, 0)
+21.0     2.813e-04 (591, 0, 0)                2.275e-04 (478, 0, 0)
+=======  ===================================  ===================================
 
-=======  ================================  ================================
-SNR dB   Fixed-point BER (lost sectors)    Double-precision BER (lost)
-=======  ================================  ================================
-18.0     2.99e-02 (1)                      2.05e-02 (1)
-19.0     6.27e-04 (1)                      9.74e-03 (1)
-20.0     1.25e-04 (0)                      9.19e-05 (0)
-=======  ================================  ================================
-
-The target is still not met as it is defined, because one sector aborts at
-18 and at 19 dB in both models, so these points fall short of two million
-bits, and some tracks that are delivered lose their bit alignment. These
-tracks set the BER at 18 dB in both models and at 19 dB in the
-double-precision model. Over the tracks that keep it, the two chains are
-within the target. The fixed-point chain reaches 1e-3 at 18.63 dB and the
-double-precision chain at 18.55 dB, a gap of 0.08 dB.
-
-=======  ================================  ================================
-SNR dB   Fixed-point BER (bits)            Double-precision BER (bits)
-=======  ================================  ================================
-18.0     2.23e-03 (1,880,064)              2.06e-03 (1,916,928)
-19.0     6.27e-04 (1,990,656)              5.54e-04 (1,953,792)
-20.0     1.25e-04 (2,101,248)              9.19e-05 (2,101,248)
-=======  ================================  ================================
-
-The RTL matched the bit-exact model on the first sector of each point,
-including each track's bit errors (78, 84 and 106 at 18 dB).
+No sector was lost and no track misaligned. The fixed-point chain reaches
+BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of
+0.15 dB, within the target of 0.3 dB. On the former clean channel, before the
+trellis and the stored-skew check, one sector aborted at 18 and at 19 dB in
+both models and some tracks were delivered one bit late.
 
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~

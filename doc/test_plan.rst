@@ -539,12 +539,9 @@ are these:
   a rate offset within 0.5% and 0.05 bit of position jitter. Each measured
   sector follows a short sector on the same track that is not counted, so it
   finds valid stored skews. The run fails on every lost sector and every
-  track delivered away from its own position. It
-  has not been run in full on this channel, only on one sector per point to
-  check the script. On the former clean channel aborted sectors and tracks
-  that lost their bit alignment kept it from measuring the gap over two
-  million bits, and over the tracks that kept their alignment the gap was
-  0.08 dB.
+  track delivered away from its own position. On revision 42ba8f3 it lost no
+  sector and misaligned no track at 19, 20 and 21 dB, and the gap was 0.15 dB
+  (``doc/performance.rst``).
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does

@@ -112,7 +112,7 @@ which has the current RTL except the rounded equalizer updates.
 | `make test-top` | 72 of 78 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error check; the 78 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,782 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing; the three-pass cut case fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
-| `make accuracy` | target not met as defined: one sector aborts at 18 and at 19 dB in both models, so only 20 dB has two million delivered bits, and some delivered tracks lose their bit alignment; over the tracks that keep it the fixed-point chain reaches BER 1e-3 at 18.63 dB and the double-precision chain at 18.55 dB, a gap of 0.08 dB against 0.3 dB (see `doc/performance.rst`) |
+| `make accuracy` | met on revision 42ba8f3: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of 0.15 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite; 27 of 28 cover points hit, and COVER_GPR (an adapted target that ends away from the loaded one) is not hit since the target update is rounded, a listed known issue (see `dv/coverage/README.rst`) |
@@ -142,10 +142,6 @@ release.
   `leader_asperity`); the cause is not found. Two readers over three tracks
   give two observations of three tracks, which a per-track linear equalizer
   cannot separate (`readers_2`), so that build does not decode all tracks.
-- Accuracy. `make accuracy` now runs on a channel with jitter, reader skews
-  over the deskew range and rate offsets, and fails on a lost sector or a
-  misaligned track. It has been run only in reduced form (one sector per
-  point), so the gap has no figure on that channel.
 - The timing-recovery model's retired slicer fails its 110-data self-test
   (`test_slicer_recovers_on_110_data`). The trellis that replaced it passes
   the same condition in `unit-trellis`, and `slicer_110` passes.
