@@ -32,10 +32,10 @@ CARRY_WEIGHT = 0.1
 FLAG_LEAD = 15
 HOLD_TRAIL = 14
 
-# Positions that a flagged sample reaches in a track's flags: one bit from the interpolator, which
-# flags a bit from either of its two middle samples, and the equalizer's support of 10 positions, 4
-# before the centre tap and 5 after.
-INTERPOLATOR_SPAN = 1
+# Positions that a flagged sample reaches in a track's flags: two bits from the interpolator, which
+# flags a bit from any of its four samples, and the equalizer's support of 10 positions, 4 before
+# the centre tap and 5 after.
+INTERPOLATOR_SPAN = 2
 TAPS_BEFORE = 4
 TAPS_AFTER = 5
 

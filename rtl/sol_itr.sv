@@ -315,8 +315,7 @@ module sol_itr #(
       side_t side;
       side = side1;
       for (int i = 0; i < LANES; i++) begin
-        side.erase[i] = 3'(i) < side1.count
-            && (window_erase[int'(base1[i])+1] || window_erase[int'(base1[i])+2]);
+        side.erase[i] = 3'(i) < side1.count && window_erase[int'(base1[i])+:4] != '0;
       end
       side2 <= side;
     end

@@ -77,7 +77,8 @@ not carry the track are ignored. Its flagged samples arrive as zero from the
 front end, so they only remove that reader's small term from this track.
 
 ``erase_r`` already carries the front end's span through the interpolator
-(``sol_itr`` flags a bit when either sample next to its instant is flagged),
+(``sol_itr`` flags a bit when any of the four samples of its interpolation is
+flagged),
 so the flagged span of a track is the asperity plus the front end's hangover
 plus the tap span. A reader flag that covers bits ``a`` to ``b`` flags
 positions ``a - 4`` to ``b + 5`` of every track that the reader carries, 9

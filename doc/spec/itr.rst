@@ -117,7 +117,8 @@ Value      Definition                                              Width
 
 This is the Lagrange cubic through the four samples in Farrow form, with the
 factor 1/6 folded into ``mu6``. The bit's erasure flag is the OR of the flags
-of ``x[0]`` and ``x[1]``.
+of ``x[-1]`` to ``x[2]``, so a bit that takes a replaced sample into its
+interpolation is always flagged.
 
 Tentative decisions and loop error
 ----------------------------------

@@ -334,7 +334,7 @@ class FloatTimingRecovery:
             base = int(math.floor(position))
             mu = position - base
             y = lagrange([float(v) for v in window[base:base + 4]], mu)
-            erased = bool(erase_window[base + 1] or erase_window[base + 2])
+            erased = bool(any(erase_window[base:base + 4]))
             number = self.number
 
             # Detect the timing error of aided bits from the preamble symbols

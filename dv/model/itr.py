@@ -308,7 +308,7 @@ class TimingRecovery:
             mu = (position >> 8) & 255
             x = [int(v) for v in window[base:base + 4]]
             y = interpolate(x, mu)
-            erased = bool(erase_window[base + 1] or erase_window[base + 2])
+            erased = bool(any(erase_window[base:base + 4]))
             number = self.number
 
             # Detect the timing error of aided bits from the preamble symbols, ahead of the decisions
