@@ -107,9 +107,9 @@ which has the current RTL except the rounded equalizer updates.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 30,421 checks (30,416 under Verilator), row 3,212, itc 968, col 189,063, regs 783, fe 3,682, eq2d 136, all passing in the simulator and Verilator; itr 597 passed and 11 failed on the acquisition target (known issue) |
-| `make test-model` | 13 detection and 65 sample-path model self-tests pass; the timing-target and 110-data slicer self-tests fail as known issues |
-| `make test-top` | 72 of 78 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit; 6 fail as listed known issues, on the bit-error check; the 78 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-units` | sync 38,849 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,683, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 602 passed and 14 failed on the acquisition and RMS targets (known issue) |
+| `make test-model` | 13 detection and 93 sample-path model self-tests pass; the timing-target self-test and the retired slicer's 110-data self-test fail as known issues |
+| `make test-top` | 82 of 86 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; readers_2, readers_4, ta_window_2 and leader_asperity fail as listed known issues, on the bit-error check; the 86 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,782 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing; the three-pass cut case fails as a known issue |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | met on revision 42ba8f3: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of 0.15 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
@@ -120,7 +120,7 @@ which has the current RTL except the rounded equalizer updates.
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision aa55d6c: every net routed, no router DRC or antenna violation; not met: setup -52.5 ps on 2 row-lane endpoints and hold -48.3 ps on 66 registers behind input ports at the slow corner (`make pnr-slack PNR_STAGE=6_final`), while the fast corner meets setup (+736.9 ps) and hold (+15.1 ps); on dcb8af4 every check was met (see `syn/README.rst`) |
 | `make equiv` | the routed netlist of the reduced build of revision aa55d6c proved equal to its RTL in 642 s, all 44,801 compare points, and that of ea714da in 1,306 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
 | `make gate-sim` | the synthesized reduced build of revision aa55d6c passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
-| `make unit-itr` (the acquisition target) | 53 of 64 runs acquire within 100 bit times (worst 177 bits, rate 0.94, -0.5%); every run stays under 2% RMS phase error (worst 0.0173 bit) and makes no wrong tentative decision from bit 128 on |
+| `make unit-itr` (the acquisition target) | 52 of 64 runs acquire within 100 bit times (worst 149 bits, rate 0.94); 62 of 64 stay under 2% RMS phase error (worst 0.0208 bit, and 0.0275 in the run that upsets the trellis state at bit 600), and no tentative decision from bit 128 on is wrong outside the 24 bits after the upset |
 
 ## Known issues
 
