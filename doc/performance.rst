@@ -70,40 +70,29 @@ canceller taps.
 * ``throughput_stall_3pass`` adds 20,960 bits of postamble to each sector, for
   a period of 15,501 clocks, and stalls the sink for 7,750 of them, within the
   10,893 clocks that the rules allow there. Each sector loads wrong canceller
-  taps (-34 at the centre), so that its second pass changes decisions and its
-  round runs all three passes. The test passes on the conditions above, with
+  taps (-34 at the centre), meant to make its second pass change decisions and
+  its round run all three passes (see below). The test passes on the conditions above, with
   a latency limit of two periods (31,002 clocks).
-* ``throughput_3pass_cut`` runs the sectors at the minimum gap with a stall of
-  400 clocks per period, which meets the two rules that the specification
-  gave before the pass deadline was added. The rules, applied with the pass
-  counts that the model's early stop leaves (2, 3, 2, 3, 3 and 2), cut
-  sectors 1, 2 and 3 and no other. The test passes when exactly those three
-  messages and statistics records carry the ``cut`` flag, after any number of
-  passes, when the cut interrupt is raised, and when nothing overruns.
+* ``throughput_3pass_cut`` runs the sectors back to back with a stall of 400
+  clocks per period. Sector 0 loads canceller taps of -56 at the centre, so
+  its round runs three passes, and the later sectors load zero taps. The
+  pressure rule, applied with the budgets of the scheduler specification,
+  cuts sector 0 in its third pass when sector 2 fills, and sectors 1, 2 and 3
+  in their second passes when sectors 3, 4 and 5 fill; sectors 4 and 5 run in
+  full. The case file gives the derivation. The test passes when exactly
+  those four messages and statistics records carry the ``cut`` flag, when the
+  cut interrupt is raised, and when nothing overruns.
 
-Both passed with the RTL of revision ea714da (``make test-throughput``). In
-``throughput_stall_3pass`` every round ran three passes and every sector's
-last beat left 21,842 or 21,843 clocks (2.22 T) after its last sample. That
-is above the 2T of the two-pass tests because sending waits for the end of
-each 7,750-clock stall. Track 1 had 9 bit errors over the six
-sectors, caused by the wrong taps, and the other tracks none. In
-``throughput_3pass_cut`` sector 1 was cut after three passes and sectors 2
-and 3 after two, and no track had a bit error.
-
-On revision d9bc41a, with the rounded equalizer updates, the first five tests
-passed with the latencies given above and no bit error on any track.
-``throughput_3pass_cut`` failed and is listed in ``dv/known_issues.txt``. The
-model's early stop now ends every sector of that case after two passes, which
-fit in the sector period, so the design cuts nothing, while the case still
-expects sectors 1, 2 and 3 to be cut. Every failed check is the missing cut
-(the flag in the messages and statistics records of those sectors, the cut
-status and its interrupt), and the message data that the log shows match the
-model.
-
-The group took 6.5 minutes for three tests on a lightly loaded machine. On the
-machine of these runs, loaded well beyond its cores, each test took 2 to 5
-minutes, most of it in the sample-path model. The two three-pass tests took
-2 to 6 minutes each on that machine.
+In the integration run of revision 42ba8f3 (``make test-throughput``) every
+test passed. The worst latencies were 14,789 clocks (1.50 T) with the sink
+ready 90%, 14,284 (1.45 T) always ready, 19,005 (1.93 T) with the
+4,915-clock stall, and 14,789 at 28 dB, with no bit error in any of these.
+In ``throughput_stall_3pass`` every sector's last beat left 21,841 clocks
+after its last sample (1.41 of its longer period). Its premise no longer
+holds: with the current equalizer updates its taps of -34 make no round run
+a third pass, as the test plan says. ``throughput_3pass_cut`` cut exactly
+sectors 0 to 3, with 5 wrong bits on track 1 from the wrong taps of sector 0
+against its limit of 10.
 
 Accuracy
 --------

@@ -98,10 +98,11 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The default-build synthesis ran on b6dce42, whose
-RTL differs from the current one only in a rewrite of one saturation in
-`sol_sync` that keeps its function. The layout, its proof and the gate-level test ran on aa55d6c,
-which has the current RTL except the rounded equalizer updates.
+revisions in `syn/README.rst`. The default-build synthesis ran on b6dce42,
+before the sample-path change. The layouts, their proofs and the gate-level
+test ran on 619c49a and ac23358, which have the registered row-lane hand-over
+and the port constraints of the current revision but not its sample-path
+units.
 
 | Target | Result |
 |---|---|
@@ -110,16 +111,16 @@ which has the current RTL except the rounded equalizer updates.
 | `make test-units` | sync 38,849 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,683, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 602 passed and 14 failed on the acquisition and RMS targets (known issue) |
 | `make test-model` | 13 detection and 93 sample-path model self-tests pass; the timing-target self-test and the retired slicer's 110-data self-test fail as known issues |
 | `make test-top` | 82 of 86 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; readers_2, readers_4, ta_window_2 and leader_asperity fail as listed known issues, on the bit-error check; the 86 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,782 clocks (1.50 sector times) with the sink ready 90%, 14,276 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing; the three-pass cut case fails as a known issue |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | met on revision 42ba8f3: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of 0.15 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite; 27 of 28 cover points hit, and COVER_GPR (an adapted target that ends away from the loaded one) is not hit since the target update is rounded, a listed known issue (see `dv/coverage/README.rst`) |
 | `make synth` | default build on b6dce42: 1,769,343 cells and 1,920 macros, 0.92 mm2, 36 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-282 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision aa55d6c: every net routed, no router DRC or antenna violation; not met: setup -52.5 ps on 2 row-lane endpoints and hold -48.3 ps on 66 registers behind input ports at the slow corner (`make pnr-slack PNR_STAGE=6_final`), while the fast corner meets setup (+736.9 ps) and hold (+15.1 ps); on dcb8af4 every check was met (see `syn/README.rst`) |
-| `make equiv` | the routed netlist of the reduced build of revision aa55d6c proved equal to its RTL in 642 s, all 44,801 compare points, and that of ea714da in 1,306 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
-| `make gate-sim` | the synthesized reduced build of revision aa55d6c passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision ac23358, which has the registered row-lane hand-over and the interface of the current RTL but not its sample-path units: every net routed with the stock flow's settings alone, no router DRC or antenna violation, setup and hold met at both corners (slow +58.2 and +31.5 ps, fast +889.0 and +6.9 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 34 pins over the 320 ps slew limit (worst 728 ps) on buffers that the last repair after global routing adds (see `syn/README.rst`) |
+| `make equiv` | the routed netlist of the reduced build of revision ac23358 proved equal to its RTL in 695 s, all 44,801 compare points, and that of 619c49a in 904 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
+| `make gate-sim` | the synthesized reduced build of revision ac23358 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 | `make unit-itr` (the acquisition target) | 52 of 64 runs acquire within 100 bit times (worst 149 bits, rate 0.94); 62 of 64 stay under 2% RMS phase error (worst 0.0208 bit, and 0.0275 in the run that upsets the trellis state at bit 600), and no tentative decision from bit 128 on is wrong outside the 24 bits after the upset |
 
 ## Known issues
@@ -142,6 +143,10 @@ release.
   `leader_asperity`); the cause is not found. Two readers over three tracks
   give two observations of three tracks, which a per-track linear equalizer
   cannot separate (`readers_2`), so that build does not decode all tracks.
+- `throughput_stall_3pass` passes, but with the current equalizer updates its
+  canceller taps of -34 no longer make any round run a third pass, so it does
+  not test the three-pass stall it is named for. No tap setting tried ran
+  three passes within its bit-error limit.
 - The timing-recovery model's retired slicer fails its 110-data self-test
   (`test_slicer_recovers_on_110_data`). The trellis that replaced it passes
   the same condition in `unit-trellis`, and `slicer_110` passes.
@@ -150,15 +155,12 @@ release.
   states reachable 6 clocks after reset. Slot release has no proved bound and
   is checked in simulation only. m26 is equivalent by reasoning, but its proof
   gave no answer in 20 minutes, so it is waived.
-- Layout. The layout of aa55d6c routes every net with no router violation,
-  and its routed netlist is proved equal to the RTL, but it does not sign off
-  at the slow corner. Setup misses by 52.5 ps on a path of the row detector
-  from one lane's `write_q` into the next lane's `back_data_q`, which must be
-  shortened in the RTL, and hold misses by up to 48.3 ps on 66 registers behind
-  input ports, because the port clock keeps one latency (420 ps) at both
-  corners while the slow corner's tree reaches those registers up to 180 ps
-  later. The last layout that signed off ran on dcb8af4, before the last RTL
-  changes of the row, column, sync and timing-recovery units.
+- Layout. The layouts of 619c49a and ac23358 route with the stock flow's
+  settings and no custom step, meet setup and hold at both corners (the
+  second one), and are proved equal to their RTL, but 34 pins exceed the slew
+  limit on buffers that the flow adds after its last slew repair. Neither
+  carries the sample-path units of the current RTL (trellis, followers,
+  stored-skew check, per-reader erasures), which have not been laid out.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in CI,
   because each build takes several minutes.
