@@ -98,8 +98,9 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The default-build synthesis ran on b6dce42,
-before the sample-path change. The layouts, their proofs and the gate-level
+revisions in `syn/README.rst`. The default-build synthesis ran on 42ba8f3,
+whose RTL differs from the current one only in the wider interpolator
+erasure flag of `sol_itr`. The layouts, their proofs and the gate-level
 test ran on 619c49a and ac23358, which have the registered row-lane hand-over
 and the port constraints of the current revision but not its sample-path
 units.
@@ -117,7 +118,7 @@ units.
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with a 200-bit acquisition bound (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; measured at revision facb813 (see `dv/formal/README.rst`) |
 | `make coverage` | 99.3% of lines and 98.1% of branches over every build of the top-level suite; 27 of 28 cover points hit, and COVER_GPR (an adapted target that ends away from the loaded one) is not hit since the target update is rounded, a listed known issue (see `dv/coverage/README.rst`) |
-| `make synth` | default build on b6dce42: 1,769,343 cells and 1,920 macros, 0.92 mm2, 36 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-282 ps before it, into the row lanes' warm-up branch metrics), with the smallest-area macro mapping |
+| `make synth` | default build on 42ba8f3 (the current RTL except the wider interpolator erasure flag): 1,826,127 cells and 290,318 registers, 0.92 mm2, 60 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-562 ps before it, from the canceller's tap adaptation), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision ac23358, which has the registered row-lane hand-over and the interface of the current RTL but not its sample-path units: every net routed with the stock flow's settings alone, no router DRC or antenna violation, setup and hold met at both corners (slow +58.2 and +31.5 ps, fast +889.0 and +6.9 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 34 pins over the 320 ps slew limit (worst 728 ps) on buffers that the last repair after global routing adds (see `syn/README.rst`) |
 | `make equiv` | the routed netlist of the reduced build of revision ac23358 proved equal to its RTL in 695 s, all 44,801 compare points, and that of 619c49a in 904 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
 | `make gate-sim` | the synthesized reduced build of revision ac23358 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
