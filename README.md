@@ -112,7 +112,7 @@ units.
 | `make test-units` | sync 38,849 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,683, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 602 passed and 14 failed on the acquisition and RMS targets (known issue) |
 | `make test-model` | 13 detection and 93 sample-path model self-tests pass; the timing-target self-test and the retired slicer's 110-data self-test fail as known issues |
 | `make test-top` | 82 of 86 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; readers_2, readers_4, ta_window_2 and leader_asperity fail as listed known issues, on the bit-error check; the 86 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (target and erasures) | `gpr_target` loads the target (48, 24, 0, 0) against channels that favour (32, 18, 0, 0), (32, 14, 2, 0) and (30, 16, 0, 0); read back over APB, the targets end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model, and the sector decodes without error. In the eight asperity cases no wrong decision lies outside the flagged span or on a track that the hit reader does not carry; inside the span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 30 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 18 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-top` (target and erasures) | `gpr_target` loads the target (48, 24, 0, 0) against channels that favour (32, 18, 0, 0), (32, 14, 2, 0) and (30, 16, 0, 0); read back over APB, the targets end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model, and the sector decodes without error. In the eight asperity cases no wrong decision lies outside the flagged span or on a track that the hit reader does not carry; inside the span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 31 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | met on revision 42ba8f3: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of 0.15 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
