@@ -83,7 +83,7 @@ canceller taps.
   those four messages and statistics records carry the ``cut`` flag, when the
   cut interrupt is raised, and when nothing overruns.
 
-In the integration run of revision 42ba8f3 (``make test-throughput``) every
+In the integration run of revision 7679a92 (``make test-throughput``) every
 test passed. The worst latencies were 14,789 clocks (1.50 T) with the sink
 ready 90%, 14,284 (1.45 T) always ready, 19,005 (1.93 T) with the
 4,915-clock stall, and 14,789 at 28 dB, with no bit error in any of these.
@@ -134,7 +134,7 @@ either, and a point counts toward the gap only if each model delivered at
 least two million bits there. The gap is interpolated on log10 BER between
 the two points around 1e-3.
 
-The run below is ``make accuracy`` on revision 42ba8f3, with the loop gains
+The run below is ``make accuracy`` on revision 7679a92, with the loop gains
 of the timing-recovery specification (``kp_shift`` 5, ``ki_shift`` 4). The
 models took 14.0 minutes on three processes, and the three replays matched.
 

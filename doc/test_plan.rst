@@ -203,7 +203,7 @@ asperity on one reader flags every track, and in ``asperity``,
 ``asperity_hangover`` and ``asperity_weak`` 3 to 11 wrong decisions of the hit
 reader's track lie outside its flags, on the rising edge and after the hold.
 With the front end and equalizer that flag only the carrying readers' tracks
-and the model that follows them (equalizer revision 99ad896 and model
+and the model that follows them (equalizer revision 39c7a08 and model
 revision 583615a, run together in the simulator) the check holds in seven of
 the eight.
 ``asperity_hangover``, ``ta_sync_reset``, ``ta_sync_skew`` and ``ta_sync_lead``
@@ -539,7 +539,7 @@ are these:
   a rate offset within 0.5% and 0.05 bit of position jitter. Each measured
   sector follows a short sector on the same track that is not counted, so it
   finds valid stored skews. The run fails on every lost sector and every
-  track delivered away from its own position. On revision 42ba8f3 it lost no
+  track delivered away from its own position. On revision 7679a92 it lost no
   sector and misaligned no track at 19, 20 and 21 dB, and the gap was 0.15 dB
   (``doc/performance.rst``).
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
