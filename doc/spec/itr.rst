@@ -212,6 +212,11 @@ modulo 4, each window sums
 * ``I = sum(y, r = 0) - sum(y, r = 2)``
 * ``Q = sum(y, r = 3) - sum(y, r = 1)``
 
+Window 1 also keeps its sums over its whole groups of four bits (bits ``4g``
+to ``4g + 3``) that come before its first erased bit, and the number ``G`` of
+these groups (0 to 7). Without an erased bit these are the sums of the whole
+window and ``G`` is 7. The phase of window 1 is taken from these kept sums.
+
 The phase of each window, and of the target's own tone ``(h0 - h2, -h1)``,
 comes from the angle function below. All phases are in units of 1/1024 bit,
 modulo one bit, and are held as 10-bit two's complement values
@@ -237,14 +242,20 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
+Acquisition without an estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 An erased bit makes the phase of its window meaningless, and so does a
-window without signal. The acquisition gives no estimate of its own if any bit
-of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
-either window is below 32. In the unit test window 2 gives about 250 to 370.
-Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
-loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
-taken from the first of these that applies, with ``peer`` as it is in the
-clock of block ``J``:
+window without signal. A window is lost if any of its bits carries an erasure
+flag or if ``max(|I|, |Q|)`` of its sums is below 32 (for window 1, of its kept
+sums). In the unit test window 2 gives about 250 to 370. If either window is
+lost, the acquisition gives no estimate of its own. Block ``J`` then takes
+``K = 0``, none of its bits is aided, and the unit sets ``out.no_estimate`` in
+the clock after block ``J``'s clock, for one clock. The sector's statistics
+record it.
+
+The substitute frequency of a block is the first of these that applies, with
+``peer`` as it is in the clock of that block:
 
 1. ``peer[s].freq``, where ``s`` is this reader's ``source``, if ``s`` is
    another reader and ``peer[s].estimate`` is set.
@@ -253,8 +264,46 @@ clock of block ``J``:
 3. The last sector's frequency, which is ``F`` as it was when this
    acquisition started (0 after reset).
 
-The unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for
-one clock, and the sector's statistics record it.
+If window 2 is lost, window 1 is not, and ``G`` is at least 4, the phase comes
+from window 1 alone. An asperity that starts after window 1 often flags its
+last bits through the detector's look-ahead, which is why the kept groups are
+used. Readers that acquire in the same clock offer their estimates only from
+the clock after their block ``J``, and they reach ``peer`` one clock later, so
+the frequency is taken two blocks after block ``J``. The blocks run as follows.
+
+============  ===============================================================
+Block         Loop update
+============  ===============================================================
+``J``         ``K = 0``, ``F = 0``
+``J + 1``     ``K = 0``, ``F`` holds
+``J + 2``     ``K = 0``, ``F`` becomes the substitute frequency ``F2``, and
+              ``s`` of block ``J + 2`` already uses it
+``J + 3``     ``K = 0``, ``F`` holds
+``J + 4``     ``K = -C1``, ``F`` holds
+============  ===============================================================
+
+With ``n2`` the number of the first bit of block ``J + 2``,
+``m1 = wrap(th1 - thR + 512)`` the phase error of the kept groups and
+``(4G - 1) / 2`` the number of their centre bit,
+
+``C1 = rnd(m1 * step, 10) - rnd((2 * n2 - (4G - 1)) * F2, 9)``
+
+which is the phase error at the centre carried over the bits up to block
+``J + 2``, because the NCO runs at ``step`` alone until then and at ``F2``
+from then on. ``C1`` is folded into half a bit and clamped like ``C``, which
+gives its shift, and its quarter turn is ``k = qt1 - qtR + u1 + shift``, with
+``qt1`` that of window 1 and ``u1`` 1 when ``th1 - thR + 512 >= 512``. Block
+``J + 4`` then takes the place of block ``J`` of an acquisition with an
+estimate. Only its kick may slip a bit, it sets the preamble offset, and its
+bits and the later ones up to bit 127 are aided. These updates replace those of
+the loop filter and of a leader, whatever ``loop_freeze`` is. ``corr.kick`` is
+0 in the clock after block ``J + 4``, and ``corr.estimate`` stays clear. A
+start marker whose bank has ``acq_enable`` set in blocks ``J + 1`` to ``J + 4``
+wins and drops the kick.
+
+In every other case without an estimate, ``F`` of block ``J`` is the
+substitute frequency, and the loop has to pull in the phase from block ``J``
+on.
 
 Leaders and followers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -419,7 +468,7 @@ reaches the unit in the clock in which window 1 of the first acquisition
 completes. The restarted acquisition must use the new bank's target, and its
 RMS phase error and decisions must meet the limits above.
 
-The test ends with five short runs at 0.94 and +0.5 % that check the rules at
+The test ends with six short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
 preset and the kick in its clock, the preset unchanged for the eight clocks
 after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it. A second sector pulse then brings a start marker into block ``J``,
@@ -427,9 +476,13 @@ which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
 with ``loop_freeze`` set into block ``J`` must still load the preset and the
-kick. A last run drives the ADC to full scale for eight samples over window 2,
-with a threshold that flags them, and block ``J`` must then take no kick and
-no preset and no bit may be aided.
+kick. A run then drives the ADC to full scale for eight samples over window 2,
+with a threshold that flags them, while ``peer[1]`` offers the reference run's
+preset. Block ``J`` must take no kick and ``F = 0``, block ``J + 2`` the
+peer's frequency and block ``J + 4`` the kick from window 1, whose first bit
+must then lie within 0.1 bit of a true bit centre, and no bit before block
+``J + 4`` may be aided. The same samples over the start of window 1 must leave
+no kick, no preset and no aided bit.
 
 The test then runs the unit as reader 0 with ``source`` 1 and drives
 ``peer[1]`` itself as a leader, with a random kick and a frequency that walks
@@ -437,7 +490,7 @@ in every clock, and with ten clocks in which the leader acquires. Block ``J``
 must take the unit's own preset and kick. In every later clock ``K`` and ``F``
 must equal the leader's of the clock before, or be 0 and held while the
 bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
-loop. Three runs with window 2 flagged then check the substitute frequency of
+loop. Three runs with window 1 flagged then check the substitute frequency of
 block ``J``: the lowest-numbered reader's, the source's over a lower-numbered
 reader's, and the next reader's when reader 1 has no estimate. Each must
 raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
