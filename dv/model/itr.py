@@ -19,6 +19,9 @@ WINDOW_2 = (38, 53)
 ACQ_BIT_A = 46
 ACQ_BIT_B = 53
 ACQ_BLOCKS = 12
+LATE_FREQ_BLOCKS = 2
+LATE_KICK_BLOCKS = 4
+PREFIX_GROUPS_MIN = 4
 BIT_COUNT_MAX = 255
 AIDED_BITS = 128
 ESTIMATE_FLOOR = 32
@@ -119,6 +122,7 @@ class TimingRecovery:
         self.followed = False
         self.start_freq = 0
         self.no_estimate_block = None
+        self.late = None
         self.corr_history = {}
         self.trellis = trellis_unit(DECISION_DELAY)
         self.trellis_started = False
@@ -154,6 +158,7 @@ class TimingRecovery:
             self.start_freq = self.freq
             self.freq = 0
             self.estimate = False
+            self.late = None
             return 0, None
         acq = self.acq
         if acq is not None:
@@ -164,8 +169,27 @@ class TimingRecovery:
                 self.estimate = not acq["dropped"]
                 if acq["dropped"]:
                     self.no_estimate_block = block
+                    # Take the phase of window 1 alone, and the frequency two blocks on, when the peers offer theirs
+                    if acq["first_only"]:
+                        self.late = dict(J=block, groups=acq["groups"], phase=acq["phase1"], turn=acq["turn1"],
+                                         step=acq["step"])
                 return -acq["C"], None if acq["dropped"] else acq["k"]
             return 0, None
+
+        # Hold the loop until the kick from window 1, loading the frequency of block J + 2 on the way
+        late = self.late
+        if late is not None:
+            if block - late["J"] == LATE_FREQ_BLOCKS:
+                self.freq = late["F"]
+                late["number"] = self.number
+            if block - late["J"] < LATE_KICK_BLOCKS:
+                return 0, None
+            self.late = None
+
+            # Extrapolate from the prefix centre to block J + 2, from which the frequency holds the phase
+            span = 2 * late["number"] - (4 * late["groups"] - 1)
+            correction, shift = self._fold(late["phase"] - rnd(span * late["F"], 9), late["step"])
+            return -correction, (late["turn"] + shift) % 4
 
         # Follow the leader's loop corrections while the leader tracks with an estimate of its own
         leader = self._peer(source)
@@ -259,8 +283,11 @@ class TimingRecovery:
         elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
             # Take the frequency of a reader without an estimate from the peers of this clock
             if acq["dropped"]:
-                acq["F"] = self._fallback_freq(source)
+                acq["F"] = 0 if acq["first_only"] else self._fallback_freq(source)
             s = step + (acq["F"] >> 8)
+        elif self.late is not None and block - self.late["J"] == LATE_FREQ_BLOCKS:
+            self.late["F"] = self._fallback_freq(source)
+            s = step + (self.late["F"] >> 8)
         else:
             s = step + (self.freq >> 8)
         kick, turn = self._filter(block, start_acq, settings, source)
@@ -269,7 +296,8 @@ class TimingRecovery:
             self.tracking = False
             self.aiding = False
             self.number = 0
-            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step, nominal=nominal, erased=False)
+            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step, nominal=nominal, erased=[False, False],
+                            prefix=(0, 0), groups=0)
 
         # Advance the NCO, letting only the acquisition kick skip a bit
         q = self.phase + kick
@@ -343,7 +371,7 @@ class TimingRecovery:
                 elif WINDOW_2[0] <= number <= WINDOW_2[1]:
                     half = 1
                 if half is not None:
-                    acq["erased"] |= erased
+                    acq["erased"][half] |= erased
                     r = number % 4
                     if r == 0:
                         acq["I"][half] += y
@@ -353,6 +381,11 @@ class TimingRecovery:
                         acq["Q"][half] += y
                     else:
                         acq["Q"][half] -= y
+
+                    # Keep window 1's sums over its whole groups of four bits before the first erased bit
+                    if half == 0 and not acq["erased"][0] and r == 3:
+                        acq["prefix"] = (acq["I"][0], acq["Q"][0])
+                        acq["groups"] += 1
                 if number == ACQ_BIT_A:
                     acq["b46"] = block - acq["c0"]
                     acq["p46"] = position
@@ -375,7 +408,7 @@ class TimingRecovery:
     def _resolve_acquisition(self, b53, h0, h1, h2):
         acq = self.acq
         step = acq["step"]
-        th1, _ = angle(acq["I"][0], acq["Q"][0])
+        th1, turn1 = angle(*acq["prefix"])
         th2, turn2 = angle(acq["I"][1], acq["Q"][1])
         th_ref, turn_ref = angle(h0 - h2, -h1)
         m2 = wrap(th2 - th_ref + TARGET_OFFSET)
@@ -385,8 +418,28 @@ class TimingRecovery:
         acq["J"] = j
         acq["F"] = min(max(-rnd(dm * step, 7), -F_LIMIT), F_LIMIT)
 
-        # Bring the phase kick within half a bit, counting the bit it moves
-        correction = rnd(m2 * step, 10) + rnd(dm * dist, 15)
+        acq["C"], shift = self._fold(rnd(m2 * step, 10) + rnd(dm * dist, 15), step)
+        upper = 1 if th2 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
+        acq["k"] = (turn2 - turn_ref + upper + shift) % 4
+        acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)
+
+        # Keep the phase of window 1 for a sector whose window 2 alone is lost
+        upper1 = 1 if th1 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
+        acq["phase1"] = rnd(wrap(th1 - th_ref + TARGET_OFFSET) * step, 10)
+        acq["turn1"] = (turn1 - turn_ref + upper1) % 4
+
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = [max(abs(acq["prefix"][0]), abs(acq["prefix"][1])) < ESTIMATE_FLOOR,
+                max(abs(acq["I"][1]), abs(acq["Q"][1])) < ESTIMATE_FLOOR]
+        lost = [acq["erased"][half] or weak[half] for half in (0, 1)]
+        acq["dropped"] = any(lost)
+        acq["first_only"] = lost[1] and not weak[0] and acq["groups"] >= PREFIX_GROUPS_MIN
+        if acq["dropped"]:
+            acq.update(F=0, C=0)
+
+    @staticmethod
+    def _fold(correction, step):
+        """Bring a phase kick within half a bit, counting the bit it moves, and clamp it."""
         shift = 0
         if correction > step >> 1:
             correction -= step
@@ -394,13 +447,4 @@ class TimingRecovery:
         elif correction < -(step >> 1):
             correction += step
             shift = -1
-        acq["C"] = min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT)
-        upper = 1 if th2 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
-        acq["k"] = (turn2 - turn_ref + upper + shift) % 4
-        acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)
-
-        # Drop the estimate of a window that holds an erased bit or too little signal
-        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
-        acq["dropped"] = bool(acq.get("erased")) or weak
-        if acq["dropped"]:
-            acq.update(F=0, C=0)
+        return min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT), shift

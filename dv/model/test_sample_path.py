@@ -252,7 +252,8 @@ def test_nco_parks_below_one_sample():
 def test_acquisition_hand_computed():
     # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
     timer = slicer_timer()
-    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000)
+    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000, prefix=(100, 0),
+                     groups=7, erased=[False, False])
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
     assert (acq["th1"], acq["th2"], acq["th_ref"]) == (0, 0, 0)
@@ -264,7 +265,8 @@ def test_acquisition_hand_computed():
 
 def test_acquisition_drift_and_wrap():
     timer = slicer_timer()
-    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000)
+    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000, prefix=(1000, 0),
+                     groups=7, erased=[False, False])
     timer._resolve_acquisition(12, 20, 40, 20)
     acq = timer.acq
     dm = acq["dm"]
@@ -300,18 +302,62 @@ def block_j(trace):
 
 
 def test_acquisition_skips_an_erased_window():
-    # An erased block inside window 2 leaves block J with no kick, no preset and no aided bit
+    # An erased block inside window 1 leaves block J with no kick, no preset and no aided bit
     plain = preamble_run(ACQ_SET, {2})
     j, acq = block_j(plain)
-    assert not acq["erased"] and plain[j]["aiding"]
-    trace = preamble_run(ACQ_SET, {2}, erased={13})
+    assert not any(acq["erased"]) and acq["groups"] == 7 and plain[j]["aiding"]
+    trace = preamble_run(ACQ_SET, {2}, erased={5})
     j_erased, acq = block_j(trace)
-    assert j_erased == j and acq["erased"] and acq["F"] == 0 and acq["C"] == 0
+    assert j_erased == j and acq["erased"] == [True, False] and acq["groups"] < 4
+    assert acq["dropped"] and not acq["first_only"] and acq["F"] == 0 and acq["C"] == 0
     entry = trace[j]
     assert entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
     assert not any(b["slipped"] for b in entry["bits"])
+    assert not any(later["aiding"] for later in trace[j:])
     instants = [b["nco_instant"] for b in entry["bits"]]
     assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
+
+
+def test_acquisition_keeps_window_1_when_window_2_is_erased():
+    # With window 2 erased, block J + 4 takes the kick from window 1 and lands where both windows put block J
+    plain = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(plain)
+    timer = slicer_timer()
+    timer.peers = [RESET_CORR, dict(kick=0, freq=0, tracking=True, estimate=True)]
+    trace = preamble_run(ACQ_SET, {2}, erased={13}, timer=timer)
+    j_erased, acq = block_j(trace)
+    assert j_erased == j and acq["erased"] == [False, True] and acq["groups"] == 7 and acq["first_only"]
+    assert trace[j]["freq"] == 0 and not trace[j]["aiding"] and timer.no_estimate_block == j
+    assert not any(entry["aiding"] for entry in trace[j:j + 4]) and trace[j + 4]["aiding"]
+    assert not timer.corr(j + 4)["estimate"] and timer.corr(j + 4)["kick"] == 0
+
+    # Compare the instants of block J + 4, which leave the trellis four clocks later, with the two-window run's
+    ours = [b["nco_instant"] for b in trace[j + 8]["bits"] + trace[j + 9]["bits"]]
+    theirs = [b["nco_instant"] for b in plain[j + 8]["bits"] + plain[j + 9]["bits"]]
+    assert len(ours) == len(theirs) and all(abs(a - b) < 0.02 * 0x11111 for a, b in zip(ours, theirs))
+
+
+def test_acquisition_window_1_extrapolates_with_the_peer_frequency():
+    # Block J + 2 takes the peer frequency, and the kick of J + 4 carries window 1's phase over the bits to J + 2
+    timer = slicer_timer()
+    timer.peers = [RESET_CORR, dict(kick=0, freq=20000, tracking=True, estimate=True)]
+    seen = {}
+    original = timer._filter
+
+    def snoop(block, *args):
+        late = dict(timer.late) if timer.late else None
+        seen[block] = (late, original(block, *args))
+        return seen[block][1]
+
+    timer._filter = snoop
+    trace = preamble_run(ACQ_SET, {2}, erased={13}, timer=timer)
+    j, acq = block_j(trace)
+    assert trace[j + 1]["freq"] == 0 and all(entry["freq"] == 20000 for entry in trace[j + 2:j + 5])
+    late, (kick, turn) = seen[j + 4]
+    span = 2 * late["number"] - (4 * acq["groups"] - 1)
+    raw = acq["phase1"] - ((span * 20000 + 256) >> 9)
+    shift = 1 if raw > 0x11111 >> 1 else -1 if raw < -(0x11111 >> 1) else 0
+    assert kick == -(raw - shift * 0x11111) and turn == (acq["turn1"] + shift) % 4
 
 
 def test_acquisition_restart_in_block_j():
@@ -367,7 +413,7 @@ def test_acquisition_without_signal_takes_a_peer_frequency():
         timer.peers = peers
         trace = preamble_run(dict(ACQ_SET, source=[source, 1, 2]), {2}, amplitude=2.0, timer=timer)
         j_weak, acq = block_j(trace)
-        assert j_weak == j and acq["dropped"] and not acq["erased"]
+        assert j_weak == j and acq["dropped"] and not any(acq["erased"]) and not acq["first_only"]
         assert trace[j]["freq"] == want and not trace[j]["aiding"], (source, want)
         assert timer.no_estimate_block == j and not timer.corr(j)["estimate"]
 
