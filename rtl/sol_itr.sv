@@ -50,6 +50,10 @@ module sol_itr #(
   localparam int unsigned Z_W = 2 * Y_W + 1;
   localparam int unsigned ZSUM_W = Z_W + 2;
   localparam int unsigned ZGAIN = 4;
+  localparam int unsigned LATE_FREQ = 2;
+  localparam int unsigned LATE_LOAD = 3;
+  localparam int unsigned LATE_KICK = 4;
+  localparam int unsigned LATE_JUMP = 5;
 
   typedef logic signed [FE_W-1:0] x_t;
   typedef logic signed [Y_W-1:0] y_t;
@@ -116,8 +120,11 @@ module sol_itr #(
   logic        [       1:0] preamble_turn;
   logic                     aided_run;
   logic                     aid_enable;
+  logic        [       2:0] late_step;
+  logic                     jump_now;
 
   assign acquiring_done = acquiring_q && !acquiring;
+  assign jump_now = acquiring_done || late_step == 3'(LATE_JUMP);
   logic signed [F_W-1:0] freq_step;
   logic signed [F_W-1:0] freq_preset;
   logic                  solve_valid;
@@ -125,7 +132,7 @@ module sol_itr #(
   logic signed [F_W-1:0] last_freq;
   logic                  estimate;
   logic                  missed;
-  assign freq_step = acquiring && solve_valid ? freq_start : freq;
+  assign freq_step = acquiring && solve_valid || late_step == 3'(LATE_FREQ) ? freq_start : freq;
   logic [PH_W+1:0] step_mult[LANES+2];
   logic            epoch;
 
@@ -179,8 +186,8 @@ module sol_itr #(
 
     // Clamp a negative phase while tracking, so that no bit is dropped. Only the acquisition
     // kick may move the first instant a whole bit, which the preamble offset accounts for.
-    nco_slip = q < 0 && acquiring_done;
-    if (q < 0 && !acquiring_done) q = '0;
+    nco_slip = q < 0 && jump_now;
+    if (q < 0 && !jump_now) q = '0;
     for (int j = 0; j <= LANES; j++) begin
       position[j] = q + ph_t'(step_use[q<0?j+1 : j]);
     end
@@ -202,8 +209,8 @@ module sol_itr #(
     nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
     nco_base_bit = nco_first ? '0 : bit_count;
     nco_block = nco_first ? '0 : block_count;
-    nco_turn = acquiring_done ? seed_turn + 2'(nco_slip) : preamble_turn;
-    nco_aided = !acquiring && aid_enable && (acquiring_done || aided_run);
+    nco_turn = jump_now ? seed_turn + 2'(nco_slip) : preamble_turn;
+    nco_aided = !acquiring && aid_enable && (jump_now || aided_run);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,6 +460,10 @@ module sol_itr #(
   logic signed [KICK_W-1:0] jump_kick;
   logic        [       1:0] data_turn;
   logic                     skip_estimate;
+  logic                     first_only;
+  logic signed [KICK_W-1:0] late_kick;
+  logic        [       1:0] late_shift;
+  logic        [       1:0] first_turn;
 
   sol_itr_acq #(
       .IDX_W (IDX_W),
@@ -479,12 +490,19 @@ module sol_itr #(
       .quarter      (side5.quarter),
       .erase        (side5.erase),
       .y            (y_lanes),
+      .late_load    (late_step == 3'(LATE_LOAD)),
+      .late_bit     (bit_count),
+      .late_freq    (freq),
       .solve_valid  (solve_valid),
       .freq_preset  (freq_preset),
       .jump_kick    (jump_kick),
       .jump_shift   (jump_shift),
       .data_turn    (data_turn),
-      .skip_estimate(skip_estimate)
+      .skip_estimate(skip_estimate),
+      .first_only   (first_only),
+      .late_kick    (late_kick),
+      .late_shift   (late_shift),
+      .first_turn   (first_turn)
   );
 
   // Loop filter and acquisition control
@@ -510,13 +528,16 @@ module sol_itr #(
   end
 
   // Frequency of block J without an estimate of its own
-  // The source's estimate wins, then the lowest-numbered reader's, then the last sector's.
+  // The source's estimate wins, then the lowest-numbered reader's, then the last sector's. A reader
+  // that keeps window 1 takes it in block J + 2 instead, when readers that acquired with it offer
+  // theirs.
   always_comb begin
     freq_start = last_freq;
     for (int r = CFG.READERS - 1; r >= 0; r--) begin
       if (r != int'(READER) && peer[r].estimate) freq_start = peer[r].freq;
     end
     if (follow && leader.estimate) freq_start = leader.freq;
+    if (acquiring && first_only) freq_start = '0;
     if (!skip_estimate) freq_start = freq_preset;
   end
 
@@ -531,6 +552,7 @@ module sol_itr #(
       estimate    <= 1'b0;
       last_freq   <= '0;
       missed      <= 1'b0;
+      late_step   <= '0;
     end else begin
       logic signed [ZSUM_W+ZGAIN:0] scaled;
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
@@ -541,12 +563,14 @@ module sol_itr #(
       freq_next = (F_W + 1)'(freq)
           - (F_W + 1)'(scaled >>> (z_preamble ? set_loop.ki_pre_shift : set_loop.ki_shift));
       missed <= 1'b0;
+      late_step <= late_step == '0 || late_step == 3'(LATE_JUMP) ? '0 : late_step + 1'b1;
       if (acq_begin) begin
         freq      <= '0;
         kick      <= '0;
         acquiring <= 1'b1;
         estimate  <= 1'b0;
         last_freq <= freq;
+        late_step <= '0;
       end else if (acquiring) begin
         kick <= '0;
         if (solve_valid) begin
@@ -557,6 +581,16 @@ module sol_itr #(
           acquiring  <= 1'b0;
           estimate   <= !skip_estimate;
           missed     <= skip_estimate;
+          late_step  <= 3'(skip_estimate && first_only);
+        end
+      end else if (late_step != '0 && late_step < 3'(LATE_JUMP)) begin
+        // Hold the loop until the kick from window 1, taking the frequency of block J + 2
+        kick <= '0;
+        if (late_step == 3'(LATE_FREQ)) freq <= freq_start;
+        if (late_step == 3'(LATE_KICK)) begin
+          kick       <= late_kick;
+          seed_turn  <= first_turn + late_shift;
+          aid_enable <= 1'b1;
         end
       end else if (leader_ok) begin
         // Apply the leader's corrections in place of this reader's own
@@ -709,7 +743,7 @@ module sol_itr #(
     corr = '0;
     corr.estimate = estimate;
     corr.tracking = !acquiring;
-    corr.kick = acquiring_done ? '0 : 17'(kick);
+    corr.kick = jump_now ? '0 : 17'(kick);
     corr.freq = freq;
   end
 

@@ -27,12 +27,19 @@ module sol_itr_acq
     input  logic        [       LANES-1:0][1:0]    quarter,
     input  logic        [       LANES-1:0]         erase,
     input  logic        [       LANES-1:0][Y_W-1:0] y,
+    input  logic                                   late_load,
+    input  logic        [       IDX_W-1:0]         late_bit,
+    input  logic signed [         F_W-1:0]         late_freq,
     output logic                                   solve_valid,
     output logic signed [         F_W-1:0]         freq_preset,
     output logic signed [      KICK_W-1:0]         jump_kick,
     output logic        [             1:0]         jump_shift,
     output logic        [             1:0]         data_turn,
-    output logic                                   skip_estimate
+    output logic                                   skip_estimate,
+    output logic                                   first_only,
+    output logic signed [      KICK_W-1:0]         late_kick,
+    output logic        [             1:0]         late_shift,
+    output logic        [             1:0]         first_turn
 );
 
   localparam int unsigned PH_FRAC = 16;
@@ -50,10 +57,14 @@ module sol_itr_acq
   localparam int unsigned TAG_W1 = 1;
   localparam int unsigned TAG_W2 = 2;
   localparam logic signed [ACC_W-1:0] FLOOR = 32;
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned GROUPS_MIN = 4;
+  localparam int unsigned LATE_W = IDX_W + 2;
+  localparam int unsigned LATE_SHIFT = 9;
 
   typedef logic signed [PHASE_W-1:0] phase_t;
 
-  // One when the phase error of window 2 wrapped into the next bit
+  // One when the phase error of a window wrapped into the next bit
   function automatic logic phase_wrapped(logic signed [TH_W-1:0] window_theta,
                                          logic signed [PHASE_W-1:0] target_theta);
     logic signed [PHASE_W+2:0] unwrapped;
@@ -65,13 +76,38 @@ module sol_itr_acq
     return unwrapped >= half;
   endfunction
 
+  // Bring a correction within half a bit, counting the bit it moves, and clamp it
+  function automatic logic signed [KICK_W-1:0] fold(logic signed [KICK_W+8:0] raw,
+                                                    logic [STEP_W-1:0] bit_step,
+                                                    output logic [1:0] moved);
+    logic signed [KICK_W+8:0] correction;
+    logic signed [KICK_W+8:0] half;
+    correction = raw;
+    half = (KICK_W + 9)'({1'b0, bit_step}) >>> 1;
+    moved = 2'd0;
+    if (correction > half) begin
+      correction = correction - (KICK_W + 9)'({1'b0, bit_step});
+      moved = 2'd1;
+    end else if (correction < -half) begin
+      correction = correction + (KICK_W + 9)'({1'b0, bit_step});
+      moved = 2'd3;
+    end
+    if (correction > (1 << PH_FRAC)) correction = (1 << PH_FRAC);
+    else if (correction < -(1 << PH_FRAC)) correction = -(1 << PH_FRAC);
+    return KICK_W'(correction);
+  endfunction
+
   // Preamble DFT windows
+  // Window 1 also keeps its sums over the groups of four bits before its first erased bit.
   logic signed [ACC_W-1:0] acc_i         [2];
   logic signed [ACC_W-1:0] acc_q         [2];
   logic                    done1;
   logic                    done2;
   logic                    done_epoch;
-  logic                    window_erased;
+  logic                    window_erased [2];
+  logic signed [ACC_W-1:0] prefix_i;
+  logic signed [ACC_W-1:0] prefix_q;
+  logic        [GROUP_W-1:0] prefix_groups;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,55 +116,78 @@ module sol_itr_acq
       done1         <= 1'b0;
       done2         <= 1'b0;
       done_epoch    <= 1'b0;
-      window_erased <= 1'b0;
+      window_erased <= '{default: '0};
+      prefix_i      <= '0;
+      prefix_q      <= '0;
+      prefix_groups <= '0;
     end else begin
-      logic signed [ACC_W-1:0] sum_i  [2];
-      logic signed [ACC_W-1:0] sum_q  [2];
-      logic                    live;
-      logic                    second;
-      logic                    erased;
+      logic signed [  ACC_W-1:0] sum_i   [2];
+      logic signed [  ACC_W-1:0] sum_q   [2];
+      logic                      erased  [2];
+      logic signed [  ACC_W-1:0] kept_i;
+      logic signed [  ACC_W-1:0] kept_q;
+      logic        [GROUP_W-1:0] groups;
+      logic                      live;
+      logic                      second;
       live = bits_epoch == epoch;
       for (int w = 0; w < 2; w++) begin
-        sum_i[w] = bits_first ? '0 : acc_i[w];
-        sum_q[w] = bits_first ? '0 : acc_q[w];
+        sum_i[w]  = bits_first ? '0 : acc_i[w];
+        sum_q[w]  = bits_first ? '0 : acc_q[w];
+        erased[w] = bits_first ? 1'b0 : window_erased[w];
       end
-      erased = bits_first ? 1'b0 : window_erased;
+      kept_i = bits_first ? '0 : prefix_i;
+      kept_q = bits_first ? '0 : prefix_q;
+      groups = bits_first ? '0 : prefix_groups;
       for (int i = 0; i < LANES; i++) begin
         second = win2[i];
         if (live && (win1[i] || win2[i])) begin
-          if (erase[i]) erased = 1'b1;
+          if (erase[i]) erased[second] = 1'b1;
           case (quarter[i])
             2'd0: sum_i[second] = sum_i[second] + ACC_W'($signed(y[i]));
             2'd1: sum_q[second] = sum_q[second] - ACC_W'($signed(y[i]));
             2'd2: sum_i[second] = sum_i[second] - ACC_W'($signed(y[i]));
             default: sum_q[second] = sum_q[second] + ACC_W'($signed(y[i]));
           endcase
+
+          // Close a group of window 1 while no bit of the window is erased
+          if (!second && !erased[0] && quarter[i] == 2'd3) begin
+            kept_i = sum_i[0];
+            kept_q = sum_q[0];
+            groups = groups + 1'b1;
+          end
         end
       end
       acc_i <= sum_i;
       acc_q <= sum_q;
       window_erased <= erased;
+      prefix_i <= kept_i;
+      prefix_q <= kept_q;
+      prefix_groups <= groups;
       done1 <= live && end1;
       done2 <= live && end2;
       done_epoch <= bits_epoch;
     end
   end
 
-  // Windows below the magnitude floor
-  logic window_weak;
+  // Windows below the magnitude floor, window 1 judged on its kept groups
+  logic window_weak[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_weak <= 1'b0;
+      window_weak <= '{default: '0};
     end else begin
       logic faint_first;
       logic faint_second;
-      faint_first = acc_i[0] > -FLOOR && acc_i[0] < FLOOR
-          && acc_q[0] > -FLOOR && acc_q[0] < FLOOR;
+      faint_first = prefix_i > -FLOOR && prefix_i < FLOOR
+          && prefix_q > -FLOOR && prefix_q < FLOOR;
       faint_second = acc_i[1] > -FLOOR && acc_i[1] < FLOOR
           && acc_q[1] > -FLOOR && acc_q[1] < FLOOR;
-      if (bits_first) window_weak <= 1'b0;
-      else if (done_epoch == epoch && (done1 && faint_first || done2 && faint_second)) window_weak <= 1'b1;
+      if (bits_first) begin
+        window_weak <= '{default: '0};
+      end else if (done_epoch == epoch) begin
+        if (done1 && faint_first) window_weak[0] <= 1'b1;
+        if (done2 && faint_second) window_weak[1] <= 1'b1;
+      end
     end
   end
 
@@ -168,8 +227,8 @@ module sol_itr_acq
     angle_in_tag = 2'(TAG_R);
     // A window that completes as a restart loads the target belongs to the old acquisition
     if (!target_load && done1) begin
-      angle_re = acc_i[0];
-      angle_im = acc_q[0];
+      angle_re = prefix_i;
+      angle_im = prefix_q;
       angle_in_tag = 2'(TAG_W1);
     end else if (!target_load && done2) begin
       angle_re = acc_i[1];
@@ -200,6 +259,7 @@ module sol_itr_acq
   phase_t                         theta_target;
   logic        [             1:0] turn_target;
   phase_t                         theta_first;
+  logic signed [      KICK_W+8:0] first_phase;
   logic signed [      KICK_W+8:0] jump_phase;
   logic signed [DIST_W+PHASE_W:0] jump_extra;
   logic signed [        STEP_W:0] step_negated;
@@ -212,6 +272,9 @@ module sol_itr_acq
       turn_target   <= '0;
       data_turn     <= '0;
       theta_first   <= '0;
+      first_phase   <= '0;
+      first_turn    <= '0;
+      first_only    <= 1'b0;
       solve_valid   <= 1'b0;
       jump_phase    <= '0;
       jump_extra    <= '0;
@@ -225,6 +288,8 @@ module sol_itr_acq
       phase_t                     phase_error;
       phase_t                     drift;
       logic signed [F_W+STEP_W:0] preset;
+      logic                       lost_first;
+      logic                       lost_second;
       if (acq_begin) begin
         acq_step     <= step;
         step_negated <= -(STEP_W + 1)'({1'b0, step});
@@ -244,7 +309,13 @@ module sol_itr_acq
           theta_target <= PHASE_W'(angle_theta);
           turn_target  <= angle_quadrant;
         end
-        if (angle_tag == 2'(TAG_W1)) theta_first <= PHASE_W'(angle_theta);
+        if (angle_tag == 2'(TAG_W1)) begin
+          theta_first <= PHASE_W'(angle_theta);
+          phase_error = PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
+          first_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step})
+              + (KICK_W + 9)'(1 << 9);
+          first_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
+        end
         if (angle_tag == 2'(TAG_W2)) begin
           phase_error = PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
           drift = PHASE_W'(angle_theta) - theta_first;
@@ -259,9 +330,12 @@ module sol_itr_acq
           else if (preset < -(F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(-F_LIMIT);
           else freq_preset <= F_W'(preset);
 
-          // Drop the estimate of a window that holds an erased bit
-          skip_estimate <= window_erased || window_weak;
-          if (window_erased || window_weak) freq_preset <= '0;
+          // Drop the estimate of a window that holds an erased bit, keeping window 1 alone if it can
+          lost_first = window_erased[0] || window_weak[0];
+          lost_second = window_erased[1] || window_weak[1];
+          skip_estimate <= lost_first || lost_second;
+          if (lost_first || lost_second) freq_preset <= '0;
+          first_only <= lost_second && !window_weak[0] && prefix_groups >= GROUP_W'(GROUPS_MIN);
           data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
         end
       end
@@ -270,21 +344,28 @@ module sol_itr_acq
 
   // Kick of block J, within half a bit
   always_comb begin
-    logic signed [KICK_W+8:0] correction;
-    logic signed [KICK_W+8:0] half;
-    correction = (jump_phase >>> 10) + (KICK_W + 9)'(jump_extra >>> EXTRA_SHIFT);
-    half = (KICK_W + 9)'({1'b0, acq_step}) >>> 1;
-    jump_shift = 2'd0;
-    if (correction > half) begin
-      correction = correction - (KICK_W + 9)'({1'b0, acq_step});
-      jump_shift = 2'd1;
-    end else if (correction < -half) begin
-      correction = correction + (KICK_W + 9)'({1'b0, acq_step});
-      jump_shift = 2'd3;
+    jump_kick = -fold((jump_phase >>> 10) + (KICK_W + 9)'(jump_extra >>> EXTRA_SHIFT), acq_step,
+                      jump_shift);
+  end
+
+  // Drift from the centre of window 1's kept groups to block J + 2, at that block's frequency
+  logic signed [LATE_W+F_W-1:0] late_product;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_product <= '0;
+    end else if (late_load) begin
+      logic signed [LATE_W-1:0] span;
+      span = (LATE_W'(late_bit) <<< 1) - (LATE_W'(prefix_groups) <<< 2) + LATE_W'(1);
+      late_product <= (LATE_W + F_W)'(span) * (LATE_W + F_W)'(late_freq)
+          + (LATE_W + F_W)'(1 << (LATE_SHIFT - 1));
     end
-    if (correction > (1 << PH_FRAC)) correction = (1 << PH_FRAC);
-    else if (correction < -(1 << PH_FRAC)) correction = -(1 << PH_FRAC);
-    jump_kick = -KICK_W'(correction);
+  end
+
+  // Kick from window 1 alone, within half a bit
+  always_comb begin
+    late_kick = -fold((first_phase >>> 10) - (KICK_W + 9)'(late_product >>> LATE_SHIFT), acq_step,
+                      late_shift);
   end
 
 endmodule

@@ -37,6 +37,9 @@ module sol_itr_tb;
   localparam int unsigned ZERO_CLOCKS = 1500;
   localparam int unsigned PHASE_LIMIT = 4 << 16;
   localparam int unsigned PRESET_CLOCKS = 8;
+  localparam int unsigned WINDOW_2_HIT = 11;
+  localparam int unsigned WINDOW_1_HIT = 2;
+  localparam real LATE_LIMIT = 0.1;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -59,6 +62,13 @@ module sol_itr_tb;
   bit                                   zero_input;
   int                                   asperity_from;
   int                                   aided_clocks;
+  int                                   aided_early;
+  bit                                   late_seen;
+  bit                                   late_aided;
+  logic signed [23:0]                   late_freq;
+  logic signed [19:0]                   late_expected;
+  logic signed [19:0]                   late_loaded;
+  real                                  late_error;
   int                                   follow_source;
   logic signed [16:0]                   offered_kick;
   bit                                   peer_drive;
@@ -541,6 +551,13 @@ module sol_itr_tb;
     solve_restarted = 1'b0;
     preset_held = 0;
     aided_clocks = 0;
+    aided_early = 0;
+    late_seen = 1'b0;
+    late_aided = 1'b0;
+    late_freq = '0;
+    late_expected = '0;
+    late_loaded = '0;
+    late_error = 1.0;
     epoch_at_solve = 1'b0;
     for (int c = 0; c < PULSE_CLOCK + 160; c++) begin
       @(negedge clk);
@@ -558,7 +575,23 @@ module sol_itr_tb;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
         preset_held++;
-      if (solve_at >= 0 && u_itr.side1.aided != '0) aided_clocks++;
+
+      // Follow a kick from window 1 alone: frequency of block J + 2, kick and phase of block J + 4
+      if (u_itr.late_step == 3'd3) late_freq = u_itr.freq;
+      if (u_itr.late_step == 3'd4) late_expected = u_itr.late_kick;
+      if (u_itr.late_step == 3'd5) begin
+        real position;
+        late_seen = 1'b1;
+        late_loaded = u_itr.kick;
+        late_aided = u_itr.nco_aided;
+        position = (4.0 * (cycle - 1 - NCO_DELAY) + real'(u_itr.lane_pos[0]) / 65536.0 - first_centre)
+            / bit_period;
+        late_error = position - $floor(position + 0.5);
+      end
+      if (solve_at >= 0 && u_itr.side1.aided != '0) begin
+        aided_clocks++;
+        if (!late_seen) aided_early++;
+      end
       if (solve_at < 0 && u_itr.acquiring && u_itr.solve_valid) begin
         solve_at = cycle;
         solve_restarted = u_itr.acq_begin;
@@ -600,7 +633,8 @@ module sol_itr_tb;
           u_itr.corr.estimate));
     check(held == PRESET_CLOCKS, $sformatf("collisions: preset held for %0d of %0d clocks", held,
           PRESET_CLOCKS));
-    check(aided_clocks > 0 && !u_itr.u_acq.window_erased, "collisions: reference run not aided");
+    check(aided_clocks > 0 && !u_itr.u_acq.window_erased[0] && !u_itr.u_acq.window_erased[1],
+          "collisions: reference run not aided");
 
     // A start marker in block J restarts acquisition with no kick and no preset
     collide(solve_ref - delay, 1'b1, begin_at, solve_at, restarted, theta, preset, jump,
@@ -625,13 +659,37 @@ module sol_itr_tb;
           "collisions: frozen bank in block J left frequency %0d against preset %0d",
           freq_after, preset));
 
-    // An asperity over window 2 drops the kick, the preset and the aiding
-    asperity_from = PULSE_CLOCK + 11;
+    // An asperity over window 2 leaves block J without a kick, and window 1 gives the kick of J + 4
+    // A peer offers the reference run's frequency from block J + 2 on.
+    peer[1].estimate = 1'b1;
+    peer[1].freq = preset_ref;
+    asperity_from = PULSE_CLOCK + WINDOW_2_HIT;
     collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
             acquiring_after, held);
     asperity_from = 0;
-    check(u_itr.u_acq.window_erased && solve_at == solve_ref, "asperity: window 2 not erased");
-    check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0,
+    peer = '{default: '0};
+    $display("asperity over window 2: %0d groups of window 1 kept, kick %0d, phase error %0.4f bit",
+             u_itr.u_acq.prefix_groups, late_loaded, late_error);
+    check(u_itr.u_acq.window_erased[1] && !u_itr.u_acq.window_erased[0] && u_itr.u_acq.first_only
+          && solve_at == solve_ref, "asperity: window 2 alone not erased");
+    check(freq_after == '0 && kick_after == '0 && !acquiring_after, $sformatf(
+          "asperity: block J took frequency %0d and kick %0d", freq_after, kick_after));
+    check(late_seen && late_freq == preset_ref && late_loaded == late_expected && late_aided
+          && aided_early == 0 && aided_clocks > 0, $sformatf(
+          "asperity: frequency %0d against %0d, kick %0d against %0d, %0d aided clocks before J + 4",
+          late_freq, preset_ref, late_loaded, late_expected, aided_early));
+    check(late_error < LATE_LIMIT && late_error > -LATE_LIMIT, $sformatf(
+          "asperity: phase error %0.4f bit after the kick from window 1", late_error));
+
+    // An asperity over window 1 as well drops the kick, the preset and the aiding
+    asperity_from = PULSE_CLOCK + WINDOW_1_HIT;
+    collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
+            acquiring_after, held);
+    asperity_from = 0;
+    $display("asperity over window 1: %0d groups kept", u_itr.u_acq.prefix_groups);
+    check(u_itr.u_acq.window_erased[0] && !u_itr.u_acq.first_only && solve_at == solve_ref,
+          "asperity: window 1 not erased");
+    check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0 && !late_seen,
           $sformatf("asperity: frequency %0d, kick %0d, %0d aided clocks after block J",
                     freq_after, kick_after, aided_clocks));
   endtask
@@ -686,7 +744,7 @@ module sol_itr_tb;
       follow_source = choice == 1 && NREADERS > 2 ? 2 : 0;
       expected = choice == 1 && NREADERS > 2 ? 7000 : choice == 2 ? (NREADERS > 2 ? 7000 : 0) : -3000;
       missed_pulses = 0;
-      asperity_from = PULSE_CLOCK + 11;
+      asperity_from = PULSE_CLOCK + WINDOW_1_HIT;
       collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after,
               kick_after, acquiring_after, held);
       asperity_from = 0;
