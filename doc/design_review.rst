@@ -209,11 +209,19 @@ are listed with the known issues in the README.
        block J takes no kick and no bit is aided, in the RTL and both models,
        as the specification now states. The reader takes another reader's
        frequency (see R5 below) and the sector is flagged ``no_estimate``.
-       With the trellis the loop no longer pulls in the phase of such a
-       reader, so ``ta_window_2`` fails again (a known issue).
-     - ``test_acquisition_skips_an_erased_window`` in ``make test-model``,
-       the asperity run of ``unit-itr``, and ``ta_window_2``, which gave 996
-       wrong bits on track 1 before the fix and none after.
+       With the trellis the loop no longer pulled in the phase of such a
+       reader, so window 1 now stands in when window 2 alone is lost. Its
+       groups of four bits before the first erased bit give the phase, block
+       J + 2 takes the substitute frequency and block J + 4 the kick (timing
+       recovery, Acquisition without an estimate, in the RTL and the
+       bit-exact model). ``ta_window_2`` still fails, because the flagged
+       span of reader 1 also covers its own sync mark (a known issue).
+     - ``test_acquisition_skips_an_erased_window``,
+       ``test_acquisition_keeps_window_1_when_window_2_is_erased`` and
+       ``test_acquisition_window_1_extrapolates_with_the_peer_frequency`` in
+       ``make test-model``, the two asperity runs of ``unit-itr``, and
+       ``ta_window_2``, which gave 996 wrong bits on track 1 before the
+       first fix.
    * - F3
      - A start marker in block J of an acquisition, a start marker with
        acquisition disabled during one, and the frequency preset meeting the
