@@ -11,7 +11,7 @@
 # value, which only widens the set of traces checked, and both proportional
 # gains come from the free setting banks, so every value of both is covered.
 # A follower's update takes its leader's kick, so it is left out like a frozen
-# loop's.
+# loop's, and so are the updates that hold the loop for a kick from window 1.
 
 [options]
 mode prove
@@ -48,6 +48,7 @@ module m33_check #(
     input logic                     acq_begin,
     input logic                     acquiring,
     input logic                     leader_ok,
+    input logic                     late_hold,
     input logic                     loop_freeze,
     input logic                     z_preamble,
     input logic        [       3:0] kp_shift,
@@ -70,7 +71,7 @@ module m33_check #(
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
       scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
       kick_next = -(scaled >>> (z_preamble ? kp_pre_shift : kp_shift));
-      updated <= !acq_begin && !acquiring && !leader_ok && !loop_freeze;
+      updated <= !acq_begin && !acquiring && !late_hold && !leader_ok && !loop_freeze;
       if (kick_next >= (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) expected <= KICK_W'(KICK_LIMIT);
       else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) expected <= KICK_W'(-KICK_LIMIT);
       else expected <= KICK_W'(kick_next);
@@ -104,6 +105,7 @@ bind sol_itr m33_check #(
     .acq_begin  (acq_begin),
     .acquiring  (acquiring),
     .leader_ok  (leader_ok),
+    .late_hold  (late_step != '0 && late_step < 3'd5),
     .loop_freeze(set_loop.loop_freeze),
     .z_preamble (z_preamble),
     .kp_shift   (set_loop.kp_shift),
