@@ -57,6 +57,9 @@ module sol_itr_tb;
   int                                   failed;
   int unsigned                          acq_limit;
   real                                  rms_limit;
+  real                                  noise_sigma;
+  real                                  jitter_sigma;
+  real                                  preset_ratio;
   bit                                   skip_upset;
   int                                   cycle;
   bit                                   zero_input;
@@ -178,7 +181,7 @@ module sol_itr_tb;
       next = symbols.size();
       if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
       else symbols.push_back(draw(0, 1) ? 1 : -1);
-      jitters.push_back(JITTER_SIGMA * gauss());
+      jitters.push_back(jitter_sigma * gauss());
     end
     return symbols[m];
   endfunction
@@ -205,7 +208,7 @@ module sol_itr_tb;
 
   function automatic logic [ADC_W-1:0] quantize(real value);
     int code;
-    code = int'($floor(value / ADC_SCALE + NOISE_SIGMA * gauss() + 0.5));
+    code = int'($floor(value / ADC_SCALE + noise_sigma * gauss() + 0.5));
     if (code > 31) code = 31;
     if (code < -32) code = -32;
     return ADC_W'(code);
@@ -417,6 +420,12 @@ module sol_itr_tb;
         errors.delete();
         truth.delete();
         bit_number = 0;
+      end
+
+      // Compare the frequency preset with the true offset of the step
+      if (u_itr.acquiring && u_itr.solve_valid) begin
+        preset_ratio = real'(u_itr.freq_preset)
+            / ((bit_period - real'(itr_set[1].step) / 65536.0) * 16777216.0);
       end
 
       // The kick must reach the block that the distance to window 2 was computed for
@@ -778,6 +787,11 @@ module sol_itr_tb;
     if (!$value$plusargs("acq_limit=%d", acq_limit)) acq_limit = ACQ_LIMIT;
     if (acq_limit != ACQ_LIMIT) $display("acquisition bound %0d bits", acq_limit);
     if (!$value$plusargs("rms_limit=%f", rms_limit)) rms_limit = RMS_LIMIT;
+    // Take other ADC noise and jitter where asked, to separate their share of the estimate errors
+    if (!$value$plusargs("noise=%f", noise_sigma)) noise_sigma = NOISE_SIGMA;
+    if (!$value$plusargs("jitter=%f", jitter_sigma)) jitter_sigma = JITTER_SIGMA;
+    if (noise_sigma != NOISE_SIGMA || jitter_sigma != JITTER_SIGMA)
+      $display("ADC noise %0.2f LSB, jitter %0.3f bit", noise_sigma, jitter_sigma);
     if (rms_limit != RMS_LIMIT) $display("rms phase-error bound %0.4f bit", rms_limit);
     skip_upset = $test$plusargs("no_upset");
     if (skip_upset) $display("no trellis state upset");
@@ -807,8 +821,8 @@ module sol_itr_tb;
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
-              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions",
-              ratios[r], offsets[o], p, acquired, rms, wrong);
+              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
+              ratios[r], offsets[o], p, acquired, rms, wrong, preset_ratio);
           check(acquired <= acq_limit, $sformatf("acquisition took %0d bits", acquired));
           check(rms < rms_limit, $sformatf("steady-state rms %0.4f bit", rms));
           if (acquired <= acq_limit) acquired_runs++;
