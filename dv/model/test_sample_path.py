@@ -1527,6 +1527,8 @@ def test_path_front_end_loop_delays():
 def test_path_timing_targets():
     # Acquisition within 100 bits of the start marker and RMS phase error under 0.02 bit from bit 400
     misses = []
+    worst_acquired = 0
+    worst_rms = 0.0
     for rate in (0.5, 0.94):
         for offset in (-0.005, 0.005):
             for phase in (0.0, 0.25, 0.5, 0.75):
@@ -1540,16 +1542,22 @@ def test_path_timing_targets():
                 first = stimulus["sectors"][0]["pulse_clock"]
                 last = stimulus["sectors"][0]["fall_clock"]
                 for r in range(3):
-                    instants = np.array([bit["instant"] for block in trace["itr"][first:last]
-                                         for bit in block[r]["bits"]]) / 65536.0
+                    # Count bits from the acquisition's bit 0, which carries the start marker
+                    bits = [bit for block in trace["itr"][first:last] for bit in block[r]["bits"]]
+                    begin = next(k for k, bit in enumerate(bits) if bit["start"])
+                    instants = np.array([bit["instant"] for bit in bits[begin:]]) / 65536.0
                     position = phase + instants * stimulus["bits_per_sample"] - stimulus["skew"][r]
                     error = position - np.round(position)
                     late = np.nonzero(np.abs(error) > 0.05)[0]
                     acquired = late.max() + 1 if len(late) else 0
                     rms = np.sqrt(np.mean(error[400:] ** 2))
+                    worst_acquired = max(worst_acquired, acquired)
+                    worst_rms = max(worst_rms, rms)
                     if acquired > 100 or rms >= 0.02:
                         misses.append(f"ratio {rate} offset {offset} phase {phase} reader {r}: "
                                       f"acquired at bit {acquired}, rms {rms:.3f}")
+    print(f"test_sample_path: timing targets met in {48 - len(misses)} of 48 runs, worst acquisition "
+          f"{worst_acquired} bits, worst rms {worst_rms:.4f} bit", flush=True)
     assert not misses, f"{len(misses)} of 48 runs miss: " + "; ".join(misses[:4])
 
 
