@@ -513,34 +513,34 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   16 of 16         98 bits            0.0119 bit
-0.5    +0.5 %   16 of 16         76 bits            0.0166 bit
-0.94   -0.5 %   14 of 16         147 bits           0.0194 bit
-0.94   +0.5 %   11 of 16         700 bits           0.0270 bit
+0.5    -0.5 %   15 of 16         106 bits           0.0129 bit
+0.5    +0.5 %   16 of 16         98 bits            0.0119 bit
+0.94   -0.5 %   10 of 16         142 bits           0.0208 bit
+0.94   +0.5 %   11 of 16         920 bits           0.0275 bit
 =====  =======  ===============  =================  ==============
 
 No decision from bit 128 on is wrong outside the 24 bits after the upset. The
-acquisition target is met in 57 of the 64 runs and the RMS target in 62. Block
-``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. With the slicer, whose
-decision delay was one bit, 59 runs met the acquisition target and all 64 the
-RMS target (worst 0.0178 bit). The trellis adds 13 bits to the loop latency,
-which at 0.94 is about three and a half clocks. Two runs at 0.94 and +0.5 %
-miss the RMS target. The run with the upset (start phase 0) leaves the 0.05
-bit band at bit 699 and has an RMS error of 0.0270 bit, because the wrong
-decisions of the upset reach the detector. The other (start phase 1) has an
-RMS error of 0.0217 bit without a disturbance, and shorter decision delays do
-not bring it under 0.02 bit (0.0201 bit at 10, 0.0215 bit at 12). The gains
-were left as they are.
+acquisition target is met in 52 of the 64 runs and the RMS target in 62. Block
+``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. Both RMS misses are the
+runs with the upset (start phase 0 at 0.94), because the wrong decisions of
+the upset reach the detector and the phase leaves the 0.05 bit band for a few
+hundred bits. With ``UNIT_ARGS=+no_upset`` the worst RMS error is 0.0194 bit
+and the worst acquisition 149 bits.
 
-At 0.5 the aided loop has 24 bits to pull
-in what the preset and the kick leave, and every run makes it. At 0.94 the
-budget leaves no time to settle, so a run meets the target only if the kick
-places block ``J`` within 0.05 bit and the frequency preset keeps it there
-until the aided loop responds 30 bits later. In the five runs that are late
-without an upset, the phase error at block ``J`` is 0.04 to 0.07 bit. It comes
-from the noise of the two window phases, extrapolated over the 52 bits from
-the centre of window 2 to block ``J``, and the frequency preset carries the
-noise of their difference.
-A least-squares fit over all of bits 0 to 53 would lower this error by about
-a tenth. Meeting the target in every run at 0.94 needs a shorter path from bit
-53 to block ``J`` or a higher preamble SNR than that of the test.
+At 0.5 the aided loop has 24 bits to pull in what the preset and the kick
+leave. At 0.94 the budget leaves no time to settle, so a run meets the target
+only if the kick places block ``J`` within 0.05 bit and the frequency preset
+keeps it there until the aided loop responds 30 bits later. The phase error at
+block ``J`` follows the error of the frequency preset, which the test prints
+for every run as a fraction of the true offset. At 0.94 it lies between 0.85
+and 1.22 (standard deviation 0.08), and every late run has a preset at least
+10 % off. With ``UNIT_ARGS="+noise=0 +jitter=0"``, which leaves the ADC
+quantization, it lies between 0.92 and 1.09 (0.04) and 62 of the 64 runs
+acquire in time, so the noise of the two window phases limits the estimate. A
+least-squares fit over all of bits 0 to 53 would lower the error at block
+``J`` by about a tenth. Larger aided gains at 0.94 make it worse
+(``kp_pre_shift`` 3 with ``ki_pre_shift`` 3 meets 46 runs, 3 with 2 meets 45,
+4 with 2 meets 50, set with ``+kp_pre_high`` and ``+ki_pre_high``), and
+smaller ones leave it at 52. Meeting the target in every run at 0.94 needs a
+shorter path from bit 53 to block ``J``, a shorter loop latency or a higher
+preamble SNR than that of the test.
