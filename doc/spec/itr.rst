@@ -166,8 +166,14 @@ The ``Z`` of block ``c`` is used in clock ``c + 9`` (``c + 8`` for ``Za``),
 and at the end of that clock the loop filter updates the kick register and the
 frequency integrator ``F`` (signed 24 bits, Q24, in samples per bit):
 
-* ``K = clamp(-((Z * 16) >> kp), -2^15, 2^15)``
+* ``K = clamp(-((Z * 16) >> kp), -L, L)``
 * ``F = clamp(F - ((Z * 16) >> ki), -2^20, 2^20)``
+
+The kick limit ``L`` is 2^15 (half a sample) when ``Z`` is ``Za`` and 2^10
+(1/64 sample) otherwise. The small limit on the output stream keeps a burst of
+wrong tentative decisions, such as an upset of the trellis state, from
+throwing the phase out of its band, and the aided preamble keeps the large one
+for the pull-in after block ``J``.
 
 The shifts ``kp`` and ``ki`` are ``kp_pre_shift`` and ``ki_pre_shift`` when
 ``Z`` is ``Za`` and ``kp_shift`` and ``ki_shift`` otherwise, so the gain
@@ -515,17 +521,17 @@ Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
 0.5    -0.5 %   15 of 16         106 bits           0.0129 bit
 0.5    +0.5 %   16 of 16         98 bits            0.0119 bit
-0.94   -0.5 %   10 of 16         142 bits           0.0208 bit
-0.94   +0.5 %   11 of 16         920 bits           0.0275 bit
+0.94   -0.5 %   10 of 16         142 bits           0.0166 bit
+0.94   +0.5 %   11 of 16         149 bits           0.0194 bit
 =====  =======  ===============  =================  ==============
 
 No decision from bit 128 on is wrong outside the 24 bits after the upset. The
-acquisition target is met in 52 of the 64 runs and the RMS target in 62. Block
-``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. Both RMS misses are the
-runs with the upset (start phase 0 at 0.94), because the wrong decisions of
-the upset reach the detector and the phase leaves the 0.05 bit band for a few
-hundred bits. With ``UNIT_ARGS=+no_upset`` the worst RMS error is 0.0194 bit
-and the worst acquisition 149 bits.
+acquisition target is met in 52 of the 64 runs and the RMS target in all 64.
+Block ``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. Before the data
+kick was limited to 1/64 sample, the two runs with the upset at 0.94 missed the
+RMS target (0.0208 and 0.0275 bit), because the wrong decisions of the upset
+reached the detector and the phase left the 0.05 bit band for a few hundred
+bits. A limit of 2^11 still leaves one of them at 0.0219 bit.
 
 At 0.5 the aided loop has 24 bits to pull in what the preset and the kick
 leave. At 0.94 the budget leaves no time to settle, so a run meets the target
@@ -535,7 +541,7 @@ block ``J`` follows the error of the frequency preset, which the test prints
 for every run as a fraction of the true offset. At 0.94 it lies between 0.85
 and 1.22 (standard deviation 0.08), and every late run has a preset at least
 10 % off. With ``UNIT_ARGS="+noise=0 +jitter=0"``, which leaves the ADC
-quantization, it lies between 0.92 and 1.09 (0.04) and 62 of the 64 runs
+quantization, it lies between 0.92 and 1.09 (0.04) and 63 of the 64 runs
 acquire in time, so the noise of the two window phases limits the estimate. A
 least-squares fit over all of bits 0 to 53 would lower the error at block
 ``J`` by about a tenth. Larger aided gains at 0.94 make it worse
