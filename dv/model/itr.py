@@ -13,6 +13,7 @@ F_LIMIT = 1 << 20
 PHASE_W = 10
 TARGET_OFFSET = 512
 KICK_LIMIT = 1 << 15
+DATA_KICK_LIMIT = 1 << 10
 ACQ_KICK_LIMIT = 1 << 16
 WINDOW_1 = (0, 27)
 WINDOW_2 = (38, 53)
@@ -201,7 +202,8 @@ class TimingRecovery:
             return leader["kick"], None
         if not self.tracking or settings["loop_freeze"]:
             return 0, None
-        kick = min(max(-((ted * 16) >> int(kp)), -KICK_LIMIT), KICK_LIMIT)
+        limit = KICK_LIMIT if aided_block else DATA_KICK_LIMIT
+        kick = min(max(-((ted * 16) >> int(kp)), -limit), limit)
         self.freq = min(max(self.freq - ((ted * 16) >> int(ki)), -F_LIMIT), F_LIMIT)
         return kick, None
 

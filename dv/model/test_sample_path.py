@@ -78,7 +78,7 @@ def slicer_timer():
     return timer
 
 
-def nco_run(settings, blocks, ted=None):
+def nco_run(settings, blocks, ted=None, aided=None):
     # A zero input keeps every timing error at zero unless one is planted
     timer = slicer_timer()
     result = []
@@ -86,6 +86,8 @@ def nco_run(settings, blocks, ted=None):
         bits, _ = timer.block(c, [0] * 7, [False] * 7, False, False, settings)
         if ted and c in ted:
             timer.ted_sums[c] = (ted[c], False)
+        if aided and c in aided:
+            timer.aided_sums[c] = (aided[c], True)
         result.append(([b["nco_instant"] - (c << 18) for b in bits], timer.phase, [b["slipped"] for b in bits]))
     return result
 
@@ -107,8 +109,8 @@ def test_nco_interpolates_ramp():
 
 
 def test_nco_tracking_kick_clamps_at_zero():
-    # Z = 20000 from block 0 gives K = -20000 at block 9, which would cross the block start
-    result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: 20000})
+    # An aided Z = 20000 from block 1 gives K = -20000 at block 9, which would cross the block start
+    result = nco_run(dict(ITR_SET, step=0x14000), 10, aided={1: 20000})
     before = result[8][1]
     assert before - 20000 < 0
     assert result[9][0][0] == 0
@@ -240,8 +242,13 @@ def test_slicer_recovers_on_110_data():
 
 
 def test_nco_kick_clamp():
-    result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: -100000})
+    # The aided preamble's kick stops at half a sample and the output stream's at 1/64 sample
+    result = nco_run(dict(ITR_SET, step=0x14000), 10, aided={1: -100000})
     assert result[9][0][0] == result[8][1] + (1 << 15)
+    result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: -100000})
+    assert result[9][0][0] == result[8][1] + (1 << 10)
+    result = nco_run(dict(ITR_SET, step=0x14000), 10, ted={0: 100000})
+    assert result[9][0][0] == result[8][1] - (1 << 10)
 
 
 def test_nco_parks_below_one_sample():
