@@ -28,6 +28,7 @@ module sol_itr #(
   localparam int unsigned PH_FOUR = 4 << PH_FRAC;
   localparam int unsigned KICK_W = 20;
   localparam int signed KICK_LIMIT = 1 << 15;
+  localparam int signed DATA_KICK_LIMIT = 1 << 10;
   localparam int unsigned STEP_W = 18;
   localparam int unsigned F_W = 24;
   localparam int signed F_LIMIT = 1 << 20;
@@ -557,11 +558,16 @@ module sol_itr #(
       logic signed [ZSUM_W+ZGAIN:0] scaled;
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
       logic signed [         F_W:0] freq_next;
+      logic signed [ZSUM_W+ZGAIN:0] kick_limit;
       acquiring_q <= acquiring;
       scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
       kick_next = -(scaled >>> (z_preamble ? set_loop.kp_pre_shift : set_loop.kp_shift));
       freq_next = (F_W + 1)'(freq)
           - (F_W + 1)'(scaled >>> (z_preamble ? set_loop.ki_pre_shift : set_loop.ki_shift));
+
+      // Hold a data kick to 1/64 sample, so that a burst of wrong tentative decisions cannot
+      // throw the phase. The aided preamble keeps half a sample for the pull-in after block J.
+      kick_limit = (ZSUM_W + ZGAIN + 1)'(z_preamble ? KICK_LIMIT : DATA_KICK_LIMIT);
       missed <= 1'b0;
       late_step <= late_step == '0 || late_step == 3'(LATE_JUMP) ? '0 : late_step + 1'b1;
       if (acq_begin) begin
@@ -597,8 +603,8 @@ module sol_itr #(
         kick <= set_loop.loop_freeze ? '0 : KICK_W'(leader.kick);
         if (!set_loop.loop_freeze) freq <= leader.freq;
       end else if (!set_loop.loop_freeze) begin
-        if (kick_next > (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(KICK_LIMIT);
-        else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) kick <= KICK_W'(-KICK_LIMIT);
+        if (kick_next > kick_limit) kick <= KICK_W'(kick_limit);
+        else if (kick_next < -kick_limit) kick <= KICK_W'(-kick_limit);
         else kick <= KICK_W'(kick_next);
         if (freq_next > (F_W + 1)'(F_LIMIT)) freq <= F_W'(F_LIMIT);
         else if (freq_next < -(F_W + 1)'(F_LIMIT)) freq <= F_W'(-F_LIMIT);

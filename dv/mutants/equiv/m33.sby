@@ -1,7 +1,8 @@
 # Mutant m33 equivalence
 #
 # The mutant changes the upper clamp of the tracking loop's kick from
-# (kick_next > KICK_LIMIT) to (kick_next >= KICK_LIMIT).
+# (kick_next > kick_limit) to (kick_next >= kick_limit), where the limit is
+# KICK_LIMIT on the aided preamble and DATA_KICK_LIMIT otherwise.
 #
 # The two versions can differ only in the kick that a tracking update writes.
 # This proof checks on the original design, with a k-induction through a
@@ -40,6 +41,7 @@ gold/rtl/sol_itr.sv
 module m33_check #(
     parameter int unsigned KICK_W     = 20,
     parameter int signed   KICK_LIMIT = 1 << 15,
+    parameter int signed   DATA_KICK_LIMIT = 1 << 10,
     parameter int unsigned ZSUM_W     = 17,
     parameter int unsigned ZGAIN      = 4
 ) (
@@ -69,11 +71,13 @@ module m33_check #(
     end else begin
       logic signed [ZSUM_W+ZGAIN:0] scaled;
       logic signed [ZSUM_W+ZGAIN:0] kick_next;
+      logic signed [ZSUM_W+ZGAIN:0] kick_limit;
       scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
+      kick_limit = (ZSUM_W + ZGAIN + 1)'(z_preamble ? KICK_LIMIT : DATA_KICK_LIMIT);
       kick_next = -(scaled >>> (z_preamble ? kp_pre_shift : kp_shift));
       updated <= !acq_begin && !acquiring && !late_hold && !leader_ok && !loop_freeze;
-      if (kick_next >= (ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) expected <= KICK_W'(KICK_LIMIT);
-      else if (kick_next < -(ZSUM_W + ZGAIN + 1)'(KICK_LIMIT)) expected <= KICK_W'(-KICK_LIMIT);
+      if (kick_next >= kick_limit) expected <= KICK_W'(kick_limit);
+      else if (kick_next < -kick_limit) expected <= KICK_W'(-kick_limit);
       else expected <= KICK_W'(kick_next);
     end
   end
@@ -97,6 +101,7 @@ endmodule
 bind sol_itr m33_check #(
     .KICK_W    (KICK_W),
     .KICK_LIMIT(KICK_LIMIT),
+    .DATA_KICK_LIMIT(DATA_KICK_LIMIT),
     .ZSUM_W    (ZSUM_W),
     .ZGAIN     (ZGAIN)
 ) u_check (
