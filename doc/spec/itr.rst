@@ -270,10 +270,11 @@ The substitute frequency of a block is the first of these that applies, with
 3. The last sector's frequency, which is ``F`` as it was when this
    acquisition started (0 after reset).
 
-If window 2 is lost, window 1 is not, and ``G`` is at least 4, the phase comes
-from window 1 alone. An asperity that starts after window 1 often flags its
-last bits through the detector's look-ahead, which is why the kept groups are
-used. Readers that acquire in the same clock offer their estimates only from
+If window 2 is lost, ``G`` is at least 4 and the kept sums of window 1 are not
+below 32, the phase comes from the kept groups of window 1 alone, even when
+later bits of window 1 are erased. An asperity that starts after window 1
+often flags its last bits through the detector's look-ahead, which is why the
+kept groups are used. Readers that acquire in the same clock offer their estimates only from
 the clock after their block ``J``, and they reach ``peer`` one clock later, so
 the frequency is taken two blocks after block ``J``. The blocks run as follows.
 
