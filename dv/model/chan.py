@@ -370,8 +370,8 @@ def bit_response(pw50, taps=3):
 
 def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     """Register values that suit the channel as a partial shadow set: the
-    front-end gain, NCO step, nominal target and a least-squares equalizer
-    start point toward a monic target."""
+    front-end gain, NCO step, nominal target and a minimum mean-square error
+    equalizer start point toward a monic target."""
     pulse = bit_response(chan.pw50)
     weights, _ = cross_track_weights(chan)
     main = weights[:, 1:1 + chan.tracks].max(axis=1)
@@ -399,10 +399,16 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     eq = []
     rows = np.arange(16, length - 16)
     columns = np.stack([reader_y[r, rows + CENTRE - k] for r in range(chan.readers) for k in range(EQ_TAPS)], axis=1)
+    # Weigh the taps by the ADC rounding noise of every reader, in the units of reader_y. A fit without noise
+    # sets two straddling readers over the same tracks against each other with taps far beyond the register
+    # range. The channel noise is left out, because at a low SNR the smaller taps that it gives cost more
+    # wrong bits at the start of a sector than they save.
+    noise = (level / peak) ** 2 / 12.0
+    gram = columns.T @ columns + len(rows) * noise * np.eye(columns.shape[1])
     for t in range(chan.tracks):
         a = symbols[1 + t]
         wanted = 32.0 * (a[rows] + sum(coefs[i] * a[rows - 1 - i] for i in range(mem)))
-        solution = np.linalg.lstsq(columns, wanted, rcond=None)[0]
+        solution = np.linalg.solve(gram, columns.T @ wanted)
         taps = np.clip(np.round(256 * solution), -512, 511).astype(np.int64).reshape(chan.readers, EQ_TAPS)
         eq.append(dict(taps=taps, target=np.round(32 * coefs).astype(np.int64)))
     return dict(
