@@ -33,6 +33,7 @@ module sol_sync #(
   localparam int unsigned TAIL_ERRORS = 2;
   localparam int unsigned TAIL_SPAN = SYNC_W + TAIL_GAP + TAIL_BITS;
   localparam int unsigned HIST_W = TAIL_SPAN - 1;
+  localparam int unsigned EHIST_W = SYNC_W - 1;
   localparam int unsigned DIST_W = $clog2(SYNC_W + 1);
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned THRESHOLD_MAX = 2;
@@ -68,6 +69,7 @@ module sol_sync #(
     logic [SETTING_W-1:0] skip;
     apos_t                pos;
     logic [HIST_W-1:0]    hist;
+    logic [EHIST_W-1:0]   ehist;
     logic                 seen;
     logic                 found;
     apos_t                mark;
@@ -92,6 +94,7 @@ module sol_sync #(
   logic [SETTING_W-1:0] a_skip[READERS];
   apos_t a_pos[READERS];
   logic [HIST_W-1:0] a_hist[READERS];
+  logic [EHIST_W-1:0] a_ehist[READERS];
   logic [PHASE_W-1:0] a_phase[READERS];
   logic [READERS-1:0] a_phased;
   logic [PHASE_W-1:0] a_tail_phase[READERS];
@@ -297,14 +300,17 @@ module sol_sync #(
   // Skip the open region, write and search the rest of one reader's lanes
   function automatic scan_t scan_lanes(
       input lane_t lanes, input lane_t low, input scan_t init, input logic resolved,
-      input logic frozen, input logic [LANES-1:0] dec, input logic [SETTING_W-1:0] close,
+      input logic frozen, input logic [LANES-1:0] dec, input logic [LANES-1:0] erase,
+      input logic [SETTING_W-1:0] close,
       input logic [SYNC_W-1:0] mark_pattern, input logic [1:0] limit);
     scan_t result;
     lane_t avail;
     lane_t skipped;
     lane_t rest;
     logic [HIST_W+LANES-1:0] history;
+    logic [EHIST_W+LANES-1:0] erased;
     logic [SYNC_W-1:0] candidate;
+    logic clean;
     apos_t mark;
     logic [DIST_W-1:0] distance;
     int lane;
@@ -317,26 +323,29 @@ module sol_sync #(
     result.length = resolved ? lane_min(rest, init.owed) : rest;
     if (resolved) result.owed = init.owed - OWED_W'(result.length);
     history = {init.hist, LANES'(0)};
+    erased = {init.ehist, LANES'(0)};
     // The scanned lanes end at or below the clock's bit count, which is at most LANES, so neither
     // the guard on dec nor the shift below ever drops a bit. They keep every read inside its vector.
     for (int j = 0; j < LANES; j++) begin
       if (j < int'(result.length)) begin
         lane = int'(result.first_lane) + j;
         history[LANES-1-j] = (lane < LANES) ? dec[lane] : 1'b0;
+        erased[LANES-1-j] = (lane < LANES) ? erase[lane] : 1'b0;
         candidate = history[LANES-1-j+SYNC_W-1-:SYNC_W];
+        clean = erased[LANES-1-j+SYNC_W-1-:SYNC_W] == '0;
         distance = DIST_W'($countones(candidate ^ mark_pattern));
         mark = init.pos + apos_t'(j + 1);
         if (!result.found && !frozen && !resolved && mark >= apos_t'(SYNC_W) &&
             mark <= apos_t'(close)) begin
-          // Open the best-match window at the first acceptable candidate
-          if (!result.seen && distance <= DIST_W'(limit)) begin
+          // Open the best-match window at the first acceptable candidate, passing over flagged bits
+          if (!result.seen && clean && distance <= DIST_W'(limit)) begin
             result.seen  = 1'b1;
             result.mark  = mark;
             result.distance = distance;
             result.window_end = mark + apos_t'(BEST_WINDOW);
             {result.tail_phased, result.tail_phase} =
                 tail_phase(history[LANES-1-j+TAIL_SPAN-1-:TAIL_BITS], mark);
-          end else if (result.seen && distance < result.distance) begin
+          end else if (result.seen && clean && distance < result.distance) begin
             result.mark = mark;
             result.distance = distance;
           end
@@ -350,6 +359,7 @@ module sol_sync #(
       end
     end
     result.hist = HIST_W'(history >> (lane_t'(LANES) - result.length));
+    result.ehist = EHIST_W'(erased >> (lane_t'(LANES) - result.length));
     if (APOS_MAX - init.pos < apos_t'(result.length)) result.pos = APOS_MAX;
     else result.pos = init.pos + apos_t'(result.length);
     return result;
@@ -411,6 +421,7 @@ module sol_sync #(
           1'b0,
           1'b0,
           bits_q[r].dec,
+          bits_q[r].erase,
           set_bank[start_bank].window,
           set_bank[start_bank].pattern,
           (set_bank[start_bank].threshold > 2'(THRESHOLD_MAX)) ?
@@ -420,6 +431,7 @@ module sol_sync #(
         init.skip = a_skip[r];
         init.pos = a_pos[r];
         init.hist = a_hist[r];
+        init.ehist = a_ehist[r];
         init.seen = a_seen[r];
         init.found = a_found[r];
         init.mark = a_mark[r];
@@ -439,6 +451,7 @@ module sol_sync #(
           a_resolved,
           a_stage1 || a_stage2 || a_stage3,
           bits_q[r].dec,
+          bits_q[r].erase,
           window,
           pattern,
           threshold
@@ -733,6 +746,7 @@ module sol_sync #(
         res_phase[r] <= '0;
         a_pos[r] <= '0;
         a_hist[r] <= '0;
+        a_ehist[r] <= '0;
         a_mark[r] <= '0;
         a_dist[r] <= '0;
         a_window_end[r] <= '0;
@@ -754,6 +768,7 @@ module sol_sync #(
           a_skip[r] <= scan[r].skip;
           a_pos[r] <= scan[r].pos;
           a_hist[r] <= scan[r].hist;
+          a_ehist[r] <= scan[r].ehist;
           a_seen[r] <= scan[r].seen;
           a_found[r] <= scan[r].found;
           a_mark[r] <= scan[r].mark;

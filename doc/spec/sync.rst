@@ -66,15 +66,19 @@ and ``m`` is the position of the first data bit. The distance of candidate
 ``m`` is the Hamming distance between the decisions at positions
 ``m - 16 .. m - 1`` and ``pattern``. The decision at ``m - 16`` is compared
 with ``pattern[15]``, so the mark is sent most significant bit first.
-Candidate ``m`` is acceptable when ``16 <= m <= window`` and its distance is at
-most the threshold.
+Candidate ``m`` is acceptable when ``16 <= m <= window``, no bit at positions
+``m - 16 .. m - 1`` carries ``erase``, and its distance is at most the
+threshold. A flagged bit's sample was replaced by zero, so its decision says
+nothing about the mark, and a candidate over it can match by chance far from
+the true mark. A reader whose mark lies under an asperity's flags is
+therefore missing and is placed from the reference reader.
 
 With a pattern that lies close to its own shifts, a noisy mark can make a
 candidate one to three bits before the true mark acceptable. The search
 therefore looks a little further. Let ``f`` be the reader's first acceptable
 candidate. Its mark ``m`` is the candidate with the smallest distance among
 ``f`` to ``min(f + W, window)``, the earliest one on a tie, where ``W`` = 3
-(``BEST_WINDOW``). Three bits cover every shift within one period of the 2T
+(``BEST_WINDOW``). A candidate with a flagged bit never takes part. Three bits cover every shift within one period of the 2T
 preamble. The mark is known once the reader has received the bit at position
 ``min(f + W, window) - 1``, and the reader stops searching then. Its distance
 ``dist_r`` is kept for the reference rule below.

@@ -61,6 +61,7 @@ class Sector:
         self.j = [0] * readers
         self.written = [0] * readers
         self.shift = [0] * readers
+        self.erased = [0] * readers
         self.mark = [None] * readers
         self.first_match = [None] * readers
         self.best = [None] * readers
@@ -411,11 +412,14 @@ class Sync:
 
         # Search for the mark, taking the best candidate of the few after the first acceptable one
         sector.shift[r] = ((sector.shift[r] << 1) | bit["dec"]) & 0xFFFF
+        sector.erased[r] = ((sector.erased[r] << 1) | bool(bit["erase"])) & 0xFFFF
         m = position + 1
         if sector.state != "search" or sector.mark[r] is not None:
             return
         first = sector.first_match[r]
-        if SYNC_W <= m <= sector.window:
+
+        # Pass over a candidate with an erased bit, whose decisions come from replaced samples
+        if SYNC_W <= m <= sector.window and not sector.erased[r]:
             distance = bin(sector.shift[r] ^ sector.pattern).count("1")
             if first is None and distance <= sector.threshold:
                 first = sector.first_match[r] = m

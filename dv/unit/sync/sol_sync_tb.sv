@@ -64,6 +64,7 @@ module sol_sync_tb;
     int    flip[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
+    bit    flagged[READERS];
     bit    clear;
     bit    smudge;
     int    expect_fix;
@@ -278,9 +279,17 @@ module sol_sync_tb;
         if (specs[k].flip[r] >= 0) begin
           stream[r][mark_time+specs[k].flip[r]].dec = !stream[r][mark_time+specs[k].flip[r]].dec;
         end
+
+        // Keep the random erasure flags off the mark and its early and late shifts, so that the
+        // mark cases stay found
+        for (int i = -BEST_WINDOW - 1; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][mark_time+i].erase = 1'b0;
+        if (specs[k].flagged[r]) stream[r][mark_time+SYNC_W/2].erase = 1'b1;
         if (specs[k].errors[r] >= SYNC_W) begin
-          // Erase the mark and the bits after it, as a thermal asperity would
-          for (int i = 0; i < SYNC_W + ERASED; i++) stream[r][mark_time+i].dec = (i % 4) < 2;
+          // Erase and flag the mark and the bits after it, as a thermal asperity would
+          for (int i = 0; i < SYNC_W + ERASED; i++) begin
+            stream[r][mark_time+i].dec = (i % 4) < 2;
+            stream[r][mark_time+i].erase = 1'b1;
+          end
         end else begin
           for (int e = 0; e < specs[k].errors[r]; e++) begin
             int bit_index = (r * 5 + e * 7) % SYNC_W;
@@ -367,11 +376,15 @@ module sol_sync_tb;
       distance[r] = SYNC_W + 1;
       for (int m = SYNC_W; m <= window && (first < 0 || m <= first + BEST_WINDOW); m++) begin
         int d = 0;
+        bit clean = 1'b1;
         for (int i = 0; i < SYNC_W; i++) begin
           if (stream[r][base[r]+m-SYNC_W+i].dec != pattern[SYNC_W-1-i]) d++;
+          if (stream[r][base[r]+m-SYNC_W+i].erase) clean = 1'b0;
         end
-        if (first < 0 && d <= threshold) first = m;
-        if (first >= 0 && d < distance[r]) begin
+
+        // Pass over a candidate with a flagged bit
+        if (clean && first < 0 && d <= threshold) first = m;
+        if (clean && first >= 0 && d < distance[r]) begin
           has_mark[r] = 1'b1;
           mark[r] = m;
           distance[r] = d;
@@ -529,6 +542,9 @@ module sol_sync_tb;
                 "sector %0d: missing reader %0d placed at %0d, its mark ends at %0d", k, r, mark[r],
                 first_at[r][mark_end] - base[r]));
         end
+      end
+      if (spec.flagged[r]) begin
+        check(result.missing[r], $sformatf("sector %0d: reader %0d with a flagged bit in its mark is missing", k, r));
       end
       if (spec.errors[r] >= SYNC_W) begin
         check(result.missing[r], $sformatf(
@@ -782,6 +798,7 @@ module sol_sync_tb;
       spec.flip[r] = -1;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
+      spec.flagged[r] = 1'b0;
     end
     return spec;
   endfunction
@@ -863,6 +880,10 @@ module sol_sync_tb;
     specs.push_back(spec);  // measure skews
     spec.errors[1] = 16;
     specs.push_back(spec);  // missing reader after a measured sector
+    spec.errors[1] = 0;
+    spec.flagged[1] = 1'b1;
+    specs.push_back(spec);  // intact mark with one flagged bit
+    spec.flagged[1] = 1'b0;
     spec = plain(0);
     for (int r = 1; r < READERS; r++) spec.skew[r] = SKEW_LIMIT;
     specs.push_back(spec);  // measure the leading reader
