@@ -409,7 +409,12 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
         a = symbols[1 + t]
         wanted = 32.0 * (a[rows] + sum(coefs[i] * a[rows - 1 - i] for i in range(mem)))
         solution = np.linalg.solve(gram, columns.T @ wanted)
-        taps = np.clip(np.round(256 * solution), -512, 511).astype(np.int64).reshape(chan.readers, EQ_TAPS)
+        taps = np.round(256 * solution).astype(np.int64).reshape(chan.readers, EQ_TAPS)
+
+        # Refuse taps beyond the register range, because clipped taps no longer equalize the track
+        if taps.min() < -512 or taps.max() > 511:
+            raise ValueError(f"track {t}: the equalizer fit needs taps from {taps.min()} to {taps.max()}, "
+                             f"beyond the range -512 to 511")
         eq.append(dict(taps=taps, target=np.round(32 * coefs).astype(np.int64)))
     return dict(
         fe=dict(gain=min(gain, 4095)),
