@@ -187,14 +187,17 @@ with a least-squares fit. A lone centre tap, like the reset value, can leave
 the leading target coefficient far from what the channel gives, and the sector
 then decodes with many wrong bits while the taps adapt.
 
-The fit must include the noise of every reader, which makes it the minimum
-mean-square error solution. Without noise, two readers that see the same
-tracks can be set against each other with taps far beyond the 10-bit range.
-This happens to the readers at 2/3 and 4/3 track pitches of the four-reader,
-three-track layout, and the clipped taps then leave tracks 0 and 2 with about
-300 wrong bits in 2,048 while track 1 decodes (``readers_4`` in
-``make test-top``). With the noise included, no tap of that layout exceeds
-about 280 at 30 dB.
+The fit must include a noise term for every reader. Without one, two readers
+that see the same tracks can be set against each other with taps far beyond
+the 10-bit range. This happens to the readers at 2/3 and 4/3 track pitches of
+the four-reader, three-track layout, and the clipped taps then leave tracks 0
+and 2 with about 300 wrong bits in 2,048 while track 1 decodes (``readers_4``
+in ``make test-top``). The tests take the ADC's rounding noise, one twelfth of
+a step squared at the ADC, and then no start tap of any top-level test has a
+magnitude above 274. The
+channel noise can be added too, but at a low SNR the smaller taps that it
+gives cost wrong bits at the start of a sector until the adaptation has moved
+them.
 
 Output and sector results
 -------------------------

@@ -370,8 +370,9 @@ def bit_response(pw50, taps=3):
 
 def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     """Register values that suit the channel as a partial shadow set: the
-    front-end gain, NCO step, nominal target and a minimum mean-square error
-    equalizer start point toward a monic target."""
+    front-end gain, NCO step, nominal target and a least-squares equalizer
+    start point toward a monic target, with the ADC rounding noise as its
+    noise term."""
     pulse = bit_response(chan.pw50)
     weights, _ = cross_track_weights(chan)
     main = weights[:, 1:1 + chan.tracks].max(axis=1)
