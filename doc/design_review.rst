@@ -386,3 +386,44 @@ yet met in every run, and the known issues list what remains.
        otherwise runs its own loop.
      - ``leader_asperity`` and the follower and no-estimate runs of
        ``unit itr``. ``leader_asperity`` still fails (known issue).
+
+Findings of the top-level tests
+-------------------------------
+
+These faults were found by working failing top-level tests back through the
+bit-exact model after the fourth review. They are fixed in the specification,
+and T1 also in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - An asperity over reader 1's preamble window 2 in the first sector after
+       reset. The front end holds the flags through the rest of the preamble,
+       so reader 1's own mark is replaced by zeros. With no stored skew valid,
+       the mark search accepts a chance match 16 bits late, reader 1 is read
+       16 bits off, track 1 has 1,005 wrong bits and the next sector aborts.
+     - high
+     - A mark candidate with a flagged bit among its 16 positions is never
+       acceptable and never wins the best-match window, so such a reader is
+       missing and is placed from the reference reader (sync, Mark search).
+     - ``ta_window_2`` (7 and 0 wrong bits in the model after the fix, still a
+       known issue), the intact mark with one flagged bit and the flagged
+       erased mark of ``unit sync``.
+   * - T2
+     - READERS 4 over three tracks. The tests' least-squares equalizer start
+       point, solved without noise, sets the straddling readers at 2/3 and
+       4/3 track pitches against each other with taps beyond the 10-bit
+       range, and the clipped taps leave tracks 0 and 2 with over 300 wrong
+       bits in 2,048 while track 1 decodes.
+     - medium
+     - The fit takes a noise term for every reader (equalizer, Banks and
+       sector start). The tests' settings generator refuses a fit whose
+       taps leave the register range.
+     - ``readers_4`` (no wrong bit).
