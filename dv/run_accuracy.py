@@ -229,12 +229,13 @@ def derive_limit(case_path, build, seeds, jobs):
     return limit
 
 
-def ideal_layout_errors(readers, tracks, snr, seed, n=2048, mem=4, target=(1.5, 0.75)):
+def ideal_layout_errors(readers, tracks, snr, seed, n=2048, mem=4, target=(1.5, 0.75), passes=1):
     """Bit errors per track of one layout at ideal timing.
 
     The samples are taken at the bit centres, and a least-squares 10-tap FIR over every reader, trained on
     the first sector, equalizes each track toward the monic target for the double-precision detector, which
-    decodes the second sector in one pass.
+    decodes the second sector in up to the given number of passes, with the canceller adapting from zero
+    taps at its reset step.
     """
     chan = channel.Channel(readers=readers, tracks=tracks, rate=1.0, phase=0.0, snr_db=snr)
     generated = channel.generate(chan, [channel.Sector(n=n), channel.Sector(n=n)], seed=seed, keep_analog=True)
@@ -258,18 +259,19 @@ def ideal_layout_errors(readers, tracks, snr, seed, n=2048, mem=4, target=(1.5, 
             continue
         sector = dict(n=n, z=z, erase=np.zeros((tracks, n), dtype=np.int64),
                       target=np.tile(np.round(32 * coefs).astype(np.int64), (tracks, 1)),
-                      det=dict(settings["det"], sector_bits=n, llr_scale=8, otf_passes=1),
+                      det=dict(settings["det"], sector_bits=n, llr_scale=8, otf_passes=passes),
                       iti=[entry["taps"] for entry in settings["iti"]], iti_set=settings["iti"],
                       sync_pattern=channel.DEFAULT_SYNC)
         out = float_detect.detect_sector(cfg, sector)
         return ((np.asarray(out["l_out"]) > 0).astype(np.int64) != truth["data"]).sum(axis=1)
 
 
-def layout_check(snr, sectors):
+def layout_check(snr, sectors, passes=1):
     """Whether every layout decodes each track without error at ideal timing."""
     failed = 0
     for readers, tracks in sorted(channel.READER_LAYOUTS, key=lambda key: (key[1], key[0])):
-        counts = np.array([ideal_layout_errors(readers, tracks, snr, SEED_BASE + seed) for seed in range(sectors)])
+        counts = np.array([ideal_layout_errors(readers, tracks, snr, SEED_BASE + seed, passes=passes)
+                           for seed in range(sectors)])
         ok = not counts.any()
 
         # Compare the carried tracks and timing sources with the register defaults of the model
@@ -285,11 +287,13 @@ def layout_check(snr, sectors):
             ok = False
         failed += 0 if ok else 1
         log(f"{'PASS' if ok else 'FAIL'} {readers} readers over {tracks} tracks at {snr:g} dB: bit errors per track "
-            f"{[int(x) for x in counts.sum(axis=0)]} in {sectors * 2048} bits, worst sector {[int(x) for x in counts.max(axis=0)]}")
+            f"{[int(x) for x in counts.sum(axis=0)]} in {sectors * 2048} bits, worst sector {[int(x) for x in counts.max(axis=0)]}, "
+            f"up to {passes} pass{'es' if passes > 1 else ''}")
 
         # Repeat a failing layout without noise, to tell a structural loss from a noise one
         if not ok:
-            quiet = np.array([ideal_layout_errors(readers, tracks, None, SEED_BASE + seed) for seed in range(sectors)])
+            quiet = np.array([ideal_layout_errors(readers, tracks, None, SEED_BASE + seed, passes=passes)
+                              for seed in range(sectors)])
             log(f"     without noise: bit errors per track {[int(x) for x in quiet.sum(axis=0)]} in {sectors * 2048} bits")
     print(f"{len(channel.READER_LAYOUTS) - failed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
@@ -309,9 +313,10 @@ def main():
     parser.add_argument("--limit-seeds", type=int, default=8)
     parser.add_argument("--layouts", action="store_true",
                         help="check every reader layout at ideal timing at the default test SNR and stop")
+    parser.add_argument("--passes", type=int, default=1, help="on-the-fly passes of the layout check, 1 to 8")
     args = parser.parse_args()
     if args.layouts:
-        return layout_check(30.0, 5)
+        return layout_check(30.0, 5, args.passes)
     if args.limit:
         build = {key: int(value) for key, _, value in (item.partition("=") for item in args.limit_build)}
         limit = derive_limit(os.path.abspath(args.limit), build, args.limit_seeds, args.jobs)
