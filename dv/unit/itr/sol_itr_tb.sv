@@ -2,6 +2,7 @@
 
 module sol_itr_tb;
   import sol_pkg::*;
+  import sol_tb_random_pkg::*;
 
   localparam real PI = 3.14159265358979;
   localparam int unsigned PHASES = 16;
@@ -142,24 +143,8 @@ module sol_itr_tb;
     return pulse_table[index] * (1.0 - fraction) + pulse_table[index+1] * fraction;
   endfunction
 
-  // Draw from a local xorshift generator so that both simulators see the same stimulus
+  // Generator state of this testbench's draws
   longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
-
-  function automatic int unsigned draw(int unsigned low, int unsigned high);
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return low + 32'((rng_state >> 11) % 64'(high - low + 1));
-  endfunction
-
-  // Noise from two uniform draws
-  function automatic real gauss();
-    real u1;
-    real u2;
-    u1 = (real'(draw(1, 1_000_000)) / 1_000_001.0);
-    u2 = (real'(draw(0, 1_000_000)) / 1_000_001.0);
-    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
-  endfunction
 
   function automatic int symbol(int m);
     if (m < 0) return (((m % 4) + 4) % 4) < 2 ? 1 : -1;
@@ -167,8 +152,8 @@ module sol_itr_tb;
       int next;
       next = symbols.size();
       if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
-      else symbols.push_back(draw(0, 1) ? 1 : -1);
-      jitters.push_back(JITTER_SIGMA * gauss());
+      else symbols.push_back(draw(rng_state, 0, 1) ? 1 : -1);
+      jitters.push_back(JITTER_SIGMA * gauss(rng_state));
     end
     return symbols[m];
   endfunction
@@ -195,7 +180,7 @@ module sol_itr_tb;
 
   function automatic logic [ADC_W-1:0] quantize(real value);
     int code;
-    code = int'($floor(value / ADC_SCALE + NOISE_SIGMA * gauss() + 0.5));
+    code = int'($floor(value / ADC_SCALE + NOISE_SIGMA * gauss(rng_state) + 0.5));
     if (code > 31) code = 31;
     if (code < -32) code = -32;
     return ADC_W'(code);
@@ -216,8 +201,8 @@ module sol_itr_tb;
     if (peer_drive) begin
       peer[1].estimate <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
       peer[1].tracking <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
-      peer[1].kick <= 17'(int'(draw(0, 600)) - 300);
-      peer[1].freq <= peer[1].freq + 24'(int'(draw(0, 40)) - 20);
+      peer[1].kick <= 17'(int'(draw(rng_state, 0, 600)) - 300);
+      peer[1].freq <= peer[1].freq + 24'(int'(draw(rng_state, 0, 40)) - 20);
     end
   end
 

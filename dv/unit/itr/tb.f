@@ -1,4 +1,5 @@
 rtl/sol_pkg.sv
+dv/unit/sol_tb_random_pkg.sv
 rtl/sol_fe.sv
 rtl/sol_itr_farrow.sv
 rtl/sol_itr_angle.sv

@@ -2,8 +2,8 @@
 
 module sol_trellis_tb;
   import sol_pkg::*;
+  import sol_tb_random_pkg::*;
 
-  localparam real PI = 3.14159265358979;
   localparam int unsigned DELAY = 14;
   localparam int unsigned SIDE_W = 20;
   localparam int unsigned SWEEP = 6;
@@ -160,23 +160,8 @@ module sol_trellis_tb;
   initial clk = 1'b0;
   always #1.25 clk = !clk;
 
-  // Draw from a local xorshift generator so that both simulators see the same stimulus
+  // Generator state of this testbench's draws
   longint unsigned rng_state = 64'h2545_f491_4f6c_dd1d;
-
-  function automatic int unsigned draw(int unsigned low, int unsigned high);
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return low + 32'((rng_state >> 11) % 64'(high - low + 1));
-  endfunction
-
-  function automatic real gauss();
-    real u1;
-    real u2;
-    u1 = (real'(draw(1, 1_000_000)) / 1_000_001.0);
-    u2 = (real'(draw(0, 1_000_000)) / 1_000_001.0);
-    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
-  endfunction
 
   function automatic int saturate(int value, int width);
     if (value > 2 ** (width - 1) - 1) return 2 ** (width - 1) - 1;
@@ -224,19 +209,19 @@ module sol_trellis_tb;
       if (is_preamble) value = ((n - first) % 4) < 2;
       else if (kind == PERIOD_110) value = ((n - preamble_end) % 3) != 2;
       else if (kind == PERIOD_100) value = ((n - preamble_end) % 3) == 0;
-      else value = int'(draw(0, 1));
+      else value = int'(draw(rng_state, 0, 1));
       symbol_of.push_back(value);
       target_of.push_back(target_now);
       level = target_now[0] * sign(value) + target_now[1] * symbol_at(n - 1)
           + target_now[2] * symbol_at(n - 2);
-      sample_of.push_back(saturate(int'($floor(real'(level) + sigma * gauss() + 0.5)), Y_W));
+      sample_of.push_back(saturate(int'($floor(real'(level) + sigma * gauss(rng_state) + 0.5)), Y_W));
       aided_of.push_back(n < data_first);
       if (is_preamble) known_of.push_back(value[0]);
       else known_of.push_back(symbol_of[n-1][0]);
 
       // Erase a span of random length now and then
       if (erase_gap > 0 && !is_preamble && erase_left == 0 && (n - data_first) % erase_gap == erase_gap / 2)
-        erase_left = int'(draw(1, ERASE_LONGEST));
+        erase_left = int'(draw(rng_state, 1, ERASE_LONGEST));
       if (erase_left > 0) begin
         erased_of.push_back(1'b1);
         sample_of[n] = 0;
@@ -383,11 +368,11 @@ module sol_trellis_tb;
   task automatic drive_to(int last, bit full_rate);
     while (entered < last) begin
       int bits;
-      if (full_rate) bits = draw(0, 15) < 12 ? 4 : 3;
-      else bits = int'(draw(0, LANES));
+      if (full_rate) bits = draw(rng_state, 0, 15) < 12 ? 4 : 3;
+      else bits = int'(draw(rng_state, 0, LANES));
       if (bits > last - entered) bits = last - entered;
       count   = 3'(bits);
-      tracked = draw(0, 3) != 0;
+      tracked = draw(rng_state, 0, 3) != 0;
       y       = '0;
       erase   = '0;
       aided   = '0;
