@@ -551,9 +551,10 @@ are these:
   ``skew_two_bits`` and ``fe_gain_frozen`` passed with the fixes. F1 is
   fixed by the trellis that replaced the slicer: ``unit trellis`` upsets its
   decisions on noisy 110 and 100-periodic data and checks that they recover,
-  and ``slicer_110`` passes. ``test_slicer_recovers_on_110_data`` in
-  ``make test-model`` still runs the retired slicer rule of the model and
-  fails on it. With the trellis ``ta_window_2`` fails again (a known issue). F3 is covered by the collision runs of ``unit itr``
+  and ``slicer_110`` passes. ``test_trellis_recovers_on_110_data`` in
+  ``make test-model`` forces the model trellis's survivors one bit late on
+  noisy 110-periodic data and allows at most eight wrong decisions after the
+  forced stretch in each of 20 runs. With the trellis ``ta_window_2`` fails again (a known issue). F3 is covered by the collision runs of ``unit itr``
   and three model self-tests, and F8 by ``unit regs``.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.
