@@ -370,18 +370,19 @@ second. It passes in the simulator on revision 6b9aed6 (``make
 test-throughput TOP_ARGS="--only throughput_3pass_cut"``), with 5 wrong
 decisions on track 1 from the third pass of sector 0 against a limit of 10.
 
-``throughput_stall_3pass`` does not run three passes a round, although its
-comment says so. Its canceller taps of -34 change no decision in the second
-pass at 34 dB, so in the model early stop ends all six rounds after two, and
-the case checks the absorbed-stall rules with two-pass rounds only. Its
-stimulus was not derived again, because no setting tried in the model makes
-every round change decisions in its second pass and still end within the
-case's limit of 10 wrong decisions per track. On the six back-to-back sectors
-of ``throughput_3pass_cut`` centre taps of -44 or less in size change nothing,
--48 changes one decision in some sectors only, and -56 changes about 55 per
-sector but leaves 1 to 9 wrong decisions per sector after the third pass. With
-zero taps at 28, 24 and 22 dB every round, or all but two, also stops after
-two passes.
+Every sector of ``throughput_stall_3pass`` loads canceller taps of -52 at
+the centre. In the model the second and the third pass of every sector each
+change 13 to 17 decisions on track 1, so no round stops early, and 3 wrong
+decisions remain on track 1 over the six sectors against the case's limit of
+10. Taps of -48 leave sector 0 at two passes, and taps of -56 leave 30 wrong
+decisions. The case sets ``passes_check: 3``, so ``dv/case_checks.py`` reads
+every statistics record after the last sector has been programmed, and the
+test fails unless the model and ``STAT_INFO`` both give three passes for
+every tag. The test passes in the simulator (``make test-throughput
+TOP_ARGS="--only throughput_stall_3pass"``) with three passes in every
+record, a worst latency of 21,841 clocks (1.41 periods) and 3 wrong decisions
+on track 1. With the former taps of -34 the same run fails that check,
+because every round stops after two passes.
 
 Features
 --------
@@ -507,7 +508,7 @@ COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``,
                                                                    ``wait_release``
 COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                         covered
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
-COVER_F1     110 and 100-periodic data with the target (16, 32,   ``unit trellis``, ``slicer_110``     covered
+COVER_F1     110 and 100-periodic data with the target (16, 32,    ``unit trellis``, ``slicer_110``     covered
              16), tentative decisions upset by one bit
 COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      covered
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered

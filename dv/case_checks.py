@@ -3,6 +3,7 @@
 import contextlib
 import math
 import os
+import re
 import sys
 
 import numpy as np
@@ -17,10 +18,14 @@ from dv.model import lifecycle, messages, run_case  # noqa: E402
 
 ERASURE_OPTION = "erasure_check"
 TARGET_OPTION = "target_check"
+PASSES_OPTION = "passes_check"
 REPORT = "erasures.txt"
 
 SECTORS = 0x030
 TARGET_LAST = 0x110
+
+STAT_MATCHED = re.compile(r"^apb: statistics record of tag (\d+) matched \(info ([0-9a-fA-F]+)\)", re.MULTILINE)
+SIM_LOGS = ("sim.log", "verilator.log")
 
 # Cross-track weight from which a reader carries a track
 CARRY_WEIGHT = 0.1
@@ -52,7 +57,8 @@ class Capture:
             self.case = yaml.safe_load(handle) or {}
         self.erasures = bool(self.case.get(ERASURE_OPTION))
         self.target = self.case.get(TARGET_OPTION)
-        self.active = self.erasures or bool(self.target)
+        self.passes = self.case.get(PASSES_OPTION)
+        self.active = self.erasures or bool(self.target) or bool(self.passes)
         self.outcomes = []
         self.cfg = None
 
@@ -184,6 +190,8 @@ def prepare(seen, out_dir):
         return
     if seen.erasures and not seen.case.get("lifecycle"):
         read_statistics(seen, out_dir)
+    elif seen.passes and not seen.case.get("lifecycle"):
+        read_statistics(seen, out_dir)
     if seen.target:
         read_targets(seen, out_dir)
 
@@ -227,6 +235,8 @@ def check(seen, out_dir):
     failures = check_erasures(seen, out_dir) if seen.erasures else []
     if seen.target:
         failures += check_target(seen)
+    if seen.passes:
+        failures += check_passes(seen, out_dir)
     for failure in failures:
         log(f"FAIL {failure}")
     return failures
@@ -304,4 +314,38 @@ def check_erasures(seen, out_dir):
     with open(os.path.join(out_dir, REPORT), "w") as handle:
         handle.write("\n".join(lines + failures) + "\n")
     log(f"erasures of {len(lines)} delivered tracks checked, {len(failures)} failures, see {REPORT}")
+    return failures
+
+
+def latest_log(out_dir):
+    """Text of the newest simulation log of the case."""
+    paths = [os.path.join(out_dir, name) for name in SIM_LOGS if os.path.exists(os.path.join(out_dir, name))]
+    if not paths:
+        raise ValueError("no simulation log to read the statistics records from")
+    with open(max(paths, key=os.path.getmtime)) as handle:
+        return handle.read()
+
+
+def check_passes(seen, out_dir):
+    """Return the failures of the passes that every delivered sector must use, empty when each used them."""
+    wanted = int(seen.passes)
+    delivered = [outcome for outcome in seen.outcomes if outcome["kind"] == "ok"]
+    failures = []
+    if not delivered:
+        failures.append("no sector was delivered")
+
+    # Check the model's round 0 of every sector
+    for outcome in delivered:
+        if outcome["passes"] != wanted:
+            failures.append(f"tag {outcome['tag']}: the model ran {outcome['passes']} passes, not {wanted}")
+
+    # Take the design's passes from the statistics records that the testbench matched
+    records = {int(tag): (int(info, 16) >> 16) & 0xF for tag, info in STAT_MATCHED.findall(latest_log(out_dir))}
+    for outcome in delivered:
+        tag = outcome["tag"] % 256
+        if tag not in records:
+            failures.append(f"tag {tag}: no statistics record was read")
+        elif records[tag] != wanted:
+            failures.append(f"tag {tag}: STAT_INFO gives {records[tag]} passes, not {wanted}")
+    log(f"passes in the statistics records by tag: {records}, {wanted} wanted in each")
     return failures
