@@ -116,6 +116,8 @@ Test                    Where                           What it drives
                                                         +-0.5%, four write phases each
 ``slicer_110``          top                             110-periodic data at 24 dB through the
                                                         nominal target (16, 32, 16)
+``ta_window_1``         top                             asperity that saturates preamble window 1 of
+                                                        one reader's acquisition
 ``ta_window_2``         top                             asperity that saturates preamble window 2 of
                                                         one reader's acquisition
 ``skew_two_bits``       top                             asperity over one reader's mark in a sector
@@ -384,6 +386,18 @@ record, a worst latency of 21,841 clocks (1.41 periods) and 3 wrong decisions
 on track 1. With the former taps of -34 the same run fails that check,
 because every round stops after two passes.
 
+``ta_window_1`` mirrors ``ta_window_2`` with an asperity over window 1 of
+reader 1's acquisition. On the 1100 preamble the window sum of the asperity
+detector keeps the asperity's polarity, so the detector holds its flag to
+its bound of 64 blocks after the last raw flag, and window 2 is flagged as
+well, up to shortly before the first data bit. In the model every asperity
+tried over window 1 (12 to 28 bits long, 60 and 80 ADC steps, either
+polarity) flags both windows, and those of 40 steps and 10 to 16 bits, or
+of 80 steps and 8 bits or less, are not detected.
+The case therefore checks the rule for a reader whose windows are both lost.
+It expects ``no_estimate`` on tag 0 and no flag on tag 1, and no wrong
+decision outside the flagged span.
+
 Features
 --------
 
@@ -510,7 +524,7 @@ COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr`` 
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
 COVER_F1     110 and 100-periodic data with the target (16, 32,    ``unit trellis``, ``slicer_110``     covered
              16), tentative decisions upset by one bit
-COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      covered
+COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``, ``ta_window_1``     covered
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
 COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
              estimate whose gain differs from the frozen one

@@ -111,6 +111,7 @@ DEFAULT_SUITE = [
     test("random_70", "random_70.yaml", seed=170),
     # Open faults of the third review
     test("slicer_110", "slicer_110.yaml", seed=40),
+    test("ta_window_1", "ta_window_1.yaml", seed=5),
     test("ta_window_2", "ta_window_2.yaml", seed=5),
     test("skew_two_bits", "skew_two_bits.yaml", seed=1),
     test("fe_gain_frozen", "fe_gain_frozen.yaml", seed=6),
