@@ -188,9 +188,9 @@ are listed with the known issues in the README.
        ``random_02``, so neither was adopted.
      - ``unit trellis`` upsets the trellis on noisy 110 and 100-periodic data
        and checks that its decisions recover, and ``slicer_110`` passes.
-       ``test_slicer_recovers_on_110_data`` in ``make test-model`` runs the
-       retired slicer rule and fails as a known issue (bursts of up to 15 wrong decisions against 8), and
-       passes with either weighting. In runs of the model outside the suites,
+       ``test_trellis_recovers_on_110_data`` in ``make test-model`` forces
+       the model trellis's survivors one bit late on noisy 110-periodic data
+       and allows at most 8 wrong decisions after the forced stretch. In runs of the model outside the suites,
        110 and 100-periodic sectors at 20 to 22 dB show bursts of wrong
        tentative decisions, but at 22 and 24 dB they decode without a bit
        error. ``slicer_110`` entered the one-bit-late state on a noise event at

@@ -70,9 +70,12 @@ canceller taps.
 * ``throughput_stall_3pass`` adds 20,960 bits of postamble to each sector, for
   a period of 15,501 clocks, and stalls the sink for 7,750 of them, within the
   10,893 clocks that the rules allow there. Each sector loads wrong canceller
-  taps (-34 at the centre), meant to make its second pass change decisions and
-  its round run all three passes (see below). The test passes on the conditions above, with
-  a latency limit of two periods (31,002 clocks).
+  taps (-52 at the centre), so that its second pass changes decisions and its
+  round runs all three passes. The case checks the passes of every sector in
+  the model and in the statistics records (``passes_check``), with a latency
+  limit of two periods (31,002 clocks). Taps of -48 leave sector 0 at two
+  passes in the model and -56 costs 30 wrong bits, so the setting is narrow,
+  and the passes check fails if the premise drifts.
 * ``throughput_3pass_cut`` runs the sectors back to back with a stall of 400
   clocks per period. Sector 0 loads canceller taps of -56 at the centre, so
   its round runs three passes, and the later sectors load zero taps. The
@@ -87,10 +90,10 @@ In the integration run of revision 7679a92 (``make test-throughput``) every
 test passed. The worst latencies were 14,789 clocks (1.50 T) with the sink
 ready 90%, 14,284 (1.45 T) always ready, 19,005 (1.93 T) with the
 4,915-clock stall, and 14,789 at 28 dB, with no bit error in any of these.
-In ``throughput_stall_3pass`` every sector's last beat left 21,841 clocks
-after its last sample (1.41 of its longer period). Its premise no longer
-holds: with the current equalizer updates its taps of -34 make no round run
-a third pass, as the test plan says. ``throughput_3pass_cut`` cut exactly
+In ``throughput_stall_3pass`` every sector ran three passes, and every
+sector's last beat left at most 21,841 clocks after its last sample (1.41 of
+its longer period), with 0, 3 and 0 wrong bits on the three tracks against
+the limit of 10 (``make test-top``, single case). ``throughput_3pass_cut`` cut exactly
 sectors 0 to 3, with 5 wrong bits on track 1 from the wrong taps of sector 0
 against its limit of 10.
 
