@@ -93,7 +93,7 @@ ready 90%, 14,284 (1.45 T) always ready, 19,005 (1.93 T) with the
 In ``throughput_stall_3pass`` every sector ran three passes, and every
 sector's last beat left at most 21,841 clocks after its last sample (1.41 of
 its longer period), with 0, 3 and 0 wrong bits on the three tracks against
-the limit of 10 (``make test-top``, single case). ``throughput_3pass_cut`` cut exactly
+the limit of 10 (``make test-throughput``). ``throughput_3pass_cut`` cut exactly
 sectors 0 to 3, with 5 wrong bits on track 1 from the wrong taps of sector 0
 against its limit of 10.
 
