@@ -116,6 +116,8 @@ Test                    Where                           What it drives
                                                         +-0.5%, four write phases each
 ``slicer_110``          top                             110-periodic data at 24 dB through the
                                                         nominal target (16, 32, 16)
+``ta_window_1``         top                             asperity that saturates preamble window 1 of
+                                                        one reader's acquisition
 ``ta_window_2``         top                             asperity that saturates preamble window 2 of
                                                         one reader's acquisition
 ``skew_two_bits``       top                             asperity over one reader's mark in a sector
@@ -370,18 +372,31 @@ second. It passes in the simulator on revision 6b9aed6 (``make
 test-throughput TOP_ARGS="--only throughput_3pass_cut"``), with 5 wrong
 decisions on track 1 from the third pass of sector 0 against a limit of 10.
 
-``throughput_stall_3pass`` does not run three passes a round, although its
-comment says so. Its canceller taps of -34 change no decision in the second
-pass at 34 dB, so in the model early stop ends all six rounds after two, and
-the case checks the absorbed-stall rules with two-pass rounds only. Its
-stimulus was not derived again, because no setting tried in the model makes
-every round change decisions in its second pass and still end within the
-case's limit of 10 wrong decisions per track. On the six back-to-back sectors
-of ``throughput_3pass_cut`` centre taps of -44 or less in size change nothing,
--48 changes one decision in some sectors only, and -56 changes about 55 per
-sector but leaves 1 to 9 wrong decisions per sector after the third pass. With
-zero taps at 28, 24 and 22 dB every round, or all but two, also stops after
-two passes.
+Every sector of ``throughput_stall_3pass`` loads canceller taps of -52 at
+the centre. In the model the second and the third pass of every sector each
+change 13 to 17 decisions on track 1, so no round stops early, and 3 wrong
+decisions remain on track 1 over the six sectors against the case's limit of
+10. Taps of -48 leave sector 0 at two passes, and taps of -56 leave 30 wrong
+decisions. The case sets ``passes_check: 3``, so ``dv/case_checks.py`` reads
+every statistics record after the last sector has been programmed, and the
+test fails unless the model and ``STAT_INFO`` both give three passes for
+every tag. The test passes in the simulator (``make test-throughput
+TOP_ARGS="--only throughput_stall_3pass"``) with three passes in every
+record, a worst latency of 21,841 clocks (1.41 periods) and 3 wrong decisions
+on track 1. With the former taps of -34 the same run fails that check,
+because every round stops after two passes.
+
+``ta_window_1`` mirrors ``ta_window_2`` with an asperity over window 1 of
+reader 1's acquisition. On the 1100 preamble the window sum of the asperity
+detector keeps the asperity's polarity, so the detector holds its flag to
+its bound of 64 blocks after the last raw flag, and window 2 is flagged as
+well, up to shortly before the first data bit. In the model every asperity
+tried over window 1 (12 to 28 bits long, 60 and 80 ADC steps, either
+polarity) flags both windows, and those of 40 steps and 10 to 16 bits, or
+of 80 steps and 8 bits or less, are not detected.
+The case therefore checks the rule for a reader whose windows are both lost.
+It expects ``no_estimate`` on tag 0 and no flag on tag 1, and no wrong
+decision outside the flagged span.
 
 Features
 --------
@@ -507,9 +522,9 @@ COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``,
                                                                    ``wait_release``
 COVER_S4     second preamble estimate corrects the NCO phase       ``unit itr``                         covered
 COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``, ``ta_sync_lead``      covered
-COVER_F1     110 and 100-periodic data with the target (16, 32,   ``unit trellis``, ``slicer_110``     covered
+COVER_F1     110 and 100-periodic data with the target (16, 32,    ``unit trellis``, ``slicer_110``     covered
              16), tentative decisions upset by one bit
-COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``                      covered
+COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``, ``ta_window_1``     covered
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
 COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
              estimate whose gain differs from the frozen one
@@ -551,9 +566,10 @@ are these:
   ``skew_two_bits`` and ``fe_gain_frozen`` passed with the fixes. F1 is
   fixed by the trellis that replaced the slicer: ``unit trellis`` upsets its
   decisions on noisy 110 and 100-periodic data and checks that they recover,
-  and ``slicer_110`` passes. ``test_slicer_recovers_on_110_data`` in
-  ``make test-model`` still runs the retired slicer rule of the model and
-  fails on it. With the trellis ``ta_window_2`` fails again (a known issue). F3 is covered by the collision runs of ``unit itr``
+  and ``slicer_110`` passes. ``test_trellis_recovers_on_110_data`` in
+  ``make test-model`` forces the model trellis's survivors one bit late on
+  noisy 110-periodic data and allows at most eight wrong decisions after the
+  forced stretch in each of 20 runs. With the trellis ``ta_window_2`` fails again (a known issue). F3 is covered by the collision runs of ``unit itr``
   and three model self-tests, and F8 by ``unit regs``.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.
