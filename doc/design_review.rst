@@ -413,9 +413,9 @@ and T1 also in the RTL.
      - A mark candidate with a flagged bit among its 16 positions is never
        acceptable and never wins the best-match window, so such a reader is
        missing and is placed from the reference reader (sync, Mark search).
-     - ``ta_window_2`` (7 and 0 wrong bits in the model after the fix, still a
-       known issue), the intact mark with one flagged bit and the flagged
-       erased mark of ``unit sync``.
+     - ``ta_window_2`` and ``ta_window_1`` (7 and 0 wrong bits in their two
+       sectors after the fix, both still known issues), the intact mark with
+       one flagged bit and the flagged erased mark of ``unit sync``.
    * - T2
      - READERS 4 over three tracks. The tests' least-squares equalizer start
        point, solved without noise, sets the straddling readers at 2/3 and
