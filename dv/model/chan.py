@@ -371,7 +371,8 @@ def bit_response(pw50, taps=3):
 def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     """Register values that suit the channel as a partial shadow set: the
     front-end gain, NCO step, nominal target and a least-squares equalizer
-    start point toward a monic target."""
+    start point toward a monic target, with the ADC rounding noise as its
+    noise term."""
     pulse = bit_response(chan.pw50)
     weights, _ = cross_track_weights(chan)
     main = weights[:, 1:1 + chan.tracks].max(axis=1)
@@ -399,11 +400,22 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     eq = []
     rows = np.arange(16, length - 16)
     columns = np.stack([reader_y[r, rows + CENTRE - k] for r in range(chan.readers) for k in range(EQ_TAPS)], axis=1)
+    # Weigh the taps by the ADC rounding noise of every reader, in the units of reader_y. A fit without noise
+    # sets two straddling readers over the same tracks against each other with taps far beyond the register
+    # range. The channel noise is left out, because at a low SNR the smaller taps that it gives cost more
+    # wrong bits at the start of a sector than they save.
+    noise = (level / peak) ** 2 / 12.0
+    gram = columns.T @ columns + len(rows) * noise * np.eye(columns.shape[1])
     for t in range(chan.tracks):
         a = symbols[1 + t]
         wanted = 32.0 * (a[rows] + sum(coefs[i] * a[rows - 1 - i] for i in range(mem)))
-        solution = np.linalg.lstsq(columns, wanted, rcond=None)[0]
-        taps = np.clip(np.round(256 * solution), -512, 511).astype(np.int64).reshape(chan.readers, EQ_TAPS)
+        solution = np.linalg.solve(gram, columns.T @ wanted)
+        taps = np.round(256 * solution).astype(np.int64).reshape(chan.readers, EQ_TAPS)
+
+        # Refuse taps beyond the register range, because clipped taps no longer equalize the track
+        if taps.min() < -512 or taps.max() > 511:
+            raise ValueError(f"track {t}: the equalizer fit needs taps from {taps.min()} to {taps.max()}, "
+                             f"beyond the range -512 to 511")
         eq.append(dict(taps=taps, target=np.round(32 * coefs).astype(np.int64)))
     return dict(
         fe=dict(gain=min(gain, 4095)),
