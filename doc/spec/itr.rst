@@ -212,6 +212,11 @@ modulo 4, each window sums
 * ``I = sum(y, r = 0) - sum(y, r = 2)``
 * ``Q = sum(y, r = 3) - sum(y, r = 1)``
 
+Window 1 also keeps its sums over its whole groups of four bits (bits ``4g``
+to ``4g + 3``) that come before its first erased bit, and the number ``G`` of
+these groups (0 to 7). Without an erased bit these are the sums of the whole
+window and ``G`` is 7. The phase of window 1 is taken from these kept sums.
+
 The phase of each window, and of the target's own tone ``(h0 - h2, -h1)``,
 comes from the angle function below. All phases are in units of 1/1024 bit,
 modulo one bit, and are held as 10-bit two's complement values
@@ -237,14 +242,20 @@ from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
 
+Acquisition without an estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 An erased bit makes the phase of its window meaningless, and so does a
-window without signal. The acquisition gives no estimate of its own if any bit
-of window 1 or window 2 carries an erasure flag, or if ``max(|I|, |Q|)`` of
-either window is below 32. In the unit test window 2 gives about 250 to 370.
-Block ``J`` then takes ``K = 0``, no bit of the acquisition is aided, and the
-loop has to pull in the phase from block ``J`` on. ``F`` of block ``J`` is
-taken from the first of these that applies, with ``peer`` as it is in the
-clock of block ``J``:
+window without signal. A window is lost if any of its bits carries an erasure
+flag or if ``max(|I|, |Q|)`` of its sums is below 32 (for window 1, of its kept
+sums). In the unit test window 2 gives about 250 to 370. If either window is
+lost, the acquisition gives no estimate of its own. Block ``J`` then takes
+``K = 0``, none of its bits is aided, and the unit sets ``out.no_estimate`` in
+the clock after block ``J``'s clock, for one clock. The sector's statistics
+record it.
+
+The substitute frequency of a block is the first of these that applies, with
+``peer`` as it is in the clock of that block:
 
 1. ``peer[s].freq``, where ``s`` is this reader's ``source``, if ``s`` is
    another reader and ``peer[s].estimate`` is set.
@@ -253,8 +264,46 @@ clock of block ``J``:
 3. The last sector's frequency, which is ``F`` as it was when this
    acquisition started (0 after reset).
 
-The unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for
-one clock, and the sector's statistics record it.
+If window 2 is lost, window 1 is not, and ``G`` is at least 4, the phase comes
+from window 1 alone. An asperity that starts after window 1 often flags its
+last bits through the detector's look-ahead, which is why the kept groups are
+used. Readers that acquire in the same clock offer their estimates only from
+the clock after their block ``J``, and they reach ``peer`` one clock later, so
+the frequency is taken two blocks after block ``J``. The blocks run as follows.
+
+============  ===============================================================
+Block         Loop update
+============  ===============================================================
+``J``         ``K = 0``, ``F = 0``
+``J + 1``     ``K = 0``, ``F`` holds
+``J + 2``     ``K = 0``, ``F`` becomes the substitute frequency ``F2``, and
+              ``s`` of block ``J + 2`` already uses it
+``J + 3``     ``K = 0``, ``F`` holds
+``J + 4``     ``K = -C1``, ``F`` holds
+============  ===============================================================
+
+With ``n2`` the number of the first bit of block ``J + 2``,
+``m1 = wrap(th1 - thR + 512)`` the phase error of the kept groups and
+``(4G - 1) / 2`` the number of their centre bit,
+
+``C1 = rnd(m1 * step, 10) - rnd((2 * n2 - (4G - 1)) * F2, 9)``
+
+which is the phase error at the centre carried over the bits up to block
+``J + 2``, because the NCO runs at ``step`` alone until then and at ``F2``
+from then on. ``C1`` is folded into half a bit and clamped like ``C``, which
+gives its shift, and its quarter turn is ``k = qt1 - qtR + u1 + shift``, with
+``qt1`` that of window 1 and ``u1`` 1 when ``th1 - thR + 512 >= 512``. Block
+``J + 4`` then takes the place of block ``J`` of an acquisition with an
+estimate. Only its kick may slip a bit, it sets the preamble offset, and its
+bits and the later ones up to bit 127 are aided. These updates replace those of
+the loop filter and of a leader, whatever ``loop_freeze`` is. ``corr.kick`` is
+0 in the clock after block ``J + 4``, and ``corr.estimate`` stays clear. A
+start marker whose bank has ``acq_enable`` set in blocks ``J + 1`` to ``J + 4``
+wins and drops the kick.
+
+In every other case without an estimate, ``F`` of block ``J`` is the
+substitute frequency, and the loop has to pull in the phase from block ``J``
+on.
 
 Leaders and followers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -419,7 +468,7 @@ reaches the unit in the clock in which window 1 of the first acquisition
 completes. The restarted acquisition must use the new bank's target, and its
 RMS phase error and decisions must meet the limits above.
 
-The test ends with five short runs at 0.94 and +0.5 % that check the rules at
+The test ends with six short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
 preset and the kick in its clock, the preset unchanged for the eight clocks
 after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it. A second sector pulse then brings a start marker into block ``J``,
@@ -427,9 +476,13 @@ which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
 with ``loop_freeze`` set into block ``J`` must still load the preset and the
-kick. A last run drives the ADC to full scale for eight samples over window 2,
-with a threshold that flags them, and block ``J`` must then take no kick and
-no preset and no bit may be aided.
+kick. A run then drives the ADC to full scale for eight samples over window 2,
+with a threshold that flags them, while ``peer[1]`` offers the reference run's
+preset. Block ``J`` must take no kick and ``F = 0``, block ``J + 2`` the
+peer's frequency and block ``J + 4`` the kick from window 1, whose first bit
+must then lie within 0.1 bit of a true bit centre, and no bit before block
+``J + 4`` may be aided. The same samples over the start of window 1 must leave
+no kick, no preset and no aided bit.
 
 The test then runs the unit as reader 0 with ``source`` 1 and drives
 ``peer[1]`` itself as a leader, with a random kick and a frequency that walks
@@ -437,7 +490,7 @@ in every clock, and with ten clocks in which the leader acquires. Block ``J``
 must take the unit's own preset and kick. In every later clock ``K`` and ``F``
 must equal the leader's of the clock before, or be 0 and held while the
 bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
-loop. Three runs with window 2 flagged then check the substitute frequency of
+loop. Three runs with window 1 flagged then check the substitute frequency of
 block ``J``: the lowest-numbered reader's, the source's over a lower-numbered
 reader's, and the next reader's when reader 1 has no estimate. Each must
 raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
@@ -460,34 +513,34 @@ given below.
 =====  =======  ===============  =================  ==============
 Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
 =====  =======  ===============  =================  ==============
-0.5    -0.5 %   16 of 16         98 bits            0.0119 bit
-0.5    +0.5 %   16 of 16         76 bits            0.0166 bit
-0.94   -0.5 %   14 of 16         147 bits           0.0194 bit
-0.94   +0.5 %   11 of 16         700 bits           0.0270 bit
+0.5    -0.5 %   15 of 16         106 bits           0.0129 bit
+0.5    +0.5 %   16 of 16         98 bits            0.0119 bit
+0.94   -0.5 %   10 of 16         142 bits           0.0208 bit
+0.94   +0.5 %   11 of 16         920 bits           0.0275 bit
 =====  =======  ===============  =================  ==============
 
 No decision from bit 128 on is wrong outside the 24 bits after the upset. The
-acquisition target is met in 57 of the 64 runs and the RMS target in 62. Block
-``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. With the slicer, whose
-decision delay was one bit, 59 runs met the acquisition target and all 64 the
-RMS target (worst 0.0178 bit). The trellis adds 13 bits to the loop latency,
-which at 0.94 is about three and a half clocks. Two runs at 0.94 and +0.5 %
-miss the RMS target. The run with the upset (start phase 0) leaves the 0.05
-bit band at bit 699 and has an RMS error of 0.0270 bit, because the wrong
-decisions of the upset reach the detector. The other (start phase 1) has an
-RMS error of 0.0217 bit without a disturbance, and shorter decision delays do
-not bring it under 0.02 bit (0.0201 bit at 10, 0.0215 bit at 12). The gains
-were left as they are.
+acquisition target is met in 52 of the 64 runs and the RMS target in 62. Block
+``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. Both RMS misses are the
+runs with the upset (start phase 0 at 0.94), because the wrong decisions of
+the upset reach the detector and the phase leaves the 0.05 bit band for a few
+hundred bits. With ``UNIT_ARGS=+no_upset`` the worst RMS error is 0.0194 bit
+and the worst acquisition 149 bits.
 
-At 0.5 the aided loop has 24 bits to pull
-in what the preset and the kick leave, and every run makes it. At 0.94 the
-budget leaves no time to settle, so a run meets the target only if the kick
-places block ``J`` within 0.05 bit and the frequency preset keeps it there
-until the aided loop responds 30 bits later. In the five runs that are late
-without an upset, the phase error at block ``J`` is 0.04 to 0.07 bit. It comes
-from the noise of the two window phases, extrapolated over the 52 bits from
-the centre of window 2 to block ``J``, and the frequency preset carries the
-noise of their difference.
-A least-squares fit over all of bits 0 to 53 would lower this error by about
-a tenth. Meeting the target in every run at 0.94 needs a shorter path from bit
-53 to block ``J`` or a higher preamble SNR than that of the test.
+At 0.5 the aided loop has 24 bits to pull in what the preset and the kick
+leave. At 0.94 the budget leaves no time to settle, so a run meets the target
+only if the kick places block ``J`` within 0.05 bit and the frequency preset
+keeps it there until the aided loop responds 30 bits later. The phase error at
+block ``J`` follows the error of the frequency preset, which the test prints
+for every run as a fraction of the true offset. At 0.94 it lies between 0.85
+and 1.22 (standard deviation 0.08), and every late run has a preset at least
+10 % off. With ``UNIT_ARGS="+noise=0 +jitter=0"``, which leaves the ADC
+quantization, it lies between 0.92 and 1.09 (0.04) and 62 of the 64 runs
+acquire in time, so the noise of the two window phases limits the estimate. A
+least-squares fit over all of bits 0 to 53 would lower the error at block
+``J`` by about a tenth. Larger aided gains at 0.94 make it worse
+(``kp_pre_shift`` 3 with ``ki_pre_shift`` 3 meets 46 runs, 3 with 2 meets 45,
+4 with 2 meets 50, set with ``+kp_pre_high`` and ``+ki_pre_high``), and
+smaller ones leave it at 52. Meeting the target in every run at 0.94 needs a
+shorter path from bit 53 to block ``J``, a shorter loop latency or a higher
+preamble SNR than that of the test.
