@@ -206,6 +206,18 @@ the other side for a whole window within a few tens of samples. A tail that
 has fallen well below the data level can still end the hold while it lasts,
 and a longer ``ta_hangover`` covers the rest of it.
 
+The polarity rule alone never ends the hold on a 2T preamble. Its period is
+4 to 8 samples, so at most rates the window does not span whole periods, and
+the sum swings about 0 with the preamble and changes sign every 2 or 3
+samples. The flags would then run on over the preamble and the sync mark. Once
+the tail has decayed, though, the preamble is symmetric and its window sums
+stay small, well below a quarter of a threshold that lies above ordinary data.
+The hold therefore also ends when the magnitude of the window sum has stayed
+at or below ``ta_threshold / 4`` for 16 samples in a row. Data rarely keep the
+sum that small for so long, so on data the polarity rule still ends the hold,
+and a tail whose offset alone lifts the sum past a quarter of the threshold is
+held on the preamble as well.
+
 The hold is kept although flagged samples are replaced. An unflagged tail
 would carry its offset into ``sol_itr`` and the equalizer and would pull the
 baseline loop, and a fixed hangover long enough for the longest tail would
@@ -213,25 +225,29 @@ erase good bits after every short asperity. With the hold, the span follows
 the tail that is actually there.
 
 The detector keeps a hold bit ``t``, a polarity ``v``, a count ``o`` of
-samples without that polarity (4 bits), a block count ``c`` (7 bits) and a
-hangover count ``h`` (10 bits), all 0 after reset. The lanes are taken in
-order. With ``t``, ``v``, ``o`` and ``h`` the values before the lane, and
-``e`` set when an earlier lane of the same block has its raw flag set:
+samples without that polarity (4 bits), a count ``m`` of quiet samples
+(5 bits), a block count ``c`` (7 bits) and a hangover count ``h`` (10 bits),
+all 0 after reset. The lanes are taken in order. With ``t``, ``v``, ``o``,
+``m`` and ``h`` the values before the lane, and ``e`` set when an earlier lane
+of the same block has its raw flag set:
 
 * ``v`` becomes 1 if ``s > 0`` and 0 if ``s < 0`` when ``r`` is set
 * ``o`` becomes 0 if ``r`` is set or ``s`` has the polarity ``v`` (``s > 0``
   for 1, ``s < 0`` for 0), and otherwise ``o + 1`` up to 8
-* the sample is held if ``r`` is set, or if ``t`` is set, ``o < 8`` (with
-  ``o`` as just updated) and ``e`` is set or ``c < 64``
+* ``m`` becomes 0 if ``r`` is set or ``|s| > floor(ta_threshold / 4)``, and
+  otherwise ``m + 1`` up to 16
+* the sample is held if ``r`` is set, or if ``t`` is set, ``o < 8``,
+  ``m < 16`` (with ``o`` and ``m`` as just updated) and ``e`` is set or
+  ``c < 64``
 * ``t`` becomes 1 if the sample is held and 0 otherwise
 * the sample's detector flag ``d`` is set if the sample is held or ``h > 0``
 * ``h`` becomes ``ta_hangover`` if the sample is held, ``h - 1`` if ``h > 0``,
   and 0 otherwise
 
-``t``, ``v``, ``o`` and ``h`` after lane 3 carry into the next block. After
-the block, ``c`` becomes 0 if any lane of the block has its raw flag set, and
-otherwise ``c + 1`` up to 64. When ``ta_enable`` is clear, ``r`` and ``d`` are
-clear and ``t``, ``o`` and ``h`` become 0. The settings of a block's bank are used for its
+``t``, ``v``, ``o``, ``m`` and ``h`` after lane 3 carry into the next block.
+After the block, ``c`` becomes 0 if any lane of the block has its raw flag
+set, and otherwise ``c + 1`` up to 64. When ``ta_enable`` is clear, ``r`` and
+``d`` are clear and ``t``, ``o``, ``m`` and ``h`` become 0. The settings of a block's bank are used for its
 window sums, ``r`` and ``d``.
 
 Erasure flags and replaced samples
@@ -264,15 +280,20 @@ threshold ``j`` samples later (``q1 = P + j``) is flagged from ``15 - j``
 samples before it. A rise that takes more than 15 samples to lift the window
 sum over the threshold leaves its first samples unflagged. A burst on a quiet
 background is held until the window has passed it and the sum has then been 0
-for eight samples, up to 14 samples after its last sample. The hold ends at the latest
-with the 64th block (256 samples) after the block of the last raw flag, which
-bounds the span when a constant offset of the same polarity follows an
-asperity.
+for eight samples, up to 14 samples after its last sample. On a 2T preamble
+the hold ends 15 samples after the first of 16 window sums in a row whose
+magnitude is at most ``ta_threshold / 4``, which is shortly after the tail
+has decayed. The hold ends at the latest with the 64th block (256 samples)
+after the block of the last raw flag, which bounds the span when a constant
+offset of the same polarity, with a window sum over a quarter of the
+threshold, follows an asperity.
 
 For example, a burst of 12 samples at +31 on zero input, with
 ``ta_threshold`` 100 and ``ta_hangover`` 4, has its first raw flag at ``P + 3``
 and is held to ``P + 25``, so samples ``P - 12`` to ``P + 29`` are flagged
-and leave as zero, 42 samples in all. ``make unit-fe`` checks this span.
+and leave as zero, 42 samples in all. ``make unit-fe`` checks this span, and
+it checks that the hold ends on a 2T preamble once an asperity's tail has
+decayed.
 
 The ``ta_hangover`` samples after the hold cover the rest of the tail. A
 larger ``ta_hangover`` covers more of a long, weak tail, but it also erases
