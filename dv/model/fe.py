@@ -11,6 +11,8 @@ GAIN_START = 1 << 18
 TA_WINDOW = 8
 TA_HOLD_BLOCKS = 64
 TA_RELEASE = 8
+TA_QUIET = 16
+TA_QUIET_SHIFT = 2
 LANES = 4
 PREAMBLE_BLOCKS = 16
 PREAMBLE_APPLY = 31
@@ -36,6 +38,7 @@ class AsperityDetector:
         self.holding = False
         self.positive = False
         self.other = 0
+        self.quiet = 0
         self.hold_blocks = 0
         self.previous = [0] * (2 * LANES)
         self.raw = []
@@ -48,6 +51,7 @@ class AsperityDetector:
         raw_seen = False
         if settings["ta_enable"]:
             threshold = int(settings["ta_threshold"])
+            quiet_level = threshold >> TA_QUIET_SHIFT
             hangover = int(settings["ta_hangover"])
             count = self.hangover
             holding = self.holding
@@ -59,8 +63,13 @@ class AsperityDetector:
                     self.positive = total > 0
                 same = total > 0 if self.positive else total < 0
                 self.other = 0 if raw or same else min(self.other + 1, TA_RELEASE)
+
+                # End the hold also once the sum has stayed small for two windows, as on a 2T preamble
+                # whose sum changes sign every few samples after the tail has decayed
+                self.quiet = 0 if raw or abs(total) > quiet_level else min(self.quiet + 1, TA_QUIET)
                 in_time = raw_seen or self.hold_blocks < TA_HOLD_BLOCKS
-                holding = raw or (holding and self.other < TA_RELEASE and in_time)
+                released = self.other == TA_RELEASE or self.quiet == TA_QUIET
+                holding = raw or (holding and not released and in_time)
                 raw_seen = raw_seen or raw
                 raw_flags[lane] = raw
                 held[lane] = holding or count > 0
@@ -71,6 +80,7 @@ class AsperityDetector:
             self.hangover = 0
             self.holding = False
             self.other = 0
+            self.quiet = 0
         self.hold_blocks = 0 if raw_seen else min(self.hold_blocks + 1, TA_HOLD_BLOCKS)
         self.previous = window[LANES:]
         self.raw += raw_flags

@@ -755,9 +755,9 @@ def test_fe_thermal_asperity_tail_hold():
     assert (sums[15:17] >= 0).all() and (sums[17:24] < 0).all()
     assert all(flags[:24])
 
-    # A small offset of the same polarity is held through the 64 blocks after the last raw flag
-    # in block 2, and the hangover ends in block 67
-    _, _, flags = fe_run([[31] * 4 if n < 2 else [5] * 4 for n in range(80)], settings)
+    # An offset of the same polarity whose window sum stays over a quarter of the threshold is held
+    # through the 64 blocks after the last raw flag in block 2, and the hangover ends in block 67
+    _, _, flags = fe_run([[31] * 4 if n < 2 else [8] * 4 for n in range(80)], settings)
     flags = [flags[4 * n:4 * n + 4] for n in range(80)]
     assert flags[67] == [True, True, True, False]
     assert all(all(f) for f in flags[:67]) and not any(any(f) for f in flags[68:])
