@@ -41,6 +41,9 @@ module sol_fe #(
   localparam int unsigned HOLD_BLOCKS = 64;
   localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
   localparam int unsigned AWAY_W = $clog2(TA_LEN + 1);
+  localparam int unsigned QUIET_LEN = 2 * TA_LEN;
+  localparam int unsigned QUIET_W = $clog2(QUIET_LEN + 1);
+  localparam int unsigned QUIET_SHIFT = 2;
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
   localparam int unsigned RESULT_W = P_W - GAIN_FRAC + 1;
   // Flag two windows ahead, because data of the other polarity under a rise can delay the first
@@ -157,6 +160,7 @@ module sol_fe #(
   logic                     hold;
   logic                     hold_positive;
   logic        [AWAY_W-1:0] hold_away;
+  logic       [QUIET_W-1:0] hold_quiet;
   logic        [HOLD_W-1:0] hold_blocks;
   sol_marker_t              mark3;
   // Each stage reads only its own fields of a bank
@@ -185,6 +189,7 @@ module sol_fe #(
       hold          <= 1'b0;
       hold_positive <= 1'b0;
       hold_away     <= '0;
+      hold_quiet    <= '0;
       hold_blocks   <= '0;
       erase3        <= '0;
       over3         <= '0;
@@ -194,11 +199,15 @@ module sol_fe #(
       logic              positive;
       logic              raw_seen;
       logic [AWAY_W-1:0] away;
+      logic [QUIET_W-1:0] quiet;
+      logic [HANG_W-1:0] quiet_level;
       count    = hang;
       holding  = hold;
       positive = hold_positive;
       away     = hold_away;
+      quiet    = hold_quiet;
       raw_seen = 1'b0;
+      quiet_level = set2.ta_threshold >> QUIET_SHIFT;
       for (int k = 0; k < LANES; k++) begin
         logic        [TA_SUM_W-1:0] magnitude;
         logic                       raw_flag;
@@ -214,8 +223,14 @@ module sol_fe #(
         same      = positive ? (window_sum > 0) : window_sum[TA_SUM_W-1];
         if (raw_flag || same) away = '0;
         else if (away != AWAY_W'(TA_LEN)) away = away + 1'b1;
+
+        // Release also after two windows of small sums, because the sum of a 2T preamble changes sign
+        // every few samples and never lacks the polarity for a window
+        if (raw_flag || HANG_W'(magnitude) > quiet_level) quiet = '0;
+        else if (quiet != QUIET_W'(QUIET_LEN)) quiet = quiet + 1'b1;
         in_time   = raw_seen || (hold_blocks < HOLD_W'(HOLD_BLOCKS));
-        holding   = raw_flag || (holding && away != AWAY_W'(TA_LEN) && in_time);
+        holding   = raw_flag || (holding && away != AWAY_W'(TA_LEN) && quiet != QUIET_W'(QUIET_LEN)
+                                 && in_time);
         raw_seen  = raw_seen || raw_flag;
         erase3[k] <= holding || (count != '0);
         over3[k]  <= raw_flag;
@@ -226,6 +241,7 @@ module sol_fe #(
       hold          <= set2.ta_enable && holding;
       hold_positive <= positive;
       hold_away     <= set2.ta_enable ? away : '0;
+      hold_quiet    <= set2.ta_enable ? quiet : '0;
       if (raw_seen) hold_blocks <= '0;
       else if (hold_blocks < HOLD_W'(HOLD_BLOCKS)) hold_blocks <= hold_blocks + 1'b1;
       if (!set2.ta_enable) erase3 <= '0;

@@ -22,6 +22,15 @@ module sol_fe_tb;
   localparam int SPAN_LEVEL = 31;
   localparam int SPAN_FIRST = SPAN_AT - 12;
   localparam int SPAN_LAST = SPAN_AT + 29;
+  localparam int QUIET_LEN = 16;
+  localparam int PREAMBLE_BLOCKS = 96;
+  localparam int PREAMBLE_LEVEL = 12;
+  localparam real PREAMBLE_RATE = 0.9375;
+  localparam int TAIL_AT = 40;
+  localparam int TAIL_LENGTH = 60;
+  localparam int TAIL_LEVEL = 80;
+  localparam int RELEASE_SLACK = 32;
+  localparam int TA_LEAD_MIN = 8;
 
   typedef enum int {
     CASE_PLAIN,
@@ -59,8 +68,10 @@ module sol_fe_tb;
   bit hold_positive = 0;
   int hold_blocks = 0;
   int hold_away = 0;
+  int hold_quiet = 0;
   int tail_held = 0;
   int hold_limited = 0;
+  int quiet_released = 0;
   int pulse_bank[BLOCKS];
   sector_t sectors[SECTORS];
   int passed = 0;
@@ -152,7 +163,7 @@ module sol_fe_tb;
         end
         if (i % 4 == 3) begin
           for (int n = first + BURST_BLOCK + 3; n < first + SECTOR_BLOCKS; n++) begin
-            for (int k = 0; k < LANES; k++) samples[n][k] = polarity * 5;
+            for (int k = 0; k < LANES; k++) samples[n][k] = polarity * 8;
           end
         end else begin
           for (int n = first + BURST_BLOCK + 3; n < first + BURST_BLOCK + 3 + TAIL_BLOCKS; n++) begin
@@ -214,7 +225,7 @@ module sol_fe_tb;
     raw_seen = 0;
     for (int k = 0; k < LANES; k++) begin
       int sum;
-      bit raw, same;
+      bit raw, same, quiet;
       sum = 0;
       for (int j = 0; j < 8; j++) begin
         int position;
@@ -226,11 +237,17 @@ module sol_fe_tb;
       if (raw) hold_positive = sum > 0;
       same = hold_positive ? sum > 0 : sum < 0;
       hold_away = (raw || same) ? 0 : (hold_away < 8) ? hold_away + 1 : 8;
-      if (!raw && hold && hold_away < 8) begin
+      quiet = !raw && ((sum < 0) ? -sum : sum) <= int'(set.ta_threshold) / 4;
+      hold_quiet = !quiet ? 0 : (hold_quiet < QUIET_LEN) ? hold_quiet + 1 : QUIET_LEN;
+      if (!raw && hold && hold_away < 8 && hold_quiet < QUIET_LEN) begin
         if (raw_seen || hold_blocks < HOLD_BLOCKS) tail_held++;
         else hold_limited++;
       end
-      hold = raw || (hold && hold_away < 8 && (raw_seen || hold_blocks < HOLD_BLOCKS));
+      if (!raw && hold && hold_away < 8 && hold_quiet == QUIET_LEN
+          && (raw_seen || hold_blocks < HOLD_BLOCKS))
+        quiet_released++;
+      hold = raw || (hold && hold_away < 8 && hold_quiet < QUIET_LEN
+                     && (raw_seen || hold_blocks < HOLD_BLOCKS));
       raw_seen |= raw;
       flags[n][k] = hold || hang > 0;
       if (hold) hang = set.ta_hangover;
@@ -241,6 +258,7 @@ module sol_fe_tb;
       hang = 0;
       hold = 0;
       hold_away = 0;
+      hold_quiet = 0;
     end
     hold_blocks = raw_seen ? 0 : (hold_blocks < HOLD_BLOCKS) ? hold_blocks + 1 : HOLD_BLOCKS;
   endtask
@@ -355,6 +373,68 @@ module sol_fe_tb;
     end
   endtask
 
+  // Send an asperity with a decaying tail on a 2T preamble and check that the hold ends after the tail
+  // The polarity rule alone would hold these flags for the 64 blocks after the last raw flag.
+  task automatic run_preamble(input int polarity);
+    int first, last, nonzero;
+    bit out_erase[PREAMBLE_BLOCKS*LANES];
+    int out_x[PREAMBLE_BLOCKS*LANES];
+    sol_fe_set_t set;
+    set = '0;
+    set.gain = 12'd1024;
+    set.ta_enable = 1'b1;
+    set.ta_threshold = 10'd100;
+    set.ta_hangover = 10'd4;
+    set_bank[0] = set;
+    $display("sol_fe_tb: asperity of %0d decaying over %0d samples from sample %0d on a 2T preamble, polarity %0d",
+             TAIL_LEVEL, TAIL_LENGTH, TAIL_AT, polarity);
+    for (int c = 0; c < PREAMBLE_BLOCKS + FE_LAT; c++) begin
+      @(negedge clk);
+      if (c >= FE_LAT) begin
+        for (int k = 0; k < LANES; k++) begin
+          out_erase[LANES*(c-FE_LAT)+k] = out.erase[k];
+          out_x[LANES*(c-FE_LAT)+k] = $signed(out.x[k]);
+        end
+      end
+      sector_pulse = c == 0;
+      start_bank = 1'b0;
+      for (int k = 0; k < LANES; k++) begin
+        int position, value;
+        position = LANES * c + k;
+        value = $rtoi($floor(real'(PREAMBLE_LEVEL) * $sin(2.0 * 3.14159265 * PREAMBLE_RATE * position / 4.0 + 0.5)
+                             + 0.5));
+        if (c < PREAMBLE_BLOCKS && position >= TAIL_AT && position < TAIL_AT + TAIL_LENGTH)
+          value += polarity * $rtoi($floor(real'(TAIL_LEVEL) * (1.0 - real'(position - TAIL_AT) / TAIL_LENGTH) + 0.5));
+        if (value > 31) value = 31;
+        if (value < -32) value = -32;
+        adc[k] = ADC_W'(value);
+      end
+    end
+    sector_pulse = 1'b0;
+    adc = '0;
+    repeat (HOLD_BLOCKS) @(negedge clk);
+
+    first = -1;
+    last = -1;
+    nonzero = 0;
+    foreach (out_erase[i]) begin
+      if (out_erase[i]) begin
+        if (first < 0) first = i;
+        last = i;
+        if (out_x[i] != 0) nonzero++;
+      end
+    end
+    $display("sol_fe_tb: flagged samples %0d to %0d, tail ends at %0d", first, last, TAIL_AT + TAIL_LENGTH - 1);
+    if (first >= 0 && first <= TAIL_AT - TA_LEAD_MIN && last >= TAIL_AT + TAIL_LENGTH - 1
+        && last <= TAIL_AT + TAIL_LENGTH + RELEASE_SLACK && nonzero == 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("sol_fe_tb: flags %0d to %0d on the preamble, expected from %0d or before to %0d to %0d", first,
+             last, TAIL_AT - TA_LEAD_MIN, TAIL_AT + TAIL_LENGTH - 1, TAIL_AT + TAIL_LENGTH + RELEASE_SLACK);
+    end
+  endtask
+
   initial begin
     build_stimulus();
     set_bank[0] = '0;
@@ -384,8 +464,8 @@ module sol_fe_tb;
       end
     end
     // Count the tail holds and the holds ended by the limit, which the stimulus must reach
-    $display("sol_fe_tb: %0d samples held through a tail, %0d holds ended by the limit", tail_held,
-             hold_limited);
+    $display("sol_fe_tb: %0d samples held through a tail, %0d holds ended by the limit, %0d by small sums",
+             tail_held, hold_limited, quiet_released);
     if (tail_held == 0 || hold_limited == 0) begin
       failed++;
       $error("sol_fe_tb: the stimulus missed a tail hold or the hold limit");
@@ -397,6 +477,8 @@ module sol_fe_tb;
       $error("sol_fe_tb: a burst's first sample went unflagged or a flagged sample kept its value");
     end
     run_span();
+    run_preamble(1);
+    run_preamble(-1);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("sol_fe_tb: %0d checks failed", failed);
