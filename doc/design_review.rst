@@ -400,7 +400,7 @@ Findings of the top-level tests
 
 These faults were found by working failing top-level tests back through the
 bit-exact model after the fourth review. They are fixed in the specification,
-and T1 also in the RTL.
+and T1 and T3 also in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -435,3 +435,21 @@ and T1 also in the RTL.
        sector start). The tests' settings generator refuses a fit whose
        taps leave the register range.
      - ``readers_4`` (no wrong bit).
+   * - T3
+     - An asperity over a reader's preamble. On the 2T preamble the front
+       end's window sum changes sign every 2 or 3 samples, so the hold never
+       lacks the asperity's polarity for 8 samples and runs on to the runs
+       of the sync mark or to its 64-block bound. The flags cover the
+       reader's own mark and the first data bits, so the mark search refuses
+       the mark. ``make test-top`` then gave 7 wrong bits on track 1 in
+       ``ta_window_1`` and ``ta_window_2`` and 6 on track 0 in
+       ``leader_asperity``, whose lead reader 0 was read as missing.
+     - high
+     - The hold also ends when the magnitude of the window sum has stayed at
+       or below a quarter of ``ta_threshold`` for 16 samples in a row, which
+       the preamble reaches once the tail has decayed (front end,
+       Thermal-asperity detector).
+     - ``ta_window_1``, ``ta_window_2`` and ``leader_asperity`` (no wrong
+       bit, flags end before the sync mark), the asperity cases (no wrong
+       decision outside the flags), and the 2T preamble runs of
+       ``unit fe``.
