@@ -206,10 +206,10 @@ the other side for a whole window within a few tens of samples. A tail that
 has fallen well below the data level can still end the hold while it lasts,
 and a longer ``ta_hangover`` covers the rest of it.
 
-The polarity rule alone never ends the hold on a 2T preamble. Its period is
-4 to 8 samples, so at most rates the window does not span whole periods, and
-the sum swings about 0 with the preamble and changes sign every 2 or 3
-samples. The flags would then run on over the preamble and the sync mark. Once
+On a 2T preamble the polarity rule alone seldom ends the hold. The preamble's
+period is 4 to 8 samples, so at most rates the window does not span whole
+periods, and the sum swings about 0 with the preamble and changes sign every 2
+or 3 samples. The flags would then run on over the preamble and the sync mark. Once
 the tail has decayed, though, the preamble is symmetric and its window sums
 stay small, well below a quarter of a threshold that lies above ordinary data.
 The hold therefore also ends when the magnitude of the window sum has stayed
@@ -247,8 +247,8 @@ of the same block has its raw flag set:
 ``t``, ``v``, ``o``, ``m`` and ``h`` after lane 3 carry into the next block.
 After the block, ``c`` becomes 0 if any lane of the block has its raw flag
 set, and otherwise ``c + 1`` up to 64. When ``ta_enable`` is clear, ``r`` and
-``d`` are clear and ``t``, ``o``, ``m`` and ``h`` become 0. The settings of a block's bank are used for its
-window sums, ``r`` and ``d``.
+``d`` are clear and ``t``, ``o``, ``m`` and ``h`` become 0. The settings of a
+block's bank are used for its window sums, ``r`` and ``d``.
 
 Erasure flags and replaced samples
 ----------------------------------
