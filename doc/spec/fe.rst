@@ -209,14 +209,14 @@ and a longer ``ta_hangover`` covers the rest of it.
 On a 2T preamble the polarity rule alone seldom ends the hold. The preamble's
 period is 4 to 8 samples, so at most rates the window does not span whole
 periods, and the sum swings about 0 with the preamble and changes sign every 2
-or 3 samples. The flags would then run on over the preamble and the sync mark. Once
-the tail has decayed, though, the preamble is symmetric and its window sums
-stay small, well below a quarter of a threshold that lies above ordinary data.
-The hold therefore also ends when the magnitude of the window sum has stayed
-at or below ``ta_threshold / 4`` for 16 samples in a row. Data rarely keep the
-sum that small for so long, so on data the polarity rule still ends the hold,
-and a tail whose offset alone lifts the sum past a quarter of the threshold is
-held on the preamble as well.
+or 3 samples. The flags would then run on over the preamble and the sync mark.
+Once the tail has decayed, though, the preamble is symmetric and its window
+sums stay small, well below a quarter of a threshold that lies above ordinary
+data. The hold therefore also ends when the magnitude of the window sum has
+stayed at or below ``ta_threshold / 4`` for 24 samples in a row. Data rarely
+keep the sum that small for three windows, so on data the polarity rule still ends the
+hold first, and a tail whose offset alone lifts the sum past a quarter of the
+threshold is held on the preamble as well.
 
 The hold is kept although flagged samples are replaced. An unflagged tail
 would carry its offset into ``sol_itr`` and the equalizer and would pull the
@@ -235,9 +235,9 @@ of the same block has its raw flag set:
 * ``o`` becomes 0 if ``r`` is set or ``s`` has the polarity ``v`` (``s > 0``
   for 1, ``s < 0`` for 0), and otherwise ``o + 1`` up to 8
 * ``m`` becomes 0 if ``r`` is set or ``|s| > floor(ta_threshold / 4)``, and
-  otherwise ``m + 1`` up to 16
+  otherwise ``m + 1`` up to 24
 * the sample is held if ``r`` is set, or if ``t`` is set, ``o < 8``,
-  ``m < 16`` (with ``o`` and ``m`` as just updated) and ``e`` is set or
+  ``m < 24`` (with ``o`` and ``m`` as just updated) and ``e`` is set or
   ``c < 64``
 * ``t`` becomes 1 if the sample is held and 0 otherwise
 * the sample's detector flag ``d`` is set if the sample is held or ``h > 0``
@@ -281,7 +281,7 @@ samples before it. A rise that takes more than 15 samples to lift the window
 sum over the threshold leaves its first samples unflagged. A burst on a quiet
 background is held until the window has passed it and the sum has then been 0
 for eight samples, up to 14 samples after its last sample. On a 2T preamble
-the hold ends 15 samples after the first of 16 window sums in a row whose
+the hold ends 23 samples after the first of 24 window sums in a row whose
 magnitude is at most ``ta_threshold / 4``, which is shortly after the tail
 has decayed. The hold ends at the latest with the 64th block (256 samples)
 after the block of the last raw flag, which bounds the span when a constant
