@@ -11,7 +11,7 @@ GAIN_START = 1 << 18
 TA_WINDOW = 8
 TA_HOLD_BLOCKS = 64
 TA_RELEASE = 8
-TA_QUIET = 16
+TA_QUIET = 24
 TA_QUIET_SHIFT = 2
 LANES = 4
 PREAMBLE_BLOCKS = 16
@@ -64,7 +64,7 @@ class AsperityDetector:
                 same = total > 0 if self.positive else total < 0
                 self.other = 0 if raw or same else min(self.other + 1, TA_RELEASE)
 
-                # End the hold also once the sum has stayed small for two windows, as on a 2T preamble
+                # End the hold also once the sum has stayed small for three windows, as on a 2T preamble
                 # whose sum changes sign every few samples after the tail has decayed
                 self.quiet = 0 if raw or abs(total) > quiet_level else min(self.quiet + 1, TA_QUIET)
                 in_time = raw_seen or self.hold_blocks < TA_HOLD_BLOCKS
