@@ -41,7 +41,7 @@ module sol_fe #(
   localparam int unsigned HOLD_BLOCKS = 64;
   localparam int unsigned HOLD_W = $clog2(HOLD_BLOCKS + 1);
   localparam int unsigned AWAY_W = $clog2(TA_LEN + 1);
-  localparam int unsigned QUIET_LEN = 2 * TA_LEN;
+  localparam int unsigned QUIET_LEN = 3 * TA_LEN;
   localparam int unsigned QUIET_W = $clog2(QUIET_LEN + 1);
   localparam int unsigned QUIET_SHIFT = 2;
   localparam int unsigned STEP_W = SUM_W + G_EXTRA + 1;
@@ -224,7 +224,7 @@ module sol_fe #(
         if (raw_flag || same) away = '0;
         else if (away != AWAY_W'(TA_LEN)) away = away + 1'b1;
 
-        // Release also after two windows of small sums, because the sum of a 2T preamble changes sign
+        // Release also after three windows of small sums, because the sum of a 2T preamble changes sign
         // every few samples and never lacks the polarity for a window
         if (raw_flag || HANG_W'(magnitude) > quiet_level) quiet = '0;
         else if (quiet != QUIET_W'(QUIET_LEN)) quiet = quiet + 1'b1;

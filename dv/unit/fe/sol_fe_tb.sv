@@ -22,14 +22,14 @@ module sol_fe_tb;
   localparam int SPAN_LEVEL = 31;
   localparam int SPAN_FIRST = SPAN_AT - 12;
   localparam int SPAN_LAST = SPAN_AT + 29;
-  localparam int QUIET_LEN = 16;
+  localparam int QUIET_LEN = 24;
   localparam int PREAMBLE_BLOCKS = 96;
   localparam int PREAMBLE_LEVEL = 12;
   localparam real PREAMBLE_RATE = 0.9375;
   localparam int TAIL_AT = 40;
   localparam int TAIL_LENGTH = 60;
   localparam int TAIL_LEVEL = 80;
-  localparam int RELEASE_SLACK = 32;
+  localparam int RELEASE_SLACK = 40;
   localparam int TA_LEAD_MIN = 8;
 
   typedef enum int {
