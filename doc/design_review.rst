@@ -446,7 +446,7 @@ and T1 and T3 also in the RTL.
        ``leader_asperity``, whose lead reader 0 was read as missing.
      - high
      - The hold also ends when the magnitude of the window sum has stayed at
-       or below a quarter of ``ta_threshold`` for 16 samples in a row, which
+       or below a quarter of ``ta_threshold`` for 24 samples in a row, which
        the preamble reaches once the tail has decayed (front end,
        Thermal-asperity detector).
      - ``ta_window_1``, ``ta_window_2`` and ``leader_asperity`` (no wrong
