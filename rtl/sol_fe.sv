@@ -225,7 +225,7 @@ module sol_fe #(
         else if (away != AWAY_W'(TA_LEN)) away = away + 1'b1;
 
         // Release also after three windows of small sums, because the sum of a 2T preamble changes sign
-        // every few samples and never lacks the polarity for a window
+        // every few samples and seldom lacks the polarity for a window
         if (raw_flag || HANG_W'(magnitude) > quiet_level) quiet = '0;
         else if (quiet != QUIET_W'(QUIET_LEN)) quiet = quiet + 1'b1;
         in_time   = raw_seen || (hold_blocks < HOLD_W'(HOLD_BLOCKS));
