@@ -17,6 +17,7 @@ Q24 = float(1 << 24)
 GAIN_MAX = 4.0
 BASE_LIMIT = 128.0
 KICK_LIMIT = 0.5
+DATA_KICK_LIMIT = 1.0 / 64
 ACQ_KICK_LIMIT = 1.0
 F_LIMIT = 1.0 / 16.0
 TAP_LIMIT = 2.0
@@ -274,7 +275,8 @@ class FloatTimingRecovery:
             return leader["kick"], None
         if not self.tracking or settings["loop_freeze"]:
             return 0.0, None
-        kick = min(max(-ted * 16.0 / 2.0 ** int(kp) / Q16, -KICK_LIMIT), KICK_LIMIT)
+        limit = KICK_LIMIT if aided_block else DATA_KICK_LIMIT
+        kick = min(max(-ted * 16.0 / 2.0 ** int(kp) / Q16, -limit), limit)
         self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(ki) / Q24, -F_LIMIT), F_LIMIT)
         return kick, None
 
