@@ -214,8 +214,9 @@ are listed with the known issues in the README.
        groups of four bits before the first erased bit give the phase, block
        J + 2 takes the substitute frequency and block J + 4 the kick (timing
        recovery, Acquisition without an estimate, in the RTL and the
-       bit-exact model). ``ta_window_2`` still fails, because the flagged
-       span of reader 1 also covers its own sync mark (a known issue).
+       bit-exact model). ``ta_window_2`` passes once the mark search
+       refuses a flagged mark and the front end ends its hold on the
+       preamble (T1 and T3 below).
      - ``test_acquisition_skips_an_erased_window``,
        ``test_acquisition_keeps_window_1_when_window_2_is_erased`` and
        ``test_acquisition_window_1_extrapolates_with_the_peer_frequency`` in
@@ -393,7 +394,7 @@ yet met in every run, and the known issues list what remains.
        only while the leader tracks with an estimate of its own, and
        otherwise runs its own loop.
      - ``leader_asperity`` and the follower and no-estimate runs of
-       ``unit itr``. ``leader_asperity`` still fails (known issue).
+       ``unit itr``.
 
 Findings of the top-level tests
 -------------------------------
@@ -422,8 +423,8 @@ and T1 and T3 also in the RTL.
        acceptable and never wins the best-match window, so such a reader is
        missing and is placed from the reference reader (sync, Mark search).
      - ``ta_window_2`` and ``ta_window_1`` (7 and 0 wrong bits in their two
-       sectors after the fix, both still known issues), the intact mark with
-       one flagged bit and the flagged erased mark of ``unit sync``.
+       sectors after this fix alone, and none after T3), the intact mark
+       with one flagged bit and the flagged erased mark of ``unit sync``.
    * - T2
      - READERS 4 over three tracks. The tests' least-squares equalizer start
        point, solved without noise, sets the straddling readers at 2/3 and

@@ -387,14 +387,10 @@ on track 1. With the former taps of -34 the same run fails that check,
 because every round stops after two passes.
 
 ``ta_window_1`` mirrors ``ta_window_2`` with an asperity over window 1 of
-reader 1's acquisition. On the 1100 preamble the window sum of the asperity
-detector keeps the asperity's polarity, so the detector holds its flag to
-its bound of 64 blocks after the last raw flag, and window 2 is flagged as
-well, up to shortly before the first data bit. In the model every asperity
-tried over window 1 (12 to 28 bits long, 60 and 80 ADC steps, either
-polarity) flags both windows, and those of 40 steps and 10 to 16 bits, or
-of 80 steps and 8 bits or less, are not detected.
-The case therefore checks the rule for a reader whose windows are both lost.
+reader 1's acquisition. The asperity's tail keeps the detector's hold over
+window 2 as well, and the hold ends on the small window sums of the preamble
+well before the sync mark. The case therefore checks the rule for a reader
+whose windows are both lost.
 It expects ``no_estimate`` on tag 0 and no flag on tag 1, and no wrong
 decision outside the flagged span.
 
@@ -569,7 +565,7 @@ are these:
   and ``slicer_110`` passes. ``test_trellis_recovers_on_110_data`` in
   ``make test-model`` forces the model trellis's survivors one bit late on
   noisy 110-periodic data and allows at most eight wrong decisions after the
-  forced stretch in each of 20 runs. With the trellis ``ta_window_2`` fails again (a known issue). F3 is covered by the collision runs of ``unit itr``
+  forced stretch in each of 20 runs. F3 is covered by the collision runs of ``unit itr``
   and three model self-tests, and F8 by ``unit regs``.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.
