@@ -910,27 +910,29 @@ module sol_handoff_formal
   localparam int unsigned ONE_FULL = 4;
   localparam int unsigned ONE_W = $clog2(ONE_DEPTH);
 
-  // Index of the one-beat entry that lies offset places past head, without a modulo of 7
-  function automatic logic [ONE_W-1:0] one_at(logic [ONE_W-1:0] head, logic [ONE_W:0] offset);
-    logic [ONE_W:0] sum = (ONE_W + 1)'(head) + offset;
-    return (32'(sum) >= ONE_DEPTH) ? ONE_W'(sum - (ONE_W + 1)'(ONE_DEPTH)) : ONE_W'(sum);
-  endfunction
-
   logic inv_tag_ok;
   logic [RING_PTR_W-1:0] ring_waiting;
-  logic [RING_DEPTH-1:0] ring_counted;
-  logic [RING_DEPTH-1:0][TAG_W-1:0] ring_step, ring_tag_at;
-  logic [RING_DEPTH-1:0][TAG_W+1:0] ring_offset;
-  logic [TAG_W+1:0] ring_offset_end;
-  logic [ONE_DEPTH-1:0][TAG_W-1:0] one_entry_tag;
-  logic [ONE_DEPTH-1:0][COUNT_W-1:0] one_entry_count;
-  int unsigned one_entry_end[ONE_DEPTH];
+  logic [RING_DEPTH-1:0] ring_pending, ring_counted;
+  logic [RING_DEPTH-1:0][RING_PTR_W-2:0] ring_place;
+  logic [RING_DEPTH-1:0][TAG_W-1:0] ring_step, ring_base;
+  logic [ONE_DEPTH-1:0] one_valid;
+  logic [ONE_DEPTH-1:0][ONE_W-1:0] one_place;
+  logic [ONE_DEPTH-1:0][TAG_W-1:0] one_offset;
+  logic [ONE_DEPTH-1:0][TAG_W:0] one_end;
   logic [ACQ_PTR_W-1:0] acq_used;
-  logic [TAG_W-1:0] young_tag;
+  logic [TAG_W-1:0] young_tag, young_gap;
   logic [SLOTS-1:0] round_taken, slot_waiting, slot_in_ring;
   logic [SLOTS-1:0][TAG_W-1:0] slot_offset;
-  int unsigned one_held[ONE_DEPTH];
-  int unsigned one_total, waiting_total;
+  logic [ONE_DEPTH:0] gap_on;
+  logic [ONE_DEPTH:0][TAG_W:0] gap_start, gap_end;
+  logic [ONE_DEPTH:0][SLOTS-1:0] gap_held;
+
+  // Record the issue tag of every ring entry as it is written
+  always_ff @(posedge clk) begin
+    if (u_itc.u_msg.issue_data || u_itc.u_msg.issue_one) begin
+      ring_base[u_itc.u_msg.ring_wr[RING_PTR_W-2:0]] <= u_itc.u_msg.next_tag;
+    end
+  end
 
   // Mark the slots with a data message that the stream took and has not retired
   always_comb begin
@@ -947,43 +949,42 @@ module sol_handoff_formal
     end
   end
 
+  // Each check below names entries by their place in the RAM, not by their rank behind the head,
+  // because the induction step stalls on sums whose terms rotate with the head
   always_comb begin
     ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
     inv_tag_ok =
         32'(u_itc.u_msg.one_level) <= ONE_DEPTH && 32'(u_itc.u_msg.one_head) < ONE_DEPTH &&
-        u_itc.u_msg.one_tail == one_at(u_itc.u_msg.one_head, 4'(u_itc.u_msg.one_level));
-    for (int i = 0; i < RING_DEPTH; i++) begin
-      ring_counted[i] = RING_PTR_W'(i) < ring_waiting &&
-          (u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].one_beat ||
-           u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.round == '0);
-      ring_step[i] = '0;
-      if (ring_counted[i]) begin
-        ring_step[i] =
-            u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].one_beat ?
-            u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.count :
-            TAG_W'(1);
+        32'(u_itc.u_msg.one_tail) < ONE_DEPTH &&
+        (32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level) ==
+         32'(u_itc.u_msg.one_tail) ||
+         32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level) ==
+         32'(u_itc.u_msg.one_tail) + ONE_DEPTH);
+
+    // Untaken ring entries chain from the expected tag to the issue tag
+    for (int r = 0; r < RING_DEPTH; r++) begin
+      ring_place[r] = (RING_PTR_W - 1)'(r) - u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0];
+      ring_pending[r] = RING_PTR_W'(ring_place[r]) < ring_waiting;
+      ring_counted[r] = u_itc.u_msg.ring[r].one_beat || u_itc.u_msg.ring[r].user.round == '0;
+      ring_step[r] = !ring_counted[r] ? '0 :
+          u_itc.u_msg.ring[r].one_beat ? u_itc.u_msg.ring[r].user.count : TAG_W'(1);
+      if (ring_pending[r]) begin
+        if ((ring_counted[r] && u_itc.u_msg.ring[r].user.tag != ring_base[r]) ||
+            (u_itc.u_msg.ring[r].one_beat && u_itc.u_msg.ring[r].user.count == '0) ||
+            (ring_place[r] == '0 && ring_base[r] != next_tag) ||
+            (TAG_W + 1)'(tag_gap(ring_base[r], next_tag)) + (TAG_W + 1)'(ring_step[r]) >
+            (TAG_W + 1)'(tag_gap(u_itc.u_msg.next_tag, next_tag))) begin
+          inv_tag_ok = 1'b0;
+        end
+        if (RING_PTR_W'(ring_place[r]) + 1'b1 < ring_waiting) begin
+          if (ring_base[(r+1)%RING_DEPTH] != ring_base[r] + ring_step[r]) inv_tag_ok = 1'b0;
+        end else if (u_itc.u_msg.next_tag != ring_base[r] + ring_step[r]) begin
+          inv_tag_ok = 1'b0;
+        end
       end
     end
-    // Sum the steps one by one and wider than a tag, so that no sum wraps
-    ring_offset[0] = '0;
-    ring_offset[1] = ring_offset[0] + (TAG_W + 2)'(ring_step[0]);
-    ring_offset[2] = ring_offset[1] + (TAG_W + 2)'(ring_step[1]);
-    ring_offset[3] = ring_offset[2] + (TAG_W + 2)'(ring_step[2]);
-    ring_offset_end = ring_offset[3] + (TAG_W + 2)'(ring_step[3]);
-    for (int i = 0; i < RING_DEPTH; i++) begin
-      ring_tag_at[i] = next_tag + TAG_W'(ring_offset[i]);
-    end
-    if (ring_offset_end != (TAG_W + 2)'(tag_gap(u_itc.u_msg.next_tag, next_tag))) inv_tag_ok = 1'b0;
-    for (int i = 0; i < RING_DEPTH; i++) begin
-      if (ring_counted[i] &&
-          (u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.tag !=
-           ring_tag_at[i] ||
-           (u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].one_beat &&
-            u_itc.u_msg.ring[at4(u_itc.u_msg.cmd_ptr[0], i)].user.count ==
-            '0))) begin
-        inv_tag_ok = 1'b0;
-      end
-    end
+    if (ring_waiting == '0 && u_itc.u_msg.next_tag != next_tag) inv_tag_ok = 1'b0;
+    if (32'(ring_waiting) > RING_DEPTH) inv_tag_ok = 1'b0;
 
     // Issued tags were pushed, and the tracked sector lies ahead of the expected tag until it leaves
     if ((u_itc.u_msg.next_tag - next_tag) > (tag_count - next_tag) || tracked_count > 2'd1 ||
@@ -999,23 +1000,7 @@ module sol_handoff_formal
       inv_tag_ok = 1'b0;
     end
 
-    // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
-    for (int j = 0; j < ONE_DEPTH; j++) begin
-      one_entry_tag[j] = u_itc.u_msg.one_q[one_at(u_itc.u_msg.one_head, 4'(j))].tag -
-          u_itc.u_msg.next_tag;
-      one_entry_count[j] = u_itc.u_msg.one_q[one_at(u_itc.u_msg.one_head, 4'(j))].count;
-      one_entry_end[j] = 32'(one_entry_tag[j]) + 32'(one_entry_count[j]);
-    end
-    for (int j = 0; j < ONE_DEPTH; j++) begin
-      if (j < 32'(u_itc.u_msg.one_level)) begin
-        if (one_entry_count[j] == '0 || one_entry_end[j] > 32'(tag_gap(tag_count, u_itc.u_msg.next_tag)) ||
-            (j > 0 && 32'(one_entry_tag[j]) < one_entry_end[(j+ONE_DEPTH-1)%ONE_DEPTH])) begin
-          inv_tag_ok = 1'b0;
-        end
-      end
-    end
-
-    // Acquisition tags run up to the tag counter, behind every queued one-beat entry
+    // Acquisition tags run up to the tag counter, and the sector at the writer comes just before
     acq_used = u_itc.u_acq.tail - u_itc.u_acq.head;
     for (int i = 0; i < ACQ_DEPTH; i++) begin
       if (ACQ_PTR_W'(i) < acq_used &&
@@ -1024,15 +1009,34 @@ module sol_handoff_formal
         inv_tag_ok = 1'b0;
       end
     end
-    // The sector at the writer is the youngest after the acquisition queue
     young_tag = tag_count - TAG_W'(acq_used) - TAG_W'(u_itc.fill_slot_mode);
-    for (int j = 0; j < ONE_DEPTH; j++) begin
-      if (j < 32'(u_itc.u_msg.one_level) &&
-          one_entry_end[j] > 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) begin
-        inv_tag_ok = 1'b0;
+    young_gap = young_tag - u_itc.u_msg.next_tag;
+    if (u_itc.fill_slot_mode && slot_tag[u_itc.fill_slot] != young_tag) inv_tag_ok = 1'b0;
+
+    // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      one_place[p] = (p >= 32'(u_itc.u_msg.one_head)) ? ONE_W'(p) - u_itc.u_msg.one_head :
+          ONE_W'(p + ONE_DEPTH) - u_itc.u_msg.one_head;
+      one_valid[p] = (ONE_W + 1)'(one_place[p]) < u_itc.u_msg.one_level;
+      one_offset[p] = u_itc.u_msg.one_q[p].tag - u_itc.u_msg.next_tag;
+      one_end[p] = (TAG_W + 1)'(one_offset[p]) + (TAG_W + 1)'(u_itc.u_msg.one_q[p].count);
+    end
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      if (one_valid[p]) begin
+        if (u_itc.u_msg.one_q[p].count == '0 || one_end[p] > (TAG_W + 1)'(young_gap) ||
+            one_end[p] > (TAG_W + 1)'(tag_gap(tag_count, u_itc.u_msg.next_tag))) begin
+          inv_tag_ok = 1'b0;
+        end
+        // The entry before it in the queue ends at or before its tag, and from the fifth on a
+        // slot lies in the gap, so a new one-beat entry past the fourth needs a slot before it
+        if (one_place[p] != '0 &&
+            ((TAG_W + 1)'(one_offset[p]) < one_end[(p+ONE_DEPTH-1)%ONE_DEPTH] ||
+             (32'(one_place[p]) >= ONE_FULL &&
+              (TAG_W + 1)'(one_offset[p]) == one_end[(p+ONE_DEPTH-1)%ONE_DEPTH]))) begin
+          inv_tag_ok = 1'b0;
+        end
       end
     end
-    if (u_itc.fill_slot_mode && slot_tag[u_itc.fill_slot] != young_tag) inv_tag_ok = 1'b0;
 
     // The sink has seen the previous round of every slot, and the current one once it is taken
     for (int s = 0; s < SLOTS; s++) begin
@@ -1055,12 +1059,10 @@ module sol_handoff_formal
           (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
            (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
       slot_offset[s] = slot_tag[s] - u_itc.u_msg.next_tag;
-      if (slot_waiting[s] && slot_offset[s] >= (young_tag - u_itc.u_msg.next_tag)) begin
-        inv_tag_ok = 1'b0;
-      end
-      for (int j = 0; j < ONE_DEPTH; j++) begin
-        if (slot_waiting[s] && j < 32'(u_itc.u_msg.one_level) &&
-            32'(slot_offset[s]) >= 32'(one_entry_tag[j]) && 32'(slot_offset[s]) < one_entry_end[j]) begin
+      if (slot_waiting[s] && slot_offset[s] >= young_gap) inv_tag_ok = 1'b0;
+      for (int p = 0; p < ONE_DEPTH; p++) begin
+        if (slot_waiting[s] && one_valid[p] && slot_offset[s] >= one_offset[p] &&
+            (TAG_W + 1)'(slot_offset[s]) < one_end[p]) begin
           inv_tag_ok = 1'b0;
         end
       end
@@ -1071,19 +1073,34 @@ module sol_handoff_formal
       end
     end
 
-    // Those slots and the one-beat entries hold every tag up to the writer's, so a new
-    // one-beat entry past the fourth needs a slot in the gap before it
-    for (int j = 0; j < ONE_DEPTH; j++) begin
-      one_held[j] = (j < 32'(u_itc.u_msg.one_level)) ? 32'(one_entry_count[j]) : 0;
-      if (j >= ONE_FULL && j < 32'(u_itc.u_msg.one_level) &&
-          32'(one_entry_tag[j]) <= one_entry_end[j-1]) begin
-        inv_tag_ok = 1'b0;
+    // Every tag in a gap before, between or after the one-beat entries is held by such a slot,
+    // so a new one-beat entry past the fourth needs a slot in the gap before it
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      gap_on[p] = one_valid[p];
+      gap_start[p] = (one_place[p] == '0) ? '0 : one_end[(p+ONE_DEPTH-1)%ONE_DEPTH];
+      gap_end[p] = (TAG_W + 1)'(one_offset[p]);
+    end
+    gap_on[ONE_DEPTH] = 1'b1;
+    gap_start[ONE_DEPTH] = (u_itc.u_msg.one_level == '0) ? '0 : one_end[u_itc.u_msg.one_last];
+    gap_end[ONE_DEPTH] = (TAG_W + 1)'(young_gap);
+    for (int g = 0; g <= ONE_DEPTH; g++) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        gap_held[g][k] = 1'b0;
+        for (int s = 0; s < SLOTS; s++) begin
+          if (slot_waiting[s] && (TAG_W + 1)'(slot_offset[s]) == gap_start[g] + (TAG_W + 1)'(k)) begin
+            gap_held[g][k] = 1'b1;
+          end
+        end
+      end
+      if (gap_on[g]) begin
+        if (gap_end[g] < gap_start[g] || gap_end[g] > gap_start[g] + (TAG_W + 1)'(SLOTS)) begin
+          inv_tag_ok = 1'b0;
+        end
+        for (int k = 0; k < SLOTS; k++) begin
+          if (gap_start[g] + (TAG_W + 1)'(k) < gap_end[g] && !gap_held[g][k]) inv_tag_ok = 1'b0;
+        end
       end
     end
-    one_total = one_held[0] + one_held[1] + one_held[2] + one_held[3] + one_held[4] +
-        one_held[5] + one_held[6];
-    waiting_total = 32'(slot_waiting[0]) + 32'(slot_waiting[1]) + 32'(slot_waiting[2]);
-    if (one_total + waiting_total != 32'(tag_gap(young_tag, u_itc.u_msg.next_tag))) inv_tag_ok = 1'b0;
   end
 
   if (BUFFER) begin : g_buffer_check
