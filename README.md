@@ -117,7 +117,7 @@ units.
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
 | `make accuracy` | met on revision 7679a92: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of 0.15 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with bounds that every product run meets (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path; the harness passes in both simulators; passed again in the integration run of 7679a92 with the same depths (see `dv/formal/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue; the harness passes in both simulators; passed again in the integration run of 7679a92 with the same depths (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.2% of branches over every build of the top-level suite, and all 28 cover points hit, COVER_GPR by `gpr_target` (integration run of 7679a92, see `dv/coverage/README.rst`) |
 | `make synth` | default build on 7679a92 (the current RTL except the wider interpolator erasure flag): 1,826,127 cells and 290,318 registers, 0.92 mm2, 60 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-562 ps before it, from the canceller's tap adaptation), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision 197ca54, which has the registered row-lane hand-over and the interface of the current RTL but not its sample-path units: every net routed with the stock flow's settings alone, no router DRC or antenna violation, setup and hold met at both corners (slow +58.2 and +31.5 ps, fast +889.0 and +6.9 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 34 pins over the 320 ps slew limit (worst 728 ps) on buffers that the last repair after global routing adds (see `syn/README.rst`) |
@@ -153,7 +153,9 @@ release.
   (`test_slicer_recovers_on_110_data`). The trellis that replaced it passes
   the same condition in `unit-trellis`, and `slicer_110` passes.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
-  longest path through the handoff, and the progress bound only from the
+  longest path through the handoff or reach a full one-beat queue. Its
+  k-induction with the rewritten tag invariants gave no answer in 20
+  minutes, and pdr none in 15. The progress bound is proved only from the
   states reachable 6 clocks after reset. Slot release has no proved bound and
   is checked in simulation only. m26 is equivalent by reasoning, but its proof
   gave no answer in 20 minutes, so it is waived.
