@@ -1027,8 +1027,7 @@ module sol_handoff_formal
             one_end[p] > (TAG_W + 1)'(tag_gap(tag_count, u_itc.u_msg.next_tag))) begin
           inv_tag_ok = 1'b0;
         end
-        // The entry before it in the queue ends at or before its tag, and from the fifth on a
-        // slot lies in the gap, so a new one-beat entry past the fourth needs a slot before it
+        // Start at or after the previous entry's end, and past it from the fifth entry on
         if (one_place[p] != '0 &&
             ((TAG_W + 1)'(one_offset[p]) < one_end[(p+ONE_DEPTH-1)%ONE_DEPTH] ||
              (32'(one_place[p]) >= ONE_FULL &&
