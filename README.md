@@ -155,7 +155,7 @@ release.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff or reach a full one-beat queue. Its
   k-induction with the rewritten tag invariants gave no answer in 20
-  minutes, and pdr none in 15. The progress bound is proved only from the
+  minutes with yices or 30 with bitwuzla, and pdr none in 15. The progress bound is proved only from the
   states reachable 6 clocks after reset. Slot release has no proved bound and
   is checked in simulation only. m26 is equivalent by reasoning, but its proof
   gave no answer in 20 minutes, so it is waived.
