@@ -154,11 +154,11 @@ release.
   the same condition in `unit-trellis`, and `slicer_110` passes.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff or reach a full one-beat queue. Its
-  k-induction with the rewritten tag invariants gave no answer in 20
-  minutes with yices or 30 with bitwuzla, and pdr none in 15. The progress bound is proved only from the
-  states reachable 6 clocks after reset. Slot release has no proved bound and
-  is checked in simulation only. m26 is equivalent by reasoning, but its proof
-  gave no answer in 20 minutes, so it is waived.
+  k-induction with the rewritten tag invariants gave no answer in 20 minutes
+  with yices or 45 with bitwuzla, and pdr none in 15. The progress bound is
+  proved only from the states reachable 6 clocks after reset. Slot release has
+  no proved bound and is checked in simulation only. m26 is equivalent by
+  reasoning, but its proof gave no answer in 20 minutes, so it is waived.
 - Layout. The layouts of 619c49a and 197ca54 route with the stock flow's
   settings and no custom step, meet setup and hold at both corners (the
   second one), and are proved equal to their RTL, but 34 pins exceed the slew
