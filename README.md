@@ -24,19 +24,24 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
 - Per reader: quadratic MR-asymmetry correction, gain and baseline loops with
   a preamble estimate of gain and baseline, and a thermal-asperity detector
   that looks ahead 15 samples so its flag covers the rising edge, holds
-  through a decaying tail, and replaces flagged samples by zero.
+  through a decaying tail, releases once the window sums stay small (so an
+  asperity on the preamble leaves the sync mark clear), and replaces flagged
+  samples by zero.
 - Per reader: interpolated timing recovery with a cubic Farrow interpolator,
   tentative decisions from a 4-state trellis with a 14-bit decision delay, a
   Mueller-Muller detector that runs on the known preamble symbols with its
   own gains until the sync search opens, a second-order loop and feed-forward
-  acquisition on the preamble. A reader between two tracks follows a lead
-  reader's loop corrections, and a reader whose preamble gives no estimate
-  takes another reader's frequency and flags the sector.
+  acquisition on the preamble, with the tracking kick limited to 1/64 of a
+  sample. A reader between two tracks follows a lead reader's loop
+  corrections. A reader whose preamble gives no estimate takes another
+  reader's frequency and flags the sector, and takes its phase from window 1
+  when only window 2 is lost.
 - Sync-mark search that tolerates up to two bit errors with a 3-bit
   best-match window, per-reader skew measurement and deskew rings of 168
-  bits. Stored skews carry valid bits, a register write clears them, and each
-  mark is judged against a reference reader, so a reader off its stored skew
-  or missing is read from the reference and the sector is flagged.
+  bits. A mark candidate that covers an erased bit is refused. Stored skews
+  carry valid bits, a register write clears them, and each mark is judged
+  against a reference reader, so a reader off its stored skew or missing is
+  read from the reference and the sector is flagged.
 - Per track: a READERS-input 10-tap FIR adapted by sign-data LMS toward a
   monic GPR target that adapts too, with 25 fraction bits in the tap and
   target accumulators so small gradients add up, and an erasure flag formed
