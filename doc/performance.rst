@@ -137,21 +137,25 @@ either, and a point counts toward the gap only if each model delivered at
 least two million bits there. The gap is interpolated on log10 BER between
 the two points around 1e-3.
 
-The run below is ``make accuracy`` on revision 7679a92, with the loop gains
-of the timing-recovery specification (``kp_shift`` 5, ``ki_shift`` 4). The
-models took 14.0 minutes on three processes, and the three replays matched.
+The run below is ``make accuracy`` on revision 6568468, with the loop gains
+of the timing-recovery specification (``kp_shift`` 5, ``ki_shift`` 4) and the
+tracking kick limited to 1/64 of a sample in both models. The models took 13.2
+minutes on three processes, and the three replays matched.
 
 =======  ===================================  ===================================
 SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
 =======  ===================================  ===================================
-19.0     2.053e-03 (4,314, 0, 0)              1.853e-03 (3,894, 0, 0)
-20.0     7.852e-04 (1,650, 0, 0)              6.596e-04 (1,386, 0, 0)
-21.0     2.813e-04 (591, 0, 0)                2.275e-04 (478, 0, 0)
+19.0     2.040e-03 (4,287, 0, 0)              1.817e-03 (3,817, 0, 0)
+20.0     7.829e-04 (1,645, 0, 0)              6.587e-04 (1,384, 0, 0)
+21.0     2.794e-04 (587, 0, 0)                2.146e-04 (451, 0, 0)
 =======  ===================================  ===================================
 
 No sector was lost and no track misaligned. The fixed-point chain reaches
-BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of
-0.15 dB, within the target of 0.3 dB. On the former clean channel, before the
+BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of
+0.16 dB, within the target of 0.3 dB. The run on revision 7679a92, before
+the tracking kick limit, gave 19.75 and 19.60 dB. The double-precision model
+has no kick from window 1 for a reader whose window 2 is lost, because the
+accuracy channel has no asperity. On the former clean channel, before the
 trellis and the stored-skew check, one sector aborted at 18 and at 19 dB in
 both models and some tracks were delivered one bit late.
 
