@@ -86,16 +86,16 @@ canceller taps.
   those four messages and statistics records carry the ``cut`` flag, when the
   cut interrupt is raised, and when nothing overruns.
 
-In the integration run of revision 7679a92 (``make test-throughput``) every
+In the integration run of revision 1e5ab9a (``make test-throughput``) every
 test passed. The worst latencies were 14,789 clocks (1.50 T) with the sink
 ready 90%, 14,284 (1.45 T) always ready, 19,005 (1.93 T) with the
 4,915-clock stall, and 14,789 at 28 dB, with no bit error in any of these.
 In ``throughput_stall_3pass`` every sector ran three passes, and every
 sector's last beat left at most 21,841 clocks after its last sample (1.41 of
-its longer period), with 0, 3 and 0 wrong bits on the three tracks against
-the limit of 10 (``make test-throughput``). ``throughput_3pass_cut`` cut exactly
-sectors 0 to 3, with 5 wrong bits on track 1 from the wrong taps of sector 0
-against its limit of 10.
+its longer period), with 0, 4 and 0 wrong bits on the three tracks against
+the limit of 10. ``throughput_3pass_cut`` cut exactly sectors 0 to 3, with 4
+wrong bits on track 1 from the wrong taps of sector 0 against its limit of
+10.
 
 Accuracy
 --------

@@ -134,42 +134,34 @@ units.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release.
+release, because the two-reader, three-track build does not decode its
+middle track.
 
-- Timing recovery. Acquisition within 100 bit times is met in 52 of 64 unit
-  runs (worst 149 bits at rate 0.94), and two runs at 0.94 exceed the 2% RMS
-  phase error, one of them after an upset of the trellis state whose wrong
-  decisions push the phase out of its band for about 300 bits. The trellis's
-  decision delay adds about 3.5 clocks to the loop latency. A reader whose
-  preamble window 2 is erased gets no estimate and takes no kick, and with
-  the trellis its loop does not pull in the phase (`ta_window_2`, which
-  passed with the slicer). Using window 1 alone would fix that case.
-- Readers between tracks. With followers, three readers over two tracks
-  decode without error (`tracks_2`), but with four readers over three tracks
-  the outer tracks have about 300 wrong bits in 2,048 (`readers_4`,
-  `leader_asperity`); the cause is not found. Two readers over three tracks
-  give two observations of three tracks, which a per-track linear equalizer
-  cannot separate (`readers_2`), so that build does not decode all tracks.
-- `throughput_stall_3pass` passes, but with the current equalizer updates its
-  canceller taps of -34 no longer make any round run a third pass, so it does
-  not test the three-pass stall it is named for. No tap setting tried ran
-  three passes within its bit-error limit.
-- The timing-recovery model's retired slicer fails its 110-data self-test
-  (`test_slicer_recovers_on_110_data`). The trellis that replaced it passes
-  the same condition in `unit-trellis`, and `slicer_110` passes.
+- Two readers over three tracks (`readers_2`). Two readers give two
+  observations of three tracks. Through any equalizer one neighbour reaches
+  the middle track beyond the canceller's tap range, and the per-track
+  detectors do not converge from the first pass, so track 1 stays about 40%
+  wrong with every specified setting and any number of passes. A joint
+  detector whose trellis covers the bits of several tracks at once decodes
+  this layout in a double-precision check, but it is not designed.
+- Acquisition within 100 bit times is met in 52 of 64 unit runs (worst 149
+  bits at rate 0.94), and in 33 of 48 runs of the model's timing self-test.
+  At 0.94 block J lies at bit 98, and its kick carries the noise of the
+  preamble estimate (0.038 bit deviation at the unit test's ADC noise and
+  jitter), which the loop answers only 30 bits later. Gain schedules on the
+  preamble and longer phase fits did not change this in the model. Without
+  ADC noise and jitter 63 of 64 runs acquire in time. The RMS phase error
+  stays under 2% of a bit in all 64 runs.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
-  longest path through the handoff or reach a full one-beat queue. Its
-  k-induction with the rewritten tag invariants gave no answer in 20 minutes
-  with yices or 45 with bitwuzla, and pdr none in 15. The progress bound is
-  proved only from the states reachable 6 clocks after reset. Slot release has
-  no proved bound and is checked in simulation only. m26 is equivalent by
-  reasoning, but its proof gave no answer in 20 minutes, so it is waived.
-- Layout. The layouts of 619c49a and 197ca54 route with the stock flow's
-  settings and no custom step, meet setup and hold at both corners (the
-  second one), and are proved equal to their RTL, but 34 pins exceed the slew
-  limit on buffers that the flow adds after its last slew repair. Neither
-  carries the sample-path units of the current RTL (trellis, followers,
-  stored-skew check, per-reader erasures), which have not been laid out.
+  longest path through the handoff (a full one-beat queue first appears
+  after step 17), and the progress bound only from the states reachable 6
+  clocks after reset. Slot release has no proved bound and is checked in
+  simulation only. m26 is equivalent by reasoning, but its proof gave no
+  answer in 20 minutes, so it is waived.
+- Layout. The layout meets setup and hold at both corners with no router or
+  antenna violation and is proved equal to its RTL, but 9 pins exceed the
+  320 ps slew limit (worst 444.7 ps) on nets whose routed wires raised the
+  slew past the estimate that the last repair used (`syn/README.rst`).
 - The reset tests run in the default build only, one reset per test. The
-  top-level tests run under Verilator only through `make vtest-top`, not in CI,
-  because each build takes several minutes.
+  top-level tests run under Verilator only through `make vtest-top`, not in
+  CI, because each build takes several minutes.
