@@ -87,9 +87,9 @@ run one at a time.
 | `make lint` | Verilator `-Wall` and slang on every build of the parameter ranges |
 | `make elab` | synthesis elaboration of every build, refusing latches, loops and bad drivers |
 | `make test` | unit testbenches in the simulator and Verilator, the model self-tests, the top-level suite and the throughput group |
-| `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with bounds that every product run meets (see `dv/mutants/README.rst`) |
+| `make mutants` | every mutant of `dv/mutants/mutants.tsv` on a copy of the RTL, against its test or its equivalence proof |
 | `make formal` | proofs of the scheduler and sector-buffer handoff, and the same properties in simulation |
-| `make coverage` | 99.4% of lines and 98.2% of branches over every build of the top-level suite, and all 28 cover points hit, COVER_GPR by `gpr_target` (integration run of 7679a92, see `dv/coverage/README.rst`) |
+| `make coverage` | line and branch coverage over every build of the top-level suite, and the cover points of the test plan |
 
 Every top-level test matches each message bit-exactly with the model and also
 counts each track's wrong hard decisions against the written bits, within a
@@ -102,33 +102,30 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 ## Measured results
 
 Each figure names the target that measured it. The targets are the
-requirements' figures. Synthesis, layout and equivalence figures name their
-revisions in `syn/README.rst`. The default-build synthesis ran on 7679a92,
-whose RTL differs from the current one only in the wider interpolator
-erasure flag of `sol_itr`. The layouts, their proofs and the gate-level
-test ran on 619c49a and 197ca54, which have the registered row-lane hand-over
-and the port constraints of the current revision but not its sample-path
-units.
+requirements' figures. The test, proof, mutant and coverage figures are those
+of the integration run of revision 1e5ab9a. Synthesis, layout, equivalence
+and the gate-level test ran on revision 6568468, whose RTL is that of
+1e5ab9a, and `syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 38,849 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,683, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 602 passed and 14 failed on the acquisition and RMS targets (known issue) |
-| `make test-model` | 13 detection and 93 sample-path model self-tests pass; the timing-target self-test and the retired slicer's 110-data self-test fail as known issues |
-| `make test-top` | 82 of 86 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; readers_2, readers_4, ta_window_2 and leader_asperity fail as listed known issues, on the bit-error check; the 86 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (target and erasures) | `gpr_target` loads the target (48, 24, 0, 0) against channels that favour (32, 18, 0, 0), (32, 14, 2, 0) and (30, 16, 0, 0); read back over APB, the targets end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model, and the sector decodes without error. In the eight asperity cases no wrong decision lies outside the flagged span or on a track that the hit reader does not carry; inside the span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 31 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s (216-bit preamble, 9,914-clock sector period), two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; at three passes a round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
-| `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 |
-| `make accuracy` | met on revision 7679a92: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.75 dB and the double-precision chain at 19.60 dB, a gap of 0.15 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
-| `make mutants` | all 30 drawn mutants run: 21 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with bounds that every product run meets (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue; the harness passes in both simulators; passed again in the integration run of 7679a92 with the same depths (see `dv/formal/README.rst`) |
-| `make coverage` | 99.4% of lines and 98.2% of branches over every build of the top-level suite, and all 28 cover points hit, COVER_GPR by `gpr_target` (integration run of 7679a92, see `dv/coverage/README.rst`) |
-| `make synth` | default build on 7679a92 (the current RTL except the wider interpolator erasure flag): 1,826,127 cells and 290,318 registers, 0.92 mm2, 60 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-562 ps before it, from the canceller's tap adaptation), with the smallest-area macro mapping |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on revision 197ca54, which has the registered row-lane hand-over and the interface of the current RTL but not its sample-path units: every net routed with the stock flow's settings alone, no router DRC or antenna violation, setup and hold met at both corners (slow +58.2 and +31.5 ps, fast +889.0 and +6.9 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 34 pins over the 320 ps slew limit (worst 728 ps) on buffers that the last repair after global routing adds (see `syn/README.rst`) |
-| `make equiv` | the routed netlist of the reduced build of revision 197ca54 proved equal to its RTL in 695 s, all 44,801 compare points, and that of 619c49a in 904 s; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
-| `make gate-sim` | the synthesized reduced build of revision 197ca54 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
-| `make unit-itr` (the acquisition target) | 52 of 64 runs acquire within 100 bit times (worst 149 bits, rate 0.94); 62 of 64 stay under 2% RMS phase error (worst 0.0208 bit, and 0.0275 in the run that upsets the trellis state at bit 600), and no tentative decision from bit 128 on is wrong outside the 24 bits after the upset |
+| `make test-units` | sync 39,207 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 608 passed and 12 failed on the acquisition target (known issue) |
+| `make test-model` | 13 detection and 96 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-top` | 86 of 87 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `readers_2` fails as a listed known issue, on the bit-error check; the 87 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; with three passes in every round (checked in the statistics records) a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
+| `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
+| `make accuracy` | met on revision 6568468: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
+| `make unit-itr` (the timing target) | acquisition within 100 bit times in 52 of 64 runs (worst 149 bits, rate 0.94), not met; RMS phase error under 2% of a bit in all 64 runs (worst 0.0194 bit, trellis upsets included), and no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
+| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue; the harness passes in both simulators (see `dv/formal/README.rst`) |
+| `make coverage` | COVERAGE_ROW |
+| `make synth` | default build: 1,834,093 cells and 290,611 registers, 0.93 mm2, 57 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-225 ps before it, in the timing-recovery trellis), with the smallest-area macro mapping |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed with the stock flow and one slew-repair step after the global route, no router DRC or antenna violation, setup and hold met at both corners (slow +67.1 and +78.3 ps, fast +873.1 and +14.7 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 5 pins over the 320 ps slew limit (worst 354.4 ps) |
+| `make equiv` | EQUIV_ROW |
+| `make gate-sim` | the synthesized reduced build passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
@@ -159,9 +156,9 @@ middle track.
   simulation only. m26 is equivalent by reasoning, but its proof gave no
   answer in 20 minutes, so it is waived.
 - Layout. The layout meets setup and hold at both corners with no router or
-  antenna violation and is proved equal to its RTL, but 9 pins exceed the
-  320 ps slew limit (worst 444.7 ps) on nets whose routed wires raised the
-  slew past the estimate that the last repair used (`syn/README.rst`).
+  antenna violation, but 5 pins exceed the 320 ps slew limit (worst
+  354.4 ps) on nets whose routed wires raised the slew past the estimate
+  that the last repair used (`syn/README.rst`).
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in
   CI, because each build takes several minutes.
