@@ -316,18 +316,23 @@ module sol_fe_tb;
     return 0;
   endfunction
 
-  // Send one burst on a quiet input and measure the flagged span at the output
-  task automatic run_span();
-    int first, last, count, nonzero;
-    bit out_erase[SPAN_BLOCKS*LANES];
-    int out_x[SPAN_BLOCKS*LANES];
+  // Unit gain with the asperity detector on
+  function automatic sol_fe_set_t asperity_set();
     sol_fe_set_t set;
     set = '0;
     set.gain = 12'd1024;
     set.ta_enable = 1'b1;
     set.ta_threshold = 10'd100;
     set.ta_hangover = 10'd4;
-    set_bank[0] = set;
+    return set;
+  endfunction
+
+  // Send one burst on a quiet input and measure the flagged span at the output
+  task automatic run_span();
+    int first, last, count, nonzero;
+    bit out_erase[SPAN_BLOCKS*LANES];
+    int out_x[SPAN_BLOCKS*LANES];
+    set_bank[0] = asperity_set();
     $display("sol_fe_tb: burst of %0d samples at %0d from sample %0d on a quiet input", SPAN_WIDTH,
              SPAN_LEVEL, SPAN_AT);
     for (int c = 0; c < SPAN_BLOCKS + FE_LAT; c++) begin
@@ -379,13 +384,7 @@ module sol_fe_tb;
     int first, last, nonzero;
     bit out_erase[PREAMBLE_BLOCKS*LANES];
     int out_x[PREAMBLE_BLOCKS*LANES];
-    sol_fe_set_t set;
-    set = '0;
-    set.gain = 12'd1024;
-    set.ta_enable = 1'b1;
-    set.ta_threshold = 10'd100;
-    set.ta_hangover = 10'd4;
-    set_bank[0] = set;
+    set_bank[0] = asperity_set();
     $display("sol_fe_tb: asperity of %0d decaying over %0d samples from sample %0d on a 2T preamble, polarity %0d",
              TAIL_LEVEL, TAIL_LENGTH, TAIL_AT, polarity);
     for (int c = 0; c < PREAMBLE_BLOCKS + FE_LAT; c++) begin
