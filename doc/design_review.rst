@@ -77,7 +77,7 @@ First review
      - The timing loop's latency keeps it from acquiring within 100 bits.
      - high
      - Feed-forward acquisition from two DFT phase estimates on the preamble.
-     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases, and the four ``acq_*`` top-level tests. The 100-bit target is missed in 11 of 64 unit runs (known issue).
+     - ``unit-itr`` at rates 0.5 and 0.94, offsets of ±0.5% and 16 start phases, and the four ``acq_*`` top-level tests. The 100-bit target is missed in 12 of 64 unit runs (``make unit-itr``, known issue).
    * - 9
      - The row lane's state-metric store and input line need more ports than
        one-port macros give.
@@ -155,9 +155,9 @@ The third review read the requirements and the specification after the
 timing recovery moved to delayed two-sample decisions with preamble-aided
 tracking, the front end gained a preamble estimate of gain and baseline, the
 slot descriptor took every setting of its sector, and the ADC input register
-was cleared in reset. F3, F4, F5 and F7 are fixed, F2 is fixed in part, and
-F6 and F8 are fixed in the specification. The others stand as open faults and
-are listed with the known issues in the README.
+was cleared in reset. F1, F3, F4, F5 and F7 are fixed, F2 is fixed in part,
+and F6 and F8 are fixed in the specification. None of them is among the
+known issues.
 
 .. list-table::
    :header-rows: 1
@@ -261,8 +261,9 @@ are listed with the known issues in the README.
        reader 2's mark in the third sector. The earlier rule placed the reader
        four bits early there and gave 1,873 bit errors on track 2. The fixed
        design placed it right and decoded it without error before the front
-       end's asperity hold, which now costs it five wrong decisions (a listed
-       known issue). ``skew_two_bits`` gave 1,023 bit errors on track 2
+       end's asperity hold. With the hold it has 10 wrong decisions inside the
+       flagged span, within its limit of 27 (``make test-top``).
+       ``skew_two_bits`` gave 1,023 bit errors on track 2
        before the fix and is within its limit after it.
    * - F5
      - With the gain frozen and the baseline free, the preamble estimate
@@ -315,8 +316,8 @@ Review of the sample-path change
 A fourth review read the requirements and the amended plan for the reader
 layout, the lead and follower timing sources, the trellis for tentative
 decisions, the per-reader asperity erasures and the stored-skew check. Its
-five findings are fixed in the specification and the RTL. R2 and R5 are not
-yet met in every run, and the known issues list what remains.
+five findings are fixed in the specification and the RTL. R2 is not yet met
+in every run, and the known issue ``unit-itr`` gives what remains.
 
 .. list-table::
    :header-rows: 1
