@@ -31,8 +31,10 @@ Test                    Where                           What it drives
                                                         failures, resets
 ``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
                                                         at both rate ends, offsets and 16 phases,
-                                                        markers at the end of acquisition and an
-                                                        asperity over preamble window 2
+                                                        trellis upsets, markers at the end of
+                                                        acquisition, an asperity over preamble
+                                                        window 2 or window 1, a follower and the
+                                                        substitute frequencies
 ``unit row``            ``dv/unit/row``                 row lanes against the model's vectors, six
                                                         build corners, random initial state
 ``unit col``            ``dv/unit/col``                 canceller and column stage, tap adaptation
@@ -144,6 +146,10 @@ Test                    Where                           What it drives
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
                                                         gaps in the input stream, no target drift
                                                         under zero-mean noise
+``unit trellis``        ``dv/unit/trellis``             tentative decisions against an arithmetic
+                                                        model and a long-traceback reference, two
+                                                        targets, noisy, periodic and erased data,
+                                                        survivors forced one bit late
 ``make test-model``     ``dv/model``                    self-tests of the bit-exact and
                                                         double-precision models
 ``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
@@ -215,7 +221,9 @@ their bit-error limits, which count the guesses inside the flagged span. In
 1071), where the asperity's tail is still about 6 ADC steps. With the front end's
 later rule, which looks 15 samples ahead and ends the hold only after eight
 samples without the asperity's polarity (model revision 71b1d25, checked on
-the model alone), the check holds in all eight.
+the model alone), the check holds in all eight. In the simulator on revision
+4982f9b (``make test-top`` with ``--only``) all eight pass the check and their
+limits.
 
 The bit-error limits of ``asperity``, ``asperity_hangover``, ``stat_missing``
 and ``ta_sync_offset`` were set for the earlier flags. They are now derived
@@ -224,7 +232,8 @@ the ``n`` positions that the rule lets the hit reader's track flag are guessed
 wrong in one pass, and the limit is ``n / 2`` plus four standard deviations
 (``2 sqrt(n)``). The limits are 160, 193, 36 and 27. With the model of
 revision 71b1d25 the cases have 111, 135, 30 and 10 wrong decisions inside the
-span, all on the hit reader's track.
+span, all on the hit reader's track, and in the simulator on revision 4982f9b
+(``make test-top``) 111, 135, 28 and 10.
 
 A case with ``target_check`` reads every track's ``EQ_TARGET_LAST`` over APB
 once all its sectors are done and matches it with the adapted target of the
@@ -476,7 +485,7 @@ Path-metric spread in the modulo range        row assertions, ``unit row``      
 Every sector leaves once, in order            top scoreboard, ``unit itc``           COVER_ORDER   covered
 Passes never exceed the budget                itc assertion, ``unit itc``            COVER_5       covered
 Throughput, three tracks at 1.5 Gb/s          ``throughput*``                        COVER_9       covered
-Accuracy within 0.3 dB of the float model     ``make accuracy``                      COVER_BER     not met
+Accuracy within 0.3 dB of the float model     ``make accuracy``                      COVER_BER     met
 Acquisition within 100 bits, RMS phase error  ``unit itr``, ``acq_*``                COVER_8       partly met
 Latency under two sector times                ``throughput*``                        COVER_LAT     covered
 ============================================  =====================================  ============  ==========
@@ -521,16 +530,32 @@ COVER_S5     a leading reader misses its mark at the skew limit    ``unit sync``
 COVER_F1     110 and 100-periodic data with the target (16, 32,    ``unit trellis``, ``slicer_110``     covered
              16), tentative decisions upset by one bit
 COVER_F2     an erased, constant preamble window 2                 ``ta_window_2``, ``ta_window_1``     covered
+COVER_F3     a start marker in block J, a plain marker during an   ``unit itr``, three model            covered
+             acquisition, the preset at the first loop update      self-tests (``make test-model``)
 COVER_F4     a missing reader whose stored skew is two bits off    ``skew_two_bits``                    covered
 COVER_F5     gain frozen and baseline free with a preamble         ``fe_gain_frozen``                   covered
              estimate whose gain differs from the frozen one
+COVER_F6     three-pass rounds on either side of the pass          ``throughput_stall_3pass``,          covered
+             deadline                                              ``throughput_3pass_cut``
+COVER_F8     an APB read held across reset returns the reset       ``unit regs``                        covered
+             value
 COVER_R1     a large skew in the first sector after reset, and     ``skew_reset_40``,                   covered
              one reader's mark one bit late against valid stored   ``skew_late_mark``,
              skews, and stored skews cleared before new ones       ``skew_missing_lead``,
                                                                    ``skew_seek``
+COVER_R2     acquisition within 100 bits at rate 0.94 and -0.5 %   ``unit itr``                         covered
+             from the window-2 kick and the aided preamble
+COVER_R3     a 200-bit asperity on one reader flags only the       erasure-check cases, ``unit fe``,    covered
+             tracks it carries, over the whole replaced span       ``unit eq2d``
 COVER_R4     a reader 64 bits behind with the best-match window    ``skew_limit_window``                covered
 COVER_R5     an asperity over the lead reader's preamble window    ``leader_asperity``                  covered
              while another reader follows its timing
+COVER_T1     an asperity over preamble window 2 after reset        ``ta_window_2``, ``ta_window_1``,    covered
+             flags the reader's own mark                           ``unit sync``
+COVER_T2     four readers over three tracks from the tests'        ``readers_4``                        covered
+             least-squares start taps
+COVER_T3     the asperity hold on the 2T preamble ends before      ``ta_window_1``, ``ta_window_2``,    covered
+             the sync mark                                         ``leader_asperity``, ``unit fe``
 ===========  ====================================================  ===================================  =======
 
 Every scenario now runs in at least one top-level test. The gaps that remain
@@ -550,9 +575,9 @@ are these:
   a rate offset within 0.5% and 0.05 bit of position jitter. Each measured
   sector follows a short sector on the same track that is not counted, so it
   finds valid stored skews. The run fails on every lost sector and every
-  track delivered away from its own position. On revision 7679a92 it lost no
-  sector and misaligned no track at 19, 20 and 21 dB, and the gap was 0.15 dB
-  (``doc/performance.rst``).
+  track delivered away from its own position. ``make accuracy`` on revision
+  6568468 lost no sector and misaligned no track at 19, 20 and 21 dB, and the
+  gap was 0.16 dB against the target of 0.3 dB (``doc/performance.rst``).
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
@@ -566,7 +591,8 @@ are these:
   ``make test-model`` forces the model trellis's survivors one bit late on
   noisy 110-periodic data and allows at most eight wrong decisions after the
   forced stretch in each of 20 runs. F3 is covered by the collision runs of ``unit itr``
-  and three model self-tests, and F8 by ``unit regs``.
+  and three model self-tests, and F8 by ``unit regs``. F7 corrected a bound
+  in the text and has no test.
 * The reset tests run in the default build only, with one reset per test, and
   none resets during a verdict message or a retry round.
 * ``freeze_periodic`` checks frozen adaptation through the LLRs and
@@ -581,7 +607,8 @@ are these:
   COVER_RETRY, COVER_PASS, COVER_LLR, COVER_EXT, COVER_REGS, COVER_IRQ,
   COVER_STAT, COVER_CUT, COVER_OVERRUN, COVER_SYNC_FAIL, COVER_FREEZE and
   COVER_RESET. The others (COVER_4 to COVER_10, COVER_S1 to COVER_S5,
-  COVER_RATE, COVER_ORDER, COVER_LAT, COVER_BER and COVER_BUILD) describe a
+  COVER_RATE, COVER_ORDER, COVER_LAT, COVER_BER, COVER_BUILD and the COVER_F,
+  COVER_R and COVER_T points of the review findings) describe a
   whole scenario, an assertion or a measurement. They are reached by running
   their test, whose checks must pass, and are not counted by the coverage run.
 
@@ -590,11 +617,13 @@ Code coverage
 
 Line and branch coverage of the RTL is measured under Verilator by
 ``dv/coverage/run_coverage.py``, which ``make coverage`` runs. The run takes
-every unit testbench and 14 top-level tests in the default and single-track
-builds, chosen to reach every counted cover point. The other 13 builds of the
-top-level suite are measured only on request (``--all-builds``), because the
-run time of the whole set has not been measured yet. The target is 90% of the
-lines and 90% of the branches over every RTL file, and every counted cover
-point must be hit. Excluded lines are listed in ``dv/coverage/exclusions.txt``,
-each with its reason. ``dv/coverage/README.rst`` describes the run and its
-latest figures. In the latest run every counted cover point is hit.
+the unit testbenches other than ``unit trellis`` and 18 top-level tests in the
+default and single-track builds, chosen to reach every counted cover point.
+``make coverage`` adds ``--all-builds``, which runs one test in each of the
+other 13 builds of the top-level suite, so every build of the suite is
+measured. The target is 90% of the lines and 90% of the branches over every
+RTL file, and every counted cover point must be hit. Excluded lines are listed
+in ``dv/coverage/exclusions.txt``, each with its reason.
+``dv/coverage/README.rst`` describes the run and its latest figures. In the
+integration run of revision 1e5ab9a (``make coverage``) the lines reached
+99.4% and the branches 98.3%, and all 28 counted cover points were hit.
