@@ -6,8 +6,10 @@ top-level testbench that drives ``sol_top`` through bus-functional models of
 the ADCs, the formatter, the LDPC decoder and APB. Expected values come from
 the bit-exact NumPy model in ``dv/model`` or, in the unit testbenches, from an
 independent implementation written from the unit's specification section. Every
-test runs on a fixed seed in the simulator and under Verilator, prints its
-progress and ends with a ``N passed, N failed`` line.
+test runs on a fixed seed, prints its progress and ends with a
+``N passed, N failed`` line. The unit testbenches run in the simulator and
+under Verilator in ``make test``. The top-level tests run in the simulator in
+``make test``, and under Verilator only with ``make vtest-top``, outside CI.
 
 This plan maps each feature, corner case and design review finding to the test
 that exercises it and to a named cover point (``COVER_*``). The design review
