@@ -369,7 +369,9 @@ test-throughput`` with ``--only``) the eight random cases pass,
 ``ta_sync_offset`` fails as before with the same wrong decisions,
 ``throughput``, ``throughput_ready``, ``throughput_stall`` and
 ``throughput_snr28`` pass, and ``throughput_stall_3pass`` and
-``throughput_3pass_cut`` fail as listed in ``dv/known_issues.txt``.
+``throughput_3pass_cut`` failed as then listed in ``dv/known_issues.txt``. In
+the integration run of revision 1e5ab9a (``make test-top`` and ``make
+test-throughput``) all of these cases pass.
 
 Since the rounded equalizer updates, early stop ends every sector of
 ``throughput_3pass_cut`` after two passes at 34 dB, so its rounds no longer ran
