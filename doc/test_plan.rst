@@ -54,6 +54,7 @@ Test                    Where                           What it drives
 ``skew_limit``          top                             reader skews 0, 32 and 64 bits
 ``asperity``            top                             200-bit thermal asperity in mid-sector
 ``gate_after_last``     top                             gate falls 16 bits after the last data bit
+``gate_skew_limit``     top                             the same with reader skews 0, 32 and 64 bits
 ``gate_mid``            top                             gate falls in mid-sector, next sector follows
 ``sync_fail``           top                             a sector whose mark no reader matches
 ``merge_stall``         top                             ten sync failures while the sink stalls
@@ -420,7 +421,7 @@ Farrow interpolation, loop, pull-in      ``unit itr``                        COV
 Sync mark with up to two bit errors      ``unit sync``                       COVER_SYNC        covered
 Sync failure message                     ``sync_fail``, ``merge_stall``      COVER_SYNC_FAIL   covered
 Skew measurement and deskew              ``unit sync``, ``skew_limit``       COVER_SKEW        covered
-Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          partly
+Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COVER_EQ          covered
 GPR target adaptation                    ``gpr_target``                      COVER_GPR         covered
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
@@ -524,7 +525,8 @@ COVER_8      acquisition at rate 0.5 and 0.94, offsets of ±0.5%,   ``unit itr``
 COVER_9      throughput on back-to-back sectors, sink ready 90%    ``throughput``                       covered
 COVER_10     ISI_MEM 4, LLR_W 7, largest a-priori, assertions on   ``unit row`` (``run.sh``)            covered
 COVER_11     sink stalls while several sectors fail in a row       ``merge_stall``, ``unit itc``        covered
-COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``, ``gate_after_last``  partly
+COVER_S1     pulse and gate fall timed for a reader 64 bits late   ``skew_limit``,                      covered
+                                                                   ``gate_skew_limit``
 COVER_S2     retry on, slot in WAIT released when a sector would   ``wait_release``, ``wait_pressure``  covered
              overrun
 COVER_S3     a verdict that matches no slot is consumed, counted   ``unit itc``, ``retry_verdicts``,    covered

@@ -43,6 +43,7 @@ DEFAULT_SUITE = [
     test("asperity_hangover", "asperity_hangover.yaml", seed=6),
     test("asperity_weak", "asperity_weak.yaml", seed=6),
     test("gate_after_last", "gate_after_last.yaml", seed=7),
+    test("gate_skew_limit", "gate_skew_limit.yaml", seed=8),
     test("gate_mid", "gate_mid.yaml", seed=8),
     test("sync_fail", "sync_fail.yaml", seed=9),
     test("merge_stall", "merge_stall.yaml", seed=10),
@@ -109,7 +110,7 @@ DEFAULT_SUITE = [
     test("random_52", "random_52.yaml", seed=152),
     test("random_54", "random_54.yaml", seed=154),
     test("random_70", "random_70.yaml", seed=170),
-    # Open faults of the third review
+    # Faults of the third review
     test("slicer_110", "slicer_110.yaml", seed=40),
     test("ta_window_1", "ta_window_1.yaml", seed=5),
     test("ta_window_2", "ta_window_2.yaml", seed=5),
