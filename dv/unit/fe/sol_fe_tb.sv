@@ -327,15 +327,13 @@ module sol_fe_tb;
     return set;
   endfunction
 
-  // Send one burst on a quiet input and measure the flagged span at the output
-  task automatic run_span();
-    int first, last, count, nonzero;
-    bit out_erase[SPAN_BLOCKS*LANES];
-    int out_x[SPAN_BLOCKS*LANES];
-    set_bank[0] = asperity_set();
-    $display("sol_fe_tb: burst of %0d samples at %0d from sample %0d on a quiet input", SPAN_WIDTH,
-             SPAN_LEVEL, SPAN_AT);
-    for (int c = 0; c < SPAN_BLOCKS + FE_LAT; c++) begin
+  // Play a stimulus FE_LAT blocks longer than the capture and capture the output aligned to it
+  task automatic play_burst(input int stimulus[], output bit out_erase[], output int out_x[]);
+    int blocks;
+    blocks = stimulus.size() / LANES - FE_LAT;
+    out_erase = new[blocks*LANES];
+    out_x = new[blocks*LANES];
+    for (int c = 0; c < blocks + FE_LAT; c++) begin
       @(negedge clk);
       if (c >= FE_LAT) begin
         for (int k = 0; k < LANES; k++) begin
@@ -345,15 +343,15 @@ module sol_fe_tb;
       end
       sector_pulse = c == 0;
       start_bank = 1'b0;
-      for (int k = 0; k < LANES; k++) begin
-        int position;
-        position = LANES * c + k;
-        adc[k] = (position >= SPAN_AT && position < SPAN_AT + SPAN_WIDTH) ? ADC_W'(SPAN_LEVEL) : '0;
-      end
+      for (int k = 0; k < LANES; k++) adc[k] = ADC_W'(stimulus[LANES*c+k]);
     end
     sector_pulse = 1'b0;
     adc = '0;
+  endtask
 
+  // Find the first and last flagged sample and count the flagged ones not set to zero
+  function automatic void flagged_span(input bit out_erase[], input int out_x[], output int first,
+                                       output int last, output int count, output int nonzero);
     first = -1;
     last = -1;
     count = 0;
@@ -366,6 +364,25 @@ module sol_fe_tb;
         if (out_x[i] != 0) nonzero++;
       end
     end
+  endfunction
+
+  // Send one burst on a quiet input and measure the flagged span at the output
+  task automatic run_span();
+    int first, last, count, nonzero;
+    int stimulus[];
+    bit out_erase[];
+    int out_x[];
+    set_bank[0] = asperity_set();
+    $display("sol_fe_tb: burst of %0d samples at %0d from sample %0d on a quiet input", SPAN_WIDTH,
+             SPAN_LEVEL, SPAN_AT);
+
+    // Build the burst
+    stimulus = new[(SPAN_BLOCKS + FE_LAT) * LANES];
+    foreach (stimulus[position])
+      stimulus[position] = (position >= SPAN_AT && position < SPAN_AT + SPAN_WIDTH) ? SPAN_LEVEL : 0;
+
+    play_burst(stimulus, out_erase, out_x);
+    flagged_span(out_erase, out_x, first, last, count, nonzero);
     $display("sol_fe_tb: flagged samples %0d to %0d, %0d in all, %0d of them not zero", first, last,
              count, nonzero);
     if (first == SPAN_FIRST && last == SPAN_LAST && count == SPAN_LAST - SPAN_FIRST + 1 && nonzero == 0)
@@ -381,48 +398,30 @@ module sol_fe_tb;
   // Send an asperity with a decaying tail on a 2T preamble and check that the hold ends after the tail
   // The polarity rule alone would hold these flags for the 64 blocks after the last raw flag.
   task automatic run_preamble(input int polarity);
-    int first, last, nonzero;
-    bit out_erase[PREAMBLE_BLOCKS*LANES];
-    int out_x[PREAMBLE_BLOCKS*LANES];
+    int first, last, count, nonzero;
+    int stimulus[];
+    bit out_erase[];
+    int out_x[];
     set_bank[0] = asperity_set();
     $display("sol_fe_tb: asperity of %0d decaying over %0d samples from sample %0d on a 2T preamble, polarity %0d",
              TAIL_LEVEL, TAIL_LENGTH, TAIL_AT, polarity);
-    for (int c = 0; c < PREAMBLE_BLOCKS + FE_LAT; c++) begin
-      @(negedge clk);
-      if (c >= FE_LAT) begin
-        for (int k = 0; k < LANES; k++) begin
-          out_erase[LANES*(c-FE_LAT)+k] = out.erase[k];
-          out_x[LANES*(c-FE_LAT)+k] = $signed(out.x[k]);
-        end
-      end
-      sector_pulse = c == 0;
-      start_bank = 1'b0;
-      for (int k = 0; k < LANES; k++) begin
-        int position, value;
-        position = LANES * c + k;
-        value = $rtoi($floor(real'(PREAMBLE_LEVEL) * $sin(2.0 * 3.14159265 * PREAMBLE_RATE * position / 4.0 + 0.5)
-                             + 0.5));
-        if (c < PREAMBLE_BLOCKS && position >= TAIL_AT && position < TAIL_AT + TAIL_LENGTH)
-          value += polarity * $rtoi($floor(real'(TAIL_LEVEL) * (1.0 - real'(position - TAIL_AT) / TAIL_LENGTH) + 0.5));
-        if (value > 31) value = 31;
-        if (value < -32) value = -32;
-        adc[k] = ADC_W'(value);
-      end
-    end
-    sector_pulse = 1'b0;
-    adc = '0;
-    repeat (HOLD_BLOCKS) @(negedge clk);
 
-    first = -1;
-    last = -1;
-    nonzero = 0;
-    foreach (out_erase[i]) begin
-      if (out_erase[i]) begin
-        if (first < 0) first = i;
-        last = i;
-        if (out_x[i] != 0) nonzero++;
-      end
+    // Build the preamble and add the tail, clipped to the ADC range
+    stimulus = new[(PREAMBLE_BLOCKS + FE_LAT) * LANES];
+    foreach (stimulus[position]) begin
+      int value;
+      value = $rtoi($floor(real'(PREAMBLE_LEVEL) * $sin(2.0 * 3.14159265 * PREAMBLE_RATE * position / 4.0 + 0.5)
+                           + 0.5));
+      if (position < PREAMBLE_BLOCKS * LANES && position >= TAIL_AT && position < TAIL_AT + TAIL_LENGTH)
+        value += polarity * $rtoi($floor(real'(TAIL_LEVEL) * (1.0 - real'(position - TAIL_AT) / TAIL_LENGTH) + 0.5));
+      if (value > 31) value = 31;
+      if (value < -32) value = -32;
+      stimulus[position] = value;
     end
+
+    play_burst(stimulus, out_erase, out_x);
+    repeat (HOLD_BLOCKS) @(negedge clk);
+    flagged_span(out_erase, out_x, first, last, count, nonzero);
     $display("sol_fe_tb: flagged samples %0d to %0d, tail ends at %0d", first, last, TAIL_AT + TAIL_LENGTH - 1);
     if (first >= 0 && first <= TAIL_AT - TA_LEAD_MIN && last >= TAIL_AT + TAIL_LENGTH - 1
         && last <= TAIL_AT + TAIL_LENGTH + RELEASE_SLACK && nonzero == 0) begin
