@@ -466,14 +466,7 @@ module sol_regs_tb;
     // Event wins over a clear in the same clock
     fork
       apb(1'b1, IRQ_STATUS, 32'h0000_0020, 4'hF, 1'b0, data, err);
-      begin
-        @(posedge clk);
-        #(DRIVE_DELAY);
-        evt_cut = 1'b1;
-        @(posedge clk);
-        #(DRIVE_DELAY);
-        evt_cut = 1'b0;
-      end
+      pulse_events(7'b0100000);
     join
     expect_reg("event beats clear", IRQ_STATUS, 32'h68);
     write_reg(IRQ_STATUS, 32'h0000_007F);
@@ -516,10 +509,18 @@ module sol_regs_tb;
     expect_reg({what, " sig"}, STAT_SIG, s.sig_energy);
   endtask
 
+  // Pop the queue head with a read of its last word while a record is pushed in the same clock
+  task automatic pop_while_pushing(input sol_stat_t s, output logic [31:0] data);
+    logic err;
+    fork
+      apb(1'b0, STAT_SIG, '0, 4'h0, 1'b0, data, err);
+      push_record(s);
+    join
+  endtask
+
   // Check the statistics queue and the counters
   task automatic test_statistics();
     logic [31:0] data;
-    logic err;
     $display("test: statistics queue");
     write_reg(IRQ_ENABLE, 32'h2);
     expect_reg("empty level", STAT_LEVEL, 0);
@@ -540,36 +541,14 @@ module sol_regs_tb;
     expect_reg("level after pop", STAT_LEVEL, STAT_DEPTH - 1);
 
     // Push and pop in one clock on a queue with room
-    fork
-      apb(1'b0, STAT_SIG, '0, 4'h0, 1'b0, data, err);
-      begin
-        @(posedge clk);
-        #(DRIVE_DELAY);
-        stat_valid = 1'b1;
-        stat = make_record(7);
-        @(posedge clk);
-        #(DRIVE_DELAY);
-        stat_valid = 1'b0;
-      end
-    join
+    pop_while_pushing(make_record(7), data);
     check("pop with push data", data, make_record(1).sig_energy);
     expect_reg("push and pop level", STAT_LEVEL, STAT_DEPTH - 1);
 
     // A push into a full queue is dropped even with a pop
     push_record(make_record(8));
     expect_reg("refilled", STAT_LEVEL, STAT_DEPTH);
-    fork
-      apb(1'b0, STAT_SIG, '0, 4'h0, 1'b0, data, err);
-      begin
-        @(posedge clk);
-        #(DRIVE_DELAY);
-        stat_valid = 1'b1;
-        stat = make_record(9);
-        @(posedge clk);
-        #(DRIVE_DELAY);
-        stat_valid = 1'b0;
-      end
-    join
+    pop_while_pushing(make_record(9), data);
     expect_reg("full push dropped", STAT_DROPS, 2);
     expect_reg("level after drop", STAT_LEVEL, STAT_DEPTH - 1);
     expect_record("record 3", make_record(3));
