@@ -301,7 +301,8 @@ module sol_col_tb;
   endfunction
 
   // Build one pass stream on every lane and track
-  function automatic void build_pass(int first, bit first_pass);
+  // A convergence pass takes its samples and decisions from a channel with known ITI, the others are random.
+  function automatic void build_pass(int first, bit first_pass, bit converge, int bits[NTRACKS][]);
     for (int t = 0; t < NTRACKS; t++) begin
       for (int w = 0; w < NWINDOWS; w++) begin
         for (int j = 0; j < STREAM_LEN; j++) begin
@@ -314,12 +315,18 @@ module sol_col_tb;
           if (position < 0 || position >= SECTOR_BITS) begin
             entry.void_pos = 1'b1;
           end else begin
-            entry.z = EQ_W'($urandom_range(255));
-            entry.erase = ($urandom_range(7) == 0);
-            if (!first_pass) begin
-              entry.le_col = random_llr();
-              entry.l_out  = random_llr();
-              entry.le_dec = random_llr();
+            if (converge) begin
+              entry.z = EQ_W'(bits[t][SECTOR_BITS+position]);
+              if (!first_pass)
+                entry.l_out = (bits[t][position] > 0) ? LLRW'(LLR_MAX) : LLRW'(-LLR_MAX);
+            end else begin
+              entry.z = EQ_W'($urandom_range(255));
+              entry.erase = ($urandom_range(7) == 0);
+              if (!first_pass) begin
+                entry.le_col = random_llr();
+                entry.l_out  = random_llr();
+                entry.le_dec = random_llr();
+              end
             end
             if (!entry.tail) begin
               le_row_plane[first+j][t][w] = random_llr();
@@ -409,31 +416,6 @@ module sol_col_tb;
       next_ref[tail_clock+ADAPT_LAT][t] = updated;
     end
     next_expected[tail_clock+ADAPT_LAT] = 1'b1;
-  endfunction
-
-  // Build a convergence pass from a channel with known ITI
-  function automatic void build_converge_pass(int first, bit first_pass, int bits[NTRACKS][]);
-    for (int t = 0; t < NTRACKS; t++) begin
-      for (int w = 0; w < NWINDOWS; w++) begin
-        for (int j = 0; j < STREAM_LEN; j++) begin
-          sol_lane_rd_t entry = '0;
-          int position = SEG_LEN * w - LEN_HEAD + j;
-          entry.valid = 1'b1;
-          entry.head = (j < LEN_HEAD);
-          entry.tail = (j >= LEN_HEAD + SEG_LEN);
-          entry.first_pass = first_pass;
-          if (position < 0 || position >= SECTOR_BITS) begin
-            entry.void_pos = 1'b1;
-          end else begin
-            entry.z = EQ_W'(bits[t][SECTOR_BITS+position]);
-            if (!first_pass)
-              entry.l_out = (bits[t][position] > 0) ? LLRW'(LLR_MAX) : LLRW'(-LLR_MAX);
-            if (!entry.tail) le_row_plane[first+j][t][w] = random_llr();
-          end
-          stim[first+j][t][w] = entry;
-        end
-      end
-    end
   endfunction
 
   // Draw channel bits and samples: bits[t][p] is the symbol, bits[t][N + p] the sample
@@ -558,8 +540,7 @@ module sol_col_tb;
         else if (p == 0) pass_first[r][p] = r * RUN_CLOCKS + LEAD;
         else if (p == 1) pass_first[r][p] = pass_first[r][0] + STREAM_LEN + GAP;
         else pass_first[r][p] = pass_first[r][p-1] + STREAM_LEN;
-        if (converge) build_converge_pass(pass_first[r][p], p == 0, bits);
-        else build_pass(pass_first[r][p], p == 0);
+        build_pass(pass_first[r][p], p == 0, converge, bits);
       end
       for (int p = 0; p < run_passes[r]; p++) begin
         if (NTRACKS > 1) start_pass(r, pass_first[r][p], p == 0);
@@ -730,74 +711,41 @@ module sol_col_tb;
     if (cycle == RESET_CLOCKS) rst_n <= 1'b1;
   end
 
+  // Count one compare and report the first mismatches
+  function automatic void tally(input bit match, input bit counted, input string mismatch);
+    if (!match) begin
+      failed++;
+      if (failed < 20) $error("%s", mismatch);
+    end else if (counted) begin
+      passed++;
+    end
+  endfunction
+
   // Compare every output clock
   always @(negedge clk) begin
     if (rst_n && cycle < CLOCKS) begin
       for (int t = 0; t < NTRACKS; t++) begin
         for (int w = 0; w < NWINDOWS; w++) begin
-          if (row_in[t][w] === expect_row_in[cycle][t][w]) begin
-            passed++;
-          end else begin
-            failed++;
-            if (failed < 20)
-              $error(
-                  "cycle %0d track %0d lane %0d: row_in %h, expected %h",
-                  cycle,
-                  t,
-                  w,
-                  row_in[t][w],
-                  expect_row_in[cycle][t][w]
-              );
-          end
-          if (wb[t][w].valid !== expect_wb[cycle][t][w].valid ||
-              (expect_wb[cycle][t][w].valid && wb[t][w] !== expect_wb[cycle][t][w])) begin
-            failed++;
-            if (failed < 20)
-              $error(
-                  "cycle %0d track %0d lane %0d: wb %h, expected %h",
-                  cycle,
-                  t,
-                  w,
-                  wb[t][w],
-                  expect_wb[cycle][t][w]
-              );
-          end else if (expect_wb[cycle][t][w].valid) begin
-            passed++;
-          end
+          tally(row_in[t][w] === expect_row_in[cycle][t][w], 1'b1,
+                $sformatf("cycle %0d track %0d lane %0d: row_in %h, expected %h", cycle, t, w,
+                          row_in[t][w], expect_row_in[cycle][t][w]));
+          tally(wb[t][w].valid === expect_wb[cycle][t][w].valid &&
+                    !(expect_wb[cycle][t][w].valid && wb[t][w] !== expect_wb[cycle][t][w]),
+                expect_wb[cycle][t][w].valid,
+                $sformatf("cycle %0d track %0d lane %0d: wb %h, expected %h", cycle, t, w,
+                          wb[t][w], expect_wb[cycle][t][w]));
         end
       end
       for (int t = 0; t < NTRACKS; t++) begin
-        if (taps_next_valid[t] !== next_expected[cycle] ||
-            (next_expected[cycle] && taps_next[t] !== next_ref[cycle][t])) begin
-          failed++;
-          if (failed < 20)
-            $error(
-                "cycle %0d track %0d: taps_next %0b %h, expected %0b %h",
-                cycle,
-                t,
-                taps_next_valid[t],
-                taps_next[t],
-                next_expected[cycle],
-                next_ref[cycle][t]
-            );
-        end else if (next_expected[cycle]) begin
-          passed++;
-        end
-        if (used_check[cycle] && NTRACKS > 1) begin
-          if (taps_used[t] === used_ref[cycle][t]) begin
-            passed++;
-          end else begin
-            failed++;
-            if (failed < 20)
-              $error(
-                  "cycle %0d track %0d: taps_used %h, expected %h",
-                  cycle,
-                  t,
-                  taps_used[t],
-                  used_ref[cycle][t]
-              );
-          end
-        end
+        tally(taps_next_valid[t] === next_expected[cycle] &&
+                  !(next_expected[cycle] && taps_next[t] !== next_ref[cycle][t]),
+              next_expected[cycle],
+              $sformatf("cycle %0d track %0d: taps_next %0b %h, expected %0b %h", cycle, t,
+                        taps_next_valid[t], taps_next[t], next_expected[cycle], next_ref[cycle][t]));
+        if (used_check[cycle] && NTRACKS > 1)
+          tally(taps_used[t] === used_ref[cycle][t], 1'b1,
+                $sformatf("cycle %0d track %0d: taps_used %h, expected %h", cycle, t, taps_used[t],
+                          used_ref[cycle][t]));
       end
       if (next_expected[cycle] && cycle / RUN_CLOCKS == CONVERGE_RUN) report_convergence();
       if (cycle % RUN_CLOCKS == RUN_CLOCKS - 1) begin
