@@ -235,13 +235,18 @@ def test_nco_parks_below_one_sample():
     assert len(result[0][0]) == 4 and result[0][1] == 0
 
 
+def resolve_acquisition(I, Q, prefix):
+    # Resolve the acquisition of two window tones on a slicer-aided timer
+    timer = slicer_timer()
+    timer.acq = dict(c0=0, bit=48, I=I, Q=Q, step=0x11111, b46=10, p46=0x8000, prefix=prefix, groups=7,
+                     erased=[False, False])
+    timer._resolve_acquisition(12, 20, 40, 20)
+    return timer.acq
+
+
 def test_acquisition_hand_computed():
     # Window tones at angle 0 against the target's -90 degrees, an exact half-bit error
-    timer = slicer_timer()
-    timer.acq = dict(c0=0, bit=48, I=[100, 100], Q=[0, 0], step=0x11111, b46=10, p46=0x8000, prefix=(100, 0),
-                     groups=7, erased=[False, False])
-    timer._resolve_acquisition(12, 20, 40, 20)
-    acq = timer.acq
+    acq = resolve_acquisition([100, 100], [0, 0], (100, 0))
     assert (acq["th1"], acq["th2"], acq["th_ref"]) == (0, 0, 0)
     assert acq["m2"] == -512 and acq["dm"] == 0
     assert acq["J"] == 24 and acq["F"] == 0
@@ -250,11 +255,7 @@ def test_acquisition_hand_computed():
 
 
 def test_acquisition_drift_and_wrap():
-    timer = slicer_timer()
-    timer.acq = dict(c0=0, bit=48, I=[1000, 1000], Q=[0, 60], step=0x11111, b46=10, p46=0x8000, prefix=(1000, 0),
-                     groups=7, erased=[False, False])
-    timer._resolve_acquisition(12, 20, 40, 20)
-    acq = timer.acq
+    acq = resolve_acquisition([1000, 1000], [0, 60], (1000, 0))
     dm = acq["dm"]
     assert dm == acq["th2"] > 0
     assert acq["F"] == -((dm * 0x11111 + 64) >> 7)
@@ -958,19 +959,22 @@ def test_sync_limit_follows_count_offset():
     assert sector.skew == [0, 66]
 
 
-def test_sync_late_mark_is_missing():
+def sync_late_reader(late_by):
+    # Run reader 1 the given number of bits behind reader 0
     a = sync_stream(260, 30)
-    late = sync_stream(260, 30 + 66)
-    sector = run_sync([a, late], window=200).history[0]
+    late = sync_stream(260, 30 + late_by)
+    return run_sync([a, late], window=200).history[0]
+
+
+def test_sync_late_mark_is_missing():
+    sector = sync_late_reader(66)
     assert sector.missing == [False, True]
     assert sector.skew == [0, 0]
 
 
 def test_sync_mark_at_limit_is_found():
     # Allow the one bit of slack beyond a 64-bit spread
-    a = sync_stream(260, 30)
-    late = sync_stream(260, 30 + 65)
-    sector = run_sync([a, late], window=200).history[0]
+    sector = sync_late_reader(65)
     assert sector.missing == [False, False]
     assert sector.skew == [0, 65]
 
@@ -1420,13 +1424,20 @@ def test_chan_baseline_gain_and_slip():
 
 
 # Whole sample path
-def path_case(rate=0.9375, offset=0.0, skew=(0, 20, 40), n_bits=1024, snr=30.0, seed=3):
+def path_stimulus(rate=0.9375, offset=0.0, phase=0.3, skew=(0, 20, 40), n_bits=1024, snr=30.0, seed=3,
+                  data=None):
+    # Draw one sector and the settings matched to its channel
     c = chan.Channel(readers=len(skew), tracks=3, skew=list(skew), snr_db=snr, rate=rate,
-                     offset=offset, phase=0.3)
-    stimulus = chan.generate(c, [chan.Sector(n=n_bits)], seed=seed)
+                     offset=offset, phase=phase)
+    stimulus = chan.generate(c, [chan.Sector(n=n_bits, data=data)], seed=seed)
     cfg = sample_path.make_cfg(READERS=len(skew))
     settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
     settings["det"] = dict(sector_bits=n_bits)
+    return stimulus, cfg, settings
+
+
+def path_case(**options):
+    stimulus, cfg, settings = path_stimulus(**options)
     records = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
     return stimulus, records
 
@@ -1470,13 +1481,8 @@ def test_path_tentative_decisions_follow_data():
 
 def test_path_periodic_data_keeps_lock():
     # Data of period six gives the timing detector 2.3 times the gain of random data
-    c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=0.9375, phase=0.3)
     data = np.resize(np.array([1, 1, 1, 0, 0, 0], dtype=np.int8), (3, 2048))
-    stimulus = chan.generate(c, [chan.Sector(n=2048, data=data)], seed=3)
-    cfg = sample_path.make_cfg()
-    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
-    settings["det"] = dict(sector_bits=2048)
-    records = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings])
+    _, records = path_case(n_bits=2048, data=data)
     record = records[0]
     assert record["kind"] == "ok"
     for t in range(3):
@@ -1486,11 +1492,7 @@ def test_path_periodic_data_keeps_lock():
 
 def test_path_front_end_loop_delays():
     # Rebuild the front end from the traced loop errors with the stated delays
-    c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=0.9375, phase=0.3)
-    stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=5)
-    cfg = sample_path.make_cfg()
-    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
-    settings["det"] = dict(sector_bits=1024)
+    stimulus, cfg, settings = path_stimulus(seed=5)
     settings["fe"].update(gain_shift=4, baseline_shift=5)
     _, trace = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings],
                                            trace=True)
@@ -1543,11 +1545,7 @@ def test_path_timing_targets():
     for rate in (0.5, 0.94):
         for offset in (-0.005, 0.005):
             for phase in (0.0, 0.25, 0.5, 0.75):
-                c = chan.Channel(skew=[0, 20, 40], snr_db=30, rate=rate, offset=offset, phase=phase)
-                stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=3)
-                cfg = sample_path.make_cfg()
-                settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
-                settings["det"] = dict(sector_bits=1024)
+                stimulus, cfg, settings = path_stimulus(rate=rate, offset=offset, phase=phase)
                 _, trace = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
                                                        [settings], trace=True)
                 first = stimulus["sectors"][0]["pulse_clock"]
@@ -1670,11 +1668,7 @@ def test_float_angle_and_interpolator():
 
 
 def test_float_path_records():
-    c = chan.Channel(skew=[0, 20, 40], snr_db=40, rate=0.9375, phase=0.3)
-    stimulus = chan.generate(c, [chan.Sector(n=1024)], seed=3)
-    cfg = sample_path.make_cfg()
-    settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
-    settings["det"] = dict(sector_bits=1024)
+    stimulus, cfg, settings = path_stimulus(snr=40.0)
     records = float_path.run_float_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
                                                [settings])
     assert records[0]["kind"] == "ok"
