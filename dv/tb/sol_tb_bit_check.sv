@@ -2,6 +2,7 @@
 
 module sol_tb_bit_check
   import sol_pkg::*;
+  import sol_tb_pkg::*;
 #(
     parameter int unsigned TRACK = 0
 ) (
@@ -29,7 +30,6 @@ module sol_tb_bit_check
   bit                       due            [int];
   bit                       delivered      [int];
   int                       due_flag;
-  string                    dir;
   string                    path;
   string                    token;
   int                       fd;
@@ -63,14 +63,7 @@ module sol_tb_bit_check
     skipping    = 1'b0;
     in_reset    = 1'b1;
     check_shifts = $test$plusargs("check_alignment");
-    if (!$value$plusargs("expected=%s", dir)) begin
-      $fatal(1, "bit check %0d: no +expected folder given", TRACK);
-    end
-    path = $sformatf("%s/bits_t%0d.txt", dir, TRACK);
-    fd   = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "bit check %0d: cannot open %s", TRACK, path);
-    end
+    fd = open_expected($sformatf("bit check %0d", TRACK), $sformatf("bits_t%0d.txt", TRACK), path);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin

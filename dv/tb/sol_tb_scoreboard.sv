@@ -2,6 +2,7 @@
 
 module sol_tb_scoreboard
   import sol_pkg::*;
+  import sol_tb_pkg::*;
 #(
     parameter int unsigned TRACK = 0
 ) (
@@ -39,7 +40,6 @@ module sol_tb_scoreboard
   int                             order        [$];
   int                             retry        [logic [KEY_W-1:0]];
   bit                             finished     [logic [KEY_W-1:0]];
-  string                          dir;
   string                          path;
   string                          token;
   bit                             in_reset;
@@ -76,14 +76,7 @@ module sol_tb_scoreboard
     in_reset   = 1'b1;
     lost       = 0;
     retry_left = 0;
-    if (!$value$plusargs("expected=%s", dir)) begin
-      $fatal(1, "scoreboard %0d: no +expected folder given", TRACK);
-    end
-    path = $sformatf("%s/exp_t%0d.txt", dir, TRACK);
-    fd   = $fopen(path, "r");
-    if (fd == 0) begin
-      $fatal(1, "scoreboard %0d: cannot open %s", TRACK, path);
-    end
+    fd = open_expected($sformatf("scoreboard %0d", TRACK), $sformatf("exp_t%0d.txt", TRACK), path);
     while ($fscanf(
         fd, "%s", token
     ) == 1) begin

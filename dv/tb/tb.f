@@ -1,5 +1,6 @@
 -f rtl/sol_sim.f
 -f rtl/sol.f
+dv/tb/sol_tb_pkg.sv
 dv/tb/sol_tb_adc.sv
 dv/tb/sol_tb_apb.sv
 dv/tb/sol_tb_decoder.sv
