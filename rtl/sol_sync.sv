@@ -27,10 +27,10 @@ module sol_sync #(
   localparam int unsigned RING_BITS = 168;
   localparam int unsigned RING_W = $clog2(RING_BITS);
   localparam int unsigned OCC_W = RING_W + 2;
-  // Read a found reader's phase from 12 decisions that end 4 bits before its first candidate
-  localparam int unsigned TAIL_BITS = 12;
-  localparam int unsigned TAIL_GAP = 4;
-  localparam int unsigned TAIL_ERRORS = 2;
+  // Read a found reader's phase from 8 decisions that end 2 bits before its first candidate
+  localparam int unsigned TAIL_BITS = 8;
+  localparam int unsigned TAIL_GAP = 1;
+  localparam int unsigned TAIL_ERRORS = 1;
   localparam int unsigned TAIL_SPAN = SYNC_W + TAIL_GAP + TAIL_BITS;
   localparam int unsigned HIST_W = TAIL_SPAN - 1;
   localparam int unsigned EHIST_W = SYNC_W - 1;

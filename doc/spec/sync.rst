@@ -238,23 +238,31 @@ every reader's mark, ``m_r + P_r`` has the same value modulo 4 in every reader
 whose mark is right. The phase is read from the tentative decisions as
 follows.
 
-* A found reader reads it from the 12 decisions at positions ``f - 32`` to
-  ``f - 21``, where ``f`` is its first acceptable candidate. They lie in the
-  preamble, late in acquisition, and end 4 bits before the candidate's window,
-  so a candidate up to 3 bits late leaves them clear of the mark. The reader
-  has a phase when ``f >= 32`` and some value of ``P_r`` disagrees with at
-  most 2 of the 12 decisions. The 2T patterns of two phases
-  differ in at least 6 of 12 bits, so that value is unique.
+* A found reader reads it from the 8 decisions at positions ``f - 25`` to
+  ``f - 18``, where ``f`` is its first acceptable candidate. They lie in the
+  preamble and end 2 bits before the candidate's window. The reader has a
+  phase when ``f >= 25`` and some value of ``P_r`` disagrees with at most 1
+  of the 8 decisions. The 2T patterns of two phases differ in at least 4 of 8
+  bits, so that value is unique.
 * A missing reader reads it from the decisions at positions 0 to 7, which lie
   in every reader's preamble under the formatter timing. The reader has a
   phase when they are exactly the 2T pattern of one value of ``P_r``.
 
 Otherwise the reader has no phase. The decisions just before the mark are
 used where they exist, because timing recovery has settled there, while the
-first 8 decisions after the search opens can still be wrong at low SNR. If
-reader ``r`` and reader ``k`` both have a phase, ``d_r`` is the value in -1, 0
-and +1 for which ``p_r + d_r + P_r - m_k - P_k`` is a multiple of 4. If no
-such value exists, or either reader has no phase, ``d_r`` is 0.
+first 8 decisions after the search opens can still be wrong at low SNR.
+
+The window of a found reader is kept as close to the mark as a late
+candidate allows. At rate 0.94 and low SNR the timing loop can still skip a
+preamble bit about 30 bits before the mark and repeat one a few bits before
+it. The mark is then found in place, but a window further back would give a
+phase one off and move a correct reader a bit early. A candidate one bit late
+leaves the window clear of its mark, and one 2 bits late brings one mark bit
+into it, which the one allowed disagreement absorbs.
+
+If reader ``r`` and reader ``k`` both have a phase, ``d_r`` is the value in
+-1, 0 and +1 for which ``p_r + d_r + P_r - m_k - P_k`` is a multiple of 4. If
+no such value exists, or either reader has no phase, ``d_r`` is 0.
 
 Aligned stream
 --------------

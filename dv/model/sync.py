@@ -13,9 +13,9 @@ BEST_WINDOW = 3
 FOUND_WORD = 4
 LANES = 4
 PHASE_BITS = 8
-PHASE_SPAN = 12
-PHASE_BEFORE = 32
-PHASE_MISMATCH = 2
+PHASE_SPAN = 8
+PHASE_BEFORE = 25
+PHASE_MISMATCH = 1
 JUDGE_TOLERANCE = 2
 
 
@@ -30,7 +30,7 @@ def clamp(value, low, high):
 
 
 def near_phase(decisions, low):
-    """Phase P in 0..3 whose 2T pattern disagrees with at most two of the decisions from position low, or None."""
+    """Phase P in 0..3 whose 2T pattern disagrees with at most one of the decisions from position low, or None."""
     for phase in range(4):
         misses = sum(bit != ((low + i + phase) % 4 < 2) for i, bit in enumerate(decisions))
         if misses <= PHASE_MISMATCH:
@@ -239,7 +239,7 @@ class Sync:
         return [sat_int(sector.counts[r] - sector.counts[0], SKEW_W) for r in range(self.readers)]
 
     def _phase(self, sector, r, found):
-        """Preamble phase of a found reader from the twelve decisions well before its first candidate, and of a
+        """Preamble phase of a found reader from the eight decisions shortly before its first candidate, and of a
         missing reader from its first eight positions."""
         if not found:
             return preamble_phase(sector.early[r])

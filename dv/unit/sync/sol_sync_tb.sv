@@ -61,6 +61,8 @@ module sol_sync_tb;
     int    errors[READERS];
     int    slip[READERS];
     int    late_slip[READERS];
+    int    skip_before[READERS];
+    int    repeat_before[READERS];
     int    flip[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
@@ -250,6 +252,15 @@ module sol_sync_tb;
             copies = 0;
           end
         end
+        // Drop one preamble bit and repeat a later one, the given numbers of bits before the mark
+        if (k >= 0 && specs[k].skip_before[r] > 0 &&
+            index == base[k] + PREAMBLE - specs[k].skip_before[r]) begin
+          copies = 0;
+        end
+        if (k >= 0 && specs[k].repeat_before[r] > 0 &&
+            index == base[k] + PREAMBLE - specs[k].repeat_before[r]) begin
+          copies = 2;
+        end
         first_at[r].push_back(stream[r].size());
         repeat (copies) stream[r].push_back(b);
       end
@@ -312,15 +323,15 @@ module sol_sync_tb;
     return -1;
   endfunction
 
-  // 2T phase of a marked reader from the 12 decisions ending 4 bits before its first candidate
+  // 2T phase of a marked reader from the 8 decisions ending 2 bits before its first candidate
   function automatic int tail_phase(input int r, input int base, input int first);
-    if (first < 32) return -1;
+    if (first < 25) return -1;
     for (int phase = 0; phase < 4; phase++) begin
       int errors = 0;
-      for (int q = first - 32; q < first - 20; q++) begin
+      for (int q = first - 25; q < first - 17; q++) begin
         if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
       end
-      if (errors <= 2) return phase;
+      if (errors <= 1) return phase;
     end
     return -1;
   endfunction
@@ -795,6 +806,8 @@ module sol_sync_tb;
       spec.errors[r] = 0;
       spec.slip[r] = 0;
       spec.late_slip[r] = 0;
+      spec.skip_before[r] = 0;
+      spec.repeat_before[r] = 0;
       spec.flip[r] = -1;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
@@ -1049,6 +1062,18 @@ module sol_sync_tb;
     spec.smudge = 1'b1;
     specs.push_back(spec);  // the same with no phase in the first 8 decisions
     spec.smudge = 1'b0;
+    spec.late[0] = 1'b0;
+    spec.flip[0] = -1;
+    spec.skip_before[0] = 20;
+    spec.repeat_before[0] = 8;
+    spec.expect_fix = 0;
+    specs.push_back(spec);  // reader 0 slips in its preamble and back 8 bits before its mark, and keeps it
+    spec.skip_before[0] = 0;
+    spec.repeat_before[0] = 0;
+    spec.late[0] = 1'b1;
+    spec.expect_fix = 1;
+    if (READERS > 2) specs.push_back(spec);  // an exact mark one bit late is corrected too
+    spec.late[0] = 1'b0;
     spec = plain(1);
     spec.expect_fix = 0;
     spec.expect_exact = 1'b1;
