@@ -455,3 +455,21 @@ and T1 and T3 also in the RTL.
        bit, flags end before the sync mark), the asperity cases (no wrong
        decision outside the flags), and the 2T preamble runs of
        ``unit fe``.
+   * - T4
+     - ``acq_094_sweep_low_plus``, at 19 dB with rate 0.94 and a +0.5 %
+       offset. Reader 0's timing is about 0.45 bit off, so the reader skips a
+       preamble bit about 30 bits before its mark and repeats one a few bits
+       before it. Its mark is found in place at distance 0, but the 12
+       decisions at ``f - 32`` to ``f - 21`` lie between the two slips and
+       give a phase one off the reference's. The reader is moved one bit
+       early and track 0 of tag 5 has 799 of 1,600 bits wrong, with
+       ``skew_fix`` set.
+     - high
+     - A found reader reads its phase from the 8 decisions at ``f - 25`` to
+       ``f - 18`` and accepts at most one disagreement (sync, Preamble
+       phase). A candidate up to 2 bits late puts at most one mark bit into
+       the window, so a late mark is still corrected. The specification, the
+       bit-exact model and the RTL are changed.
+     - ``acq_094_sweep_low_plus`` (no track misaligned, no ``skew_fix``),
+       ``skew_late_mark`` (reader 0 still corrected), and the preamble slip
+       and exact late mark of ``unit sync``.
