@@ -123,6 +123,7 @@ module sol_sync #(
   logic [READERS-1:0] res_found;
   logic [READERS-1:0] res_judged;
   logic [READERS-1:0] res_fix;
+  logic [READERS-1:0] res_far;
   logic [READER_W-1:0] res_ref;
   logic res_check;
   apos_t reference_mark;
@@ -221,6 +222,7 @@ module sol_sync #(
   logic signed [SKEW_W-1:0] count_offset[READERS];
   apos_t stage2_mark[READERS];
   logic [READERS-1:0] stage2_fix;
+  logic [READERS-1:0] stage2_far;
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
   calc_t measured[READERS];
@@ -628,9 +630,10 @@ module sol_sync #(
       // Correct a judged reader off its prediction or off the reference's phase
       error = calc_t'(res_mark[r]) - place;
       agreement = PHASE_W'(res_mark[r]) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
-      stage2_fix[r] = res_check && res_judged[r] &&
-          (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK) ||
-           (res_phased[r] && reference_phased && agreement != '0));
+      stage2_far[r] = res_check && res_judged[r] &&
+          (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK));
+      stage2_fix[r] = stage2_far[r] ||
+          (res_check && res_judged[r] && res_phased[r] && reference_phased && agreement != '0);
 
       // Move the prediction by one bit to the reference reader's preamble phase
       residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
@@ -735,6 +738,7 @@ module sol_sync #(
       res_found <= '0;
       res_judged <= '0;
       res_fix <= '0;
+      res_far <= '0;
       res_phased <= '0;
       a_phased <= '0;
       a_tail_phased <= '0;
@@ -836,6 +840,7 @@ module sol_sync #(
       end
       if (a_stage2) begin
         res_fix <= stage2_fix;
+        res_far <= stage2_far;
         for (int r = 0; r < READERS; r++) res_mark[r] <= stage2_mark[r];
       end
       if (a_stage3 && !a_kill) begin
@@ -850,8 +855,10 @@ module sol_sync #(
       end
 
       // Mark measured skews valid, unless firmware clears them in the same clock
+      // A reader corrected for distance loses its valid bit, because its stored skew may come from a false
+      // mark, and the next sector measures it again at the reader's own mark.
       if (skew_clear) stored_valid <= '0;
-      else if (a_stage3 && !a_kill) stored_valid <= stored_valid | (res_found & ~res_fix);
+      else if (a_stage3 && !a_kill) stored_valid <= (stored_valid | (res_found & ~res_fix)) & ~res_far;
     end
   end
 

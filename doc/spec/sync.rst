@@ -187,9 +187,14 @@ update.
 2. Every reader stores ``S_r = sat(S'_r - S'_0, SKEW_W)``, which brings
    reader 0 back to zero without changing a difference.
 
-Found readers that are not corrected then set ``V_r``. Missing and corrected
-readers keep ``V_r``. A ``skew_clear`` pulse in the clock in which a sector
-stores its skews leaves every valid bit clear.
+Found readers that are not corrected then set ``V_r``. Missing readers keep
+``V_r``, and so does a reader corrected on the phase rule alone. A reader
+corrected because ``|m_r - p_r| > 2`` clears ``V_r`` and keeps ``S_r``. Its
+stored skew can come from a false mark, for example one taken in the first
+sector after reset when no reader was judged, and it would otherwise be
+corrected in every later sector. The next sector uses the reader at its own
+mark and stores its skew again. A ``skew_clear`` pulse in the clock in which a
+sector stores its skews leaves every valid bit clear.
 
 When reader 0 is missing and its stored skew is not valid, its derived start
 is a guess, but the skews stored in that sector are still right relative to

@@ -203,7 +203,8 @@ class Sync:
         return ordered[(len(judged) - 1) // 2], judged
 
     def _outcome(self, sector):
-        """Starts, missing readers and corrected readers of a resolved sector, or None for a sync failure."""
+        """Starts, missing readers, corrected readers and readers corrected for distance of a resolved sector, or None
+        for a sync failure."""
         if all(m is None for m in sector.mark):
             return None
         limits = sector.limits
@@ -215,6 +216,7 @@ class Sync:
         start = []
         missing = []
         fixed = []
+        far = []
         phases = [self._phase(sector, r, found[r]) for r in range(self.readers)]
         for r in range(self.readers):
             predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
@@ -223,16 +225,19 @@ class Sync:
 
             # Judge a mark against its count prediction within two bits and against the reference's phase exactly
             corrected = False
+            distant = False
             if len(judged) >= 2 and r in judged:
                 off_phase = phased and (sector.mark[r] + phases[r] - m_k - phases[k]) % 4 != 0
-                corrected = abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE or off_phase
+                distant = abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE
+                corrected = distant or off_phase
             if found[r] and not corrected:
                 start.append(sector.mark[r])
             else:
                 start.append(derived)
             missing.append(not found[r])
             fixed.append(corrected)
-        return start, missing, fixed, k
+            far.append(distant)
+        return start, missing, fixed, far, k
 
     def _count_offsets(self, sector):
         """Bits each reader had received at the end of the first mark's clock, relative to reader 0."""
@@ -265,7 +270,7 @@ class Sync:
             sector.state = "done"
             self._finish(sector, "sync_fail", sector.resolved_at + 1)
             return
-        start, missing, fixed, k = outcome
+        start, missing, fixed, far, k = outcome
         sector.start = start
         sector.missing = missing
         sector.skew_fix = fixed
@@ -281,6 +286,11 @@ class Sync:
         for r in range(self.readers):
             if own[r]:
                 self.valid[r] = True
+
+        # Clear the valid bit of a reader corrected for distance, whose stored skew may come from a false mark
+        for r in range(self.readers):
+            if far[r]:
+                self.valid[r] = False
         if sector.resolved_at in self.clears:
             self.valid = [False] * self.readers
         sector.state = "resolved"

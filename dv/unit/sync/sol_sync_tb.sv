@@ -64,6 +64,7 @@ module sol_sync_tb;
     int    skip_before[READERS];
     int    repeat_before[READERS];
     int    flip[READERS];
+    int    decoy[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    flagged[READERS];
@@ -307,6 +308,14 @@ module sol_sync_tb;
             stream[r][mark_time+bit_index].dec = !stream[r][mark_time+bit_index].dec;
           end
         end
+
+        // Write a copy of the mark with two errors the given number of bits after it
+        if (specs[k].decoy[r] > 0) begin
+          logic [SYNC_W-1:0] pattern = set_bank[specs[k].bank].pattern;
+          int at = mark_time + specs[k].decoy[r];
+          for (int i = 0; i < SYNC_W; i++) stream[r][at+i].dec = pattern[SYNC_W-1-i] ^ (i == 4 || i == 11);
+          for (int i = -BEST_WINDOW - 1; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][at+i].erase = 1'b0;
+        end
       end
     end
   endtask
@@ -355,6 +364,7 @@ module sol_sync_tb;
     bit has_mark[READERS];
     bit found[READERS];
     bit judged[READERS];
+    bit far[READERS];
     int implied[READERS];
     int judged_count = 0;
     int reference;
@@ -513,8 +523,8 @@ module sol_sync_tb;
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
         off_phase = phase_r >= 0 && phase_k >= 0 &&
             ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
-        result.fix[r] = judged_count >= 2 && judged[r] && (off_phase ||
-            mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
+        far[r] = judged_count >= 2 && judged[r] && (mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
+        result.fix[r] = far[r] || (judged_count >= 2 && judged[r] && off_phase);
         if (phase_r >= 0 && phase_k >= 0) begin
           int residue;
           residue = ((predicted[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4;
@@ -575,6 +585,9 @@ module sol_sync_tb;
       for (int r = 0; r < READERS; r++) begin
         stored_skew[r] = saturate_skew(measured[r] - measured[0]);
         if (found[r] && !result.fix[r]) stored_valid[r] = 1'b1;
+
+        // Measure a reader corrected for distance again in the next sector
+        if (far[r]) stored_valid[r] = 1'b0;
       end
     end
     result.resolved = 1'b1;
@@ -809,6 +822,7 @@ module sol_sync_tb;
       spec.skip_before[r] = 0;
       spec.repeat_before[r] = 0;
       spec.flip[r] = -1;
+      spec.decoy[r] = 0;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
       spec.flagged[r] = 1'b0;
@@ -1131,6 +1145,26 @@ module sol_sync_tb;
     run_phase("stored skews and the reference", DRIVE_FULL);
     check(ahead_waits > 0, "delivery waits for a corrected start ahead of the writes");
     $display("clocks waiting for a corrected start ahead of the writes: %0d", ahead_waits);
+
+    // A false mark taken after reset, when no reader is judged, is relearned
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    spec.expect_fix = 0;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 5 * r;
+    spec.errors[READERS-1] = 3;
+    spec.decoy[READERS-1] = 39;
+    specs.push_back(spec);  // the last reader misses its own mark and takes a copy 39 bits late
+    spec.errors[READERS-1] = 0;
+    spec.decoy[READERS-1] = 0;
+    spec.expect_fix = 1 << (READERS - 1);
+    specs.push_back(spec);  // its right mark is corrected once
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    specs.push_back(spec);  // then it starts at its own mark and stores its skew again
+    specs.push_back(spec);  // and agrees with the others
+    specs.push_back(spec);
+    run_phase("a false mark stored after reset", DRIVE_FULL);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
