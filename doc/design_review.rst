@@ -402,7 +402,7 @@ Findings of the top-level tests
 
 These faults were found by working failing top-level tests back through the
 bit-exact model after the fourth review. They are fixed in the specification,
-and T1 and T3 also in the RTL.
+and T1, T3, T4 and T5 also in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -473,3 +473,23 @@ and T1 and T3 also in the RTL.
      - ``acq_094_sweep_low_plus`` (no track misaligned, no ``skew_fix``),
        ``skew_late_mark`` (reader 0 still corrected), and the preamble slip
        and exact late mark of ``unit sync``.
+   * - T5
+     - A run of the bit-exact model at 18.5 dB. In the first sector after
+       reset no stored skew is valid, so no reader is judged, and reader 0
+       takes a false mark 39 bits late at distance 2. The skew measured from
+       it is stored as valid. In each of the 15 later sectors reader 0's
+       right mark (distance 0) is more than 2 bits off its prediction and is
+       corrected. A corrected reader keeps its stored skew and valid bit, so
+       track 0 is read from the wrong place for the rest of the run.
+     - high
+     - A judged reader corrected because ``|m_r - p_r| > 2`` clears its
+       valid bit at the end of the resolution and keeps its stored skew. A
+       reader corrected on the phase rule alone keeps its valid bit (sync,
+       Stored skews and the reference). The next sector reads the reader at
+       its own mark and stores its skew again. In a replay of 240 model runs
+       with this rule only the failing run changed, from 16 misaligned
+       sectors to 2. The specification, the bit-exact model and the RTL are
+       changed.
+     - The false mark stored after reset of ``unit sync``, whose reader is
+       corrected once in the second sector and starts at its own mark
+       without ``skew_fix`` from the third (this fails on the old rule).

@@ -1061,8 +1061,8 @@ def test_sync_stored_skews_move_into_place():
     assert again.stored == [0, 16, 32] and again.valid == [True] * 3
 
 
-def test_sync_phase_of_a_found_reader_tolerates_two_errors():
-    # Two wrong decisions among the twelve before the first candidate still give the phase
+def test_sync_phase_of_a_found_reader_tolerates_one_error():
+    # One wrong decision among the eight read for the phase still gives it, and a second leaves none
     stream = sync_stream(200, 40)
     for position in (10, 13):
         stream[position + 4] ^= 1
