@@ -119,6 +119,9 @@ Test                    Where                           What it drives
                                                         window sum falls below the threshold early
 ``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
                                                         +-0.5%, four write phases each
+``acq_094_sweep_*``     top                             16 write phases per offset at rate 0.94,
+                                                        at 30 dB and at 19 dB, with the earliest
+                                                        mark the formatter allows
 ``slicer_110``          top                             110-periodic data at 24 dB through the
                                                         nominal target (16, 32, 16)
 ``ta_window_1``         top                             asperity that saturates preamble window 1 of

@@ -134,21 +134,35 @@ The failing tests stay in the suites and are listed, with their reasons, in
 release, because the two-reader, three-track build does not decode its
 middle track.
 
+Failing tests:
+
 - Two readers over three tracks (`readers_2`). Two readers give two
-  observations of three tracks. Through any equalizer one neighbour reaches
-  the middle track beyond the canceller's tap range, and the per-track
-  detectors do not converge from the first pass, so track 1 stays about 40%
-  wrong with every specified setting and any number of passes. A joint
-  detector whose trellis covers the bits of several tracks at once decodes
-  this layout in a double-precision check, but it is not designed.
-- Acquisition within 100 bit times is met in 52 of 64 unit runs (worst 149
-  bits at rate 0.94), and in 33 of 48 runs of the model's timing self-test.
-  At 0.94 block J lies at bit 98, and its kick carries the noise of the
-  preamble estimate (0.038 bit deviation at the unit test's ADC noise and
-  jitter), which the loop answers only 30 bits later. Gain schedules on the
-  preamble and longer phase fits did not change this in the model. Without
-  ADC noise and jitter 63 of 64 runs acquire in time. The RMS phase error
-  stays under 2% of a bit in all 64 runs.
+  observations of three tracks, and the per-track detectors can't separate
+  the middle track from its neighbours. Track 1 has 846 wrong bits in 2,048
+  (`make test-top`). No per-sector setting decodes it (the best found leaves
+  about 8% wrong), and a column stage that keeps track 1 out of the first
+  pass still leaves about 1.3% in the double-precision chain. A joint
+  detector over all three tracks and both readers decodes this layout in a
+  double-precision check, but it is not designed.
+- Acquisition within 100 bit times (`unit-itr`, `test_path_timing_targets`)
+  is met in 52 of 64 unit runs (worst 149 bits at rate 0.94) and in 33 of 48
+  runs of the model's timing self-test. At 0.94 block J lies at bit 98, and
+  its kick carries the noise of the preamble estimate (0.038 bit deviation at
+  the unit test's ADC noise and jitter), which the loop answers only 30 bits
+  later. Gain schedules on the preamble and longer phase fits did not change
+  this in the model. The RMS phase error stays under 2% of a bit in all 64
+  runs. A late acquisition lost no sector and misaligned no track in the
+  top-level sweeps of 16 start phases per rate offset (`acq_094_sweep_*`, 32
+  sectors at 30 dB with no wrong bit and 32 at 19 dB within the model's
+  limit).
+
+Limitations:
+
+- A missing reader reads its preamble phase from its first 8 decisions,
+  which at rate 0.94 lie inside acquisition. A study in the bit-exact model
+  placed a missing reader one bit off in 4 of 512 sectors of the 0.94 sweep
+  channel at 19 dB (5 at 18.5 dB), so that track is delivered one bit off.
+  No top-level case shows it.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff (a full one-beat queue first appears
   after step 17), and the progress bound only from the states reachable 6
@@ -157,8 +171,8 @@ middle track.
   answer in 20 minutes, so it is waived.
 - Layout. The layout meets setup and hold at both corners with no router or
   antenna violation and is proved equal to its RTL, but 5 pins exceed the
-  320 ps slew limit (worst 354.4 ps) on nets whose routed wires raised the slew past the estimate
-  that the last repair used (`syn/README.rst`).
+  320 ps slew limit (worst 354.4 ps) on nets whose routed wires raised the
+  slew past the estimate that the last repair used (`syn/README.rst`).
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in
   CI, because each build takes several minutes.
