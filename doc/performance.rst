@@ -163,7 +163,7 @@ Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~
 
 Up to revision 7cf863e the fixed-point chain needed more than 2 dB above the
-double-precision chain. ``dv/run_stages.py`` (revision 2264fcc) runs the
+double-precision chain. ``make stages`` (``dv/run_stages.py``, revision 2264fcc) runs the
 sample path with each stage taken from either model and detects with either
 detector. The table below was measured with it on the models of revision
 7cf863e, over four sectors at each point with loop gains of 6 and 7, and gives
@@ -212,7 +212,7 @@ Timing lock
 
 The lost tracks come from the timing loop's gains and from the bit alignment
 of a reader at the sync mark, and both models show them alike. The figures
-below come from ``dv/run_lock.py`` on revision aec3a41, which runs the sample
+below come from ``make lock`` (``dv/run_lock.py``) on revision aec3a41, which runs the sample
 path of both models on the sectors of ``make accuracy`` with other loop gains
 and finds the bit offset of every lost track against the written data.
 

@@ -95,7 +95,8 @@ Every top-level test matches each message bit-exactly with the model and also
 counts each track's wrong hard decisions against the written bits, within a
 limit that its case file states (zero unless given). `make test-long` runs a
 full 36,864-bit sector, and `make accuracy` compares the bit error rate with
-the double-precision model, both outside CI. `make synth`, `make pnr`,
+the double-precision model, both outside CI, as do `make stages` and
+`make lock`, the studies of `doc/performance.rst`. `make synth`, `make pnr`,
 `make equiv` and `make gate-sim` run synthesis, layout, equivalence and the
 gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
