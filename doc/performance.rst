@@ -140,7 +140,9 @@ the two points around 1e-3.
 The run below is ``make accuracy`` on revision 6568468, with the loop gains
 of the timing-recovery specification (``kp_shift`` 5, ``ki_shift`` 4) and the
 tracking kick limited to 1/64 of a sample in both models. The models took 13.2
-minutes on three processes, and the three replays matched.
+minutes on three processes, and the three replays matched. The same run on
+revision 40c7299, with the preamble-phase window of the sync unit nearer the
+mark and the relearned skew, gave the same figures in every cell.
 
 =======  ===================================  ===================================
 SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
