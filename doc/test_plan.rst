@@ -584,9 +584,10 @@ are these:
   a rate offset within 0.5% and 0.05 bit of position jitter. Each measured
   sector follows a short sector on the same track that is not counted, so it
   finds valid stored skews. The run fails on every lost sector and every
-  track delivered away from its own position. ``make accuracy`` on revision
-  6568468 and on revision 40c7299 lost no sector and misaligned no track at 19, 20 and 21 dB, and the
-  gap was 0.16 dB against the target of 0.3 dB (``doc/performance.rst``).
+  track delivered away from its own position. ``make accuracy`` on revisions
+  6568468 and 40c7299 lost no sector and misaligned no track at 19, 20 and
+  21 dB, and the gap was 0.16 dB against the target of 0.3 dB
+  (``doc/performance.rst``).
 * A cut can end a round after any of its passes, so ``pressure_cut`` accepts
   the message of every shorter cut round and checks that at least one cut
   happened. It does not predict the pass at which each cut lands, and it does
