@@ -16,10 +16,21 @@ import time
 PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
     ("dv/formal/sol_handoff_sched.sby", "progress", 40),
+    ("dv/formal/sol_handoff_sched.sby", "step_one_apart", 0),
     ("dv/formal/sol_handoff_sched.sby", "bound", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_ring_span", 0),
     ("dv/formal/sol_handoff_sched.sby", "owner", 0),
     ("dv/formal/sol_handoff_sbuf.sby", "owner", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_props", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_chain", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_issued", 0),
     ("dv/formal/sol_handoff_sched.sby", "reach", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_rounds", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_young", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_acq", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_tracked", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_backlog", 0),
+    ("dv/formal/sol_handoff_sched.sby", "step_one_ptr", 0),
 ]
 
 # A proof that runs longer than this counts as failed

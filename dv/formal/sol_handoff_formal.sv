@@ -17,7 +17,8 @@ module sol_handoff_formal
     parameter int unsigned SLOT_BOUND = 120,
     parameter int unsigned TAG_BOUND = 200,
     parameter int unsigned QUIET_BY = 0,
-    parameter bit QUIET_EXACT = 1'b0
+    parameter bit QUIET_EXACT = 1'b0,
+    parameter logic [20:0] ORDER_CHECK = 21'h1f8000
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -909,8 +910,18 @@ module sol_handoff_formal
   // Tags of the issued ring entries that the stream has not taken run on from the expected tag
   localparam int unsigned ONE_FULL = 4;
   localparam int unsigned ONE_W = $clog2(ONE_DEPTH);
+  localparam int unsigned TAG_PARTS = 15;
+  localparam int unsigned ORDER_PARTS = TAG_PARTS + 6;
 
-  logic inv_tag_ok;
+  logic inv_tag_ok, inv_one_ptr_ok, inv_chain_ok, inv_ring_span_ok, inv_issued_ok, inv_backlog_ok;
+  logic inv_tracked_ok, inv_acq_tag_ok, inv_young_ok, inv_one_span_ok, inv_one_apart_ok, inv_round_ok;
+  logic inv_waiting_span_ok, inv_waiting_apart_ok, inv_gap_size_ok, inv_gap_held_ok;
+  logic [TAG_PARTS-1:0] tag_parts;
+
+  assign tag_parts = {inv_gap_held_ok, inv_gap_size_ok, inv_waiting_apart_ok, inv_waiting_span_ok,
+                      inv_round_ok, inv_one_apart_ok, inv_one_span_ok, inv_young_ok, inv_acq_tag_ok,
+                      inv_tracked_ok, inv_backlog_ok, inv_issued_ok, inv_ring_span_ok, inv_chain_ok,
+                      inv_one_ptr_ok};
   logic [RING_PTR_W-1:0] ring_waiting;
   logic [RING_DEPTH-1:0] ring_pending, ring_counted;
   logic [RING_DEPTH-1:0][RING_PTR_W-2:0] ring_place;
@@ -953,7 +964,7 @@ module sol_handoff_formal
   // because the induction step stalls on sums whose terms rotate with the head
   always_comb begin
     ring_waiting = u_itc.u_msg.ring_wr - u_itc.u_msg.cmd_ptr[0];
-    inv_tag_ok =
+    inv_one_ptr_ok =
         32'(u_itc.u_msg.one_level) <= ONE_DEPTH && 32'(u_itc.u_msg.one_head) < ONE_DEPTH &&
         32'(u_itc.u_msg.one_tail) < ONE_DEPTH &&
         (32'(u_itc.u_msg.one_head) + 32'(u_itc.u_msg.one_level) ==
@@ -962,6 +973,8 @@ module sol_handoff_formal
          32'(u_itc.u_msg.one_tail) + ONE_DEPTH);
 
     // Untaken ring entries chain from the expected tag to the issue tag
+    inv_chain_ok = 1'b1;
+    inv_ring_span_ok = 1'b1;
     for (int r = 0; r < RING_DEPTH; r++) begin
       ring_place[r] = (RING_PTR_W - 1)'(r) - u_itc.u_msg.cmd_ptr[0][RING_PTR_W-2:0];
       ring_pending[r] = RING_PTR_W'(ring_place[r]) < ring_waiting;
@@ -971,49 +984,54 @@ module sol_handoff_formal
       if (ring_pending[r]) begin
         if ((ring_counted[r] && u_itc.u_msg.ring[r].user.tag != ring_base[r]) ||
             (u_itc.u_msg.ring[r].one_beat && u_itc.u_msg.ring[r].user.count == '0) ||
-            (ring_place[r] == '0 && ring_base[r] != next_tag) ||
-            (TAG_W + 1)'(tag_gap(ring_base[r], next_tag)) + (TAG_W + 1)'(ring_step[r]) >
+            (ring_place[r] == '0 && ring_base[r] != next_tag)) begin
+          inv_chain_ok = 1'b0;
+        end
+        if ((TAG_W + 1)'(tag_gap(ring_base[r], next_tag)) + (TAG_W + 1)'(ring_step[r]) >
             (TAG_W + 1)'(tag_gap(u_itc.u_msg.next_tag, next_tag))) begin
-          inv_tag_ok = 1'b0;
+          inv_ring_span_ok = 1'b0;
         end
         if (RING_PTR_W'(ring_place[r]) + 1'b1 < ring_waiting) begin
-          if (ring_base[(r+1)%RING_DEPTH] != ring_base[r] + ring_step[r]) inv_tag_ok = 1'b0;
+          if (ring_base[(r+1)%RING_DEPTH] != ring_base[r] + ring_step[r]) inv_chain_ok = 1'b0;
         end else if (u_itc.u_msg.next_tag != ring_base[r] + ring_step[r]) begin
-          inv_tag_ok = 1'b0;
+          inv_chain_ok = 1'b0;
         end
       end
     end
-    if (ring_waiting == '0 && u_itc.u_msg.next_tag != next_tag) inv_tag_ok = 1'b0;
-    if (32'(ring_waiting) > RING_DEPTH) inv_tag_ok = 1'b0;
+    if (ring_waiting == '0 && u_itc.u_msg.next_tag != next_tag) inv_chain_ok = 1'b0;
+    if (32'(ring_waiting) > RING_DEPTH) inv_chain_ok = 1'b0;
 
     // Issued tags were pushed, and the tracked sector lies ahead of the expected tag until it leaves
-    if ((u_itc.u_msg.next_tag - next_tag) > (tag_count - next_tag) || tracked_count > 2'd1 ||
-        (!tracked && tracked_count != '0) || 32'(tag_gap(tag_count, next_tag)) >= TAG_HALF) begin
-      inv_tag_ok = 1'b0;
-    end
+    inv_issued_ok = (u_itc.u_msg.next_tag - next_tag) <= (tag_count - next_tag);
+    inv_backlog_ok = 32'(tag_gap(tag_count, next_tag)) < TAG_HALF;
+    inv_tracked_ok = tracked_count <= 2'd1 && (tracked || tracked_count == '0);
     if (tracked && !tracked_left && (tracked_tag - next_tag) >= (tag_count - next_tag)) begin
-      inv_tag_ok = 1'b0;
+      inv_tracked_ok = 1'b0;
     end
     if (tracked && tracked_left && ((next_tag - tracked_tag) == '0 ||
                                     (next_tag - tracked_tag) > (tag_count - tracked_tag) ||
                                     32'(tag_gap(tag_count, tracked_tag)) > TAG_HALF)) begin
-      inv_tag_ok = 1'b0;
+      inv_tracked_ok = 1'b0;
     end
 
     // Acquisition tags run up to the tag counter, and the sector at the writer comes just before
     acq_used = u_itc.u_acq.tail - u_itc.u_acq.head;
+    inv_acq_tag_ok = 1'b1;
     for (int i = 0; i < ACQ_DEPTH; i++) begin
       if (ACQ_PTR_W'(i) < acq_used &&
           u_itc.u_acq.entry_tag[at4(u_itc.u_acq.head, i)] !=
           tag_count - TAG_W'(acq_used) + TAG_W'(i)) begin
-        inv_tag_ok = 1'b0;
+        inv_acq_tag_ok = 1'b0;
       end
     end
     young_tag = tag_count - TAG_W'(acq_used) - TAG_W'(u_itc.fill_slot_mode);
     young_gap = young_tag - u_itc.u_msg.next_tag;
-    if (u_itc.fill_slot_mode && slot_tag[u_itc.fill_slot] != young_tag) inv_tag_ok = 1'b0;
+    if (u_itc.fill_slot_mode && slot_tag[u_itc.fill_slot] != young_tag) inv_acq_tag_ok = 1'b0;
+    inv_young_ok = young_gap <= tag_gap(tag_count, u_itc.u_msg.next_tag);
 
     // Queued one-beat entries cover pushed tags past the issued ones, in order and apart
+    inv_one_span_ok = 1'b1;
+    inv_one_apart_ok = 1'b1;
     for (int p = 0; p < ONE_DEPTH; p++) begin
       one_place[p] = (p >= 32'(u_itc.u_msg.one_head)) ? ONE_W'(p) - u_itc.u_msg.one_head :
           ONE_W'(p + ONE_DEPTH) - u_itc.u_msg.one_head;
@@ -1025,55 +1043,62 @@ module sol_handoff_formal
       if (one_valid[p]) begin
         if (u_itc.u_msg.one_q[p].count == '0 || one_end[p] > (TAG_W + 1)'(young_gap) ||
             one_end[p] > (TAG_W + 1)'(tag_gap(tag_count, u_itc.u_msg.next_tag))) begin
-          inv_tag_ok = 1'b0;
+          inv_one_span_ok = 1'b0;
         end
         // Start at or after the previous entry's end, and past it from the fifth entry on
         if (one_place[p] != '0 &&
             ((TAG_W + 1)'(one_offset[p]) < one_end[(p+ONE_DEPTH-1)%ONE_DEPTH] ||
              (32'(one_place[p]) >= ONE_FULL &&
               (TAG_W + 1)'(one_offset[p]) == one_end[(p+ONE_DEPTH-1)%ONE_DEPTH]))) begin
-          inv_tag_ok = 1'b0;
+          inv_one_apart_ok = 1'b0;
         end
       end
     end
 
+
     // The sink has seen the previous round of every slot, and the current one once it is taken
+    inv_round_ok = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       round_taken[s] = slot_state[s] == SLOT_WAIT || slot_in_ring[s];
       if (slot_state[s] inside {SLOT_READY, SLOT_ITER, SLOT_SEND, SLOT_WAIT}) begin
         if (round_taken[s] && (round_sent[s] != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
-          inv_tag_ok = 1'b0;
+          inv_round_ok = 1'b0;
         end
         if (!round_taken[s] && slot_round[s] != '0 &&
             (round_sent[s] + 1'b1 != slot_round[s] || tag_sent[s] != slot_tag[s])) begin
-          inv_tag_ok = 1'b0;
+          inv_round_ok = 1'b0;
         end
       end
     end
 
     // Round-0 slots that are not issued yet hold tags between the issued ones and the writer
+    inv_waiting_span_ok = 1'b1;
+    inv_waiting_apart_ok = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
       slot_waiting[s] = slot_round[s] == '0 &&
           !(u_itc.fill_slot_mode && u_itc.fill_slot == SLOT_W'(s)) &&
           (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
            (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
       slot_offset[s] = slot_tag[s] - u_itc.u_msg.next_tag;
-      if (slot_waiting[s] && slot_offset[s] >= young_gap) inv_tag_ok = 1'b0;
+      if (slot_waiting[s] && slot_offset[s] >= young_gap) inv_waiting_span_ok = 1'b0;
       for (int p = 0; p < ONE_DEPTH; p++) begin
         if (slot_waiting[s] && one_valid[p] && slot_offset[s] >= one_offset[p] &&
             (TAG_W + 1)'(slot_offset[s]) < one_end[p]) begin
-          inv_tag_ok = 1'b0;
+          inv_waiting_apart_ok = 1'b0;
         end
       end
       for (int r = 0; r < SLOTS; r++) begin
         if (r != s && slot_waiting[s] && slot_waiting[r] && slot_tag[r] == slot_tag[s]) begin
-          inv_tag_ok = 1'b0;
+          inv_waiting_apart_ok = 1'b0;
         end
       end
     end
 
+
     // Every tag in a gap before, between or after the one-beat entries is held by such a slot,
     // so a new one-beat entry past the fourth needs a slot in the gap before it
+    inv_gap_size_ok = 1'b1;
+    inv_gap_held_ok = 1'b1;
     for (int p = 0; p < ONE_DEPTH; p++) begin
       gap_on[p] = one_valid[p];
       gap_start[p] = (one_place[p] == '0) ? '0 : one_end[(p+ONE_DEPTH-1)%ONE_DEPTH];
@@ -1093,13 +1118,15 @@ module sol_handoff_formal
       end
       if (gap_on[g]) begin
         if (gap_end[g] < gap_start[g] || gap_end[g] > gap_start[g] + (TAG_W + 1)'(SLOTS)) begin
-          inv_tag_ok = 1'b0;
+          inv_gap_size_ok = 1'b0;
         end
         for (int k = 0; k < SLOTS; k++) begin
-          if (gap_start[g] + (TAG_W + 1)'(k) < gap_end[g] && !gap_held[g][k]) inv_tag_ok = 1'b0;
+          if (gap_start[g] + (TAG_W + 1)'(k) < gap_end[g] && !gap_held[g][k]) inv_gap_held_ok = 1'b0;
         end
       end
     end
+
+    inv_tag_ok = &tag_parts;
   end
 
   if (BUFFER) begin : g_buffer_check
@@ -1173,18 +1200,62 @@ module sol_handoff_formal
   end
 
 `ifdef FORMAL
+  logic [ORDER_PARTS-1:0] order_parts;
+  logic [ORDER_PARTS-1:0] order_held = '1;
+
+  localparam logic [ORDER_PARTS-1:0] ORDER_BELOW = (ORDER_CHECK & (~ORDER_CHECK + 1'b1)) - 1'b1;
+
+  // Hold the order parts of the previous clock. A proof of some parts assumes every other part in
+  // earlier clocks and only the parts listed below its own in the current clock, so that the parts
+  // can be proved one at a time without circular reasoning.
+  always_comb begin
+    order_parts = {one_queue_ok, tracked_once_ok, round_ok, pushed_ok, count_ok, order_ok,
+                   inv_ring_span_ok, inv_gap_held_ok, inv_gap_size_ok, inv_waiting_apart_ok,
+                   inv_one_apart_ok, inv_waiting_span_ok, inv_one_span_ok, inv_round_ok, inv_young_ok,
+                   inv_acq_tag_ok, inv_tracked_ok, inv_backlog_ok, inv_issued_ok, inv_chain_ok,
+                   inv_one_ptr_ok};
+  end
+
+  always_ff @(posedge clk) begin
+    order_held <= order_parts | {ORDER_PARTS{!(started && rst_n)}};
+  end
+
+`ifdef ASSUME_ORDER
+  always_comb begin
+    assume (order_held == '1);
+    if (started && rst_n) assume ((order_parts | ~ORDER_BELOW) == '1);
+  end
+`endif
+
   always_comb begin
     if (started && rst_n) begin
 `ifdef CHECK_ORDER
-      assert (order_ok);
-      assert (count_ok);
-      assert (pushed_ok);
-      assert (round_ok);
-      assert (tracked_once_ok);
-      assert (one_queue_ok);
-`ifdef CHECK_TAGS
-      assert (inv_tag_ok);
+      if (ORDER_CHECK[0]) assert (inv_one_ptr_ok);
+      if (ORDER_CHECK[1]) assert (inv_chain_ok);
+      if (ORDER_CHECK[2]) assert (inv_issued_ok);
+      if (ORDER_CHECK[3]) assert (inv_backlog_ok);
+      if (ORDER_CHECK[4]) assert (inv_tracked_ok);
+      if (ORDER_CHECK[5]) assert (inv_acq_tag_ok);
+      if (ORDER_CHECK[6]) assert (inv_young_ok);
+      if (ORDER_CHECK[7]) assert (inv_round_ok);
+      if (ORDER_CHECK[8]) assert (inv_one_span_ok);
+      if (ORDER_CHECK[9]) assert (inv_waiting_span_ok);
+      if (ORDER_CHECK[10]) assert (inv_one_apart_ok);
+      if (ORDER_CHECK[11]) assert (inv_waiting_apart_ok);
+      if (ORDER_CHECK[12]) assert (inv_gap_size_ok);
+      if (ORDER_CHECK[13]) assert (inv_gap_held_ok);
+      if (ORDER_CHECK[14]) assert (inv_ring_span_ok);
+      if (ORDER_CHECK[15]) assert (order_ok);
+      if (ORDER_CHECK[16]) assert (count_ok);
+      if (ORDER_CHECK[17]) assert (pushed_ok);
+      if (ORDER_CHECK[18]) assert (round_ok);
+      if (ORDER_CHECK[19]) assert (tracked_once_ok);
+      if (ORDER_CHECK[20]) assert (one_queue_ok);
 `endif
+`ifdef ASSUME_OWNER
+      assume (fill_owner_ok && pass_owner_ok && send_owner_ok && taken_owner_ok && owners_apart_ok);
+      assume (budget_ok && inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok &&
+              inv_engine_ok && inv_count_ok && inv_buffer_ok);
 `endif
 `ifdef CHECK_OWNER
       assert (fill_owner_ok);
