@@ -1222,7 +1222,7 @@ module sol_handoff_formal
 
 `ifdef ASSUME_ORDER
   always_comb begin
-    assume (order_held == '1);
+    assume ((order_held | ORDER_CHECK) == '1);
     if (started && rst_n) assume ((order_parts | ~ORDER_BELOW) == '1);
   end
 `endif
