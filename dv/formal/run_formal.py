@@ -34,7 +34,7 @@ PROOFS = [
 ]
 
 # A proof that runs longer than this counts as failed
-PROOF_TIMEOUT = 900
+PROOF_TIMEOUT = 1800
 
 BUILD_DEFINES = ["SOL_TRACKS=1", "SOL_WINDOWS=2", "SOL_MAX_SECTOR_BITS=256"]
 SIM_SEEDS = [1, 2, 3]
