@@ -86,7 +86,7 @@ canceller taps.
   those four messages and statistics records carry the ``cut`` flag, when the
   cut interrupt is raised, and when nothing overruns.
 
-In the integration run of revision 1e5ab9a (``make test-throughput``) every
+In the integration run of revision f35cff6 (``make test-throughput``) every
 test passed. The worst latencies were 14,789 clocks (1.50 T) with the sink
 ready 90%, 14,284 (1.45 T) always ready, 19,005 (1.93 T) with the
 4,915-clock stall, and 14,789 at 28 dB, with no bit error in any of these.

@@ -374,7 +374,7 @@ test-throughput`` with ``--only``) the eight random cases pass,
 ``throughput``, ``throughput_ready``, ``throughput_stall`` and
 ``throughput_snr28`` pass, and ``throughput_stall_3pass`` and
 ``throughput_3pass_cut`` failed as then listed in ``dv/known_issues.txt``. In
-the integration run of revision 1e5ab9a (``make test-top`` and ``make
+the integration run of revision f35cff6 (``make test-top`` and ``make
 test-throughput``) all of these cases pass.
 
 Since the rounded equalizer updates, early stop ends every sector of
@@ -635,5 +635,5 @@ measured. The target is 90% of the lines and 90% of the branches over every
 RTL file, and every counted cover point must be hit. Excluded lines are listed
 in ``dv/coverage/exclusions.txt``, each with its reason.
 ``dv/coverage/README.rst`` describes the run and its latest figures. In the
-integration run of revision 1e5ab9a (``make coverage``) the lines reached
+integration run of revision f35cff6 (``make coverage``) the lines reached
 99.4% and the branches 98.3%, and all 28 counted cover points were hit.

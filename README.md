@@ -104,7 +104,7 @@ gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. The test, proof, mutant and coverage figures are those
-of the integration run of revision 1e5ab9a. Synthesis, layout, equivalence
+of the integration run of revision f35cff6. Synthesis, layout, equivalence
 and the gate-level test ran on revision 40c7299, whose RTL is that of the
 integration run, and `syn/README.rst` gives them in full.
 
@@ -112,17 +112,17 @@ integration run, and `syn/README.rst` gives them in full.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 39,207 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 608 passed and 12 failed on the acquisition target (known issue) |
+| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 608 passed and 12 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 96 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 86 of 87 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `readers_2` fails as a listed known issue, on the bit-error check; the 87 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
+| `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `readers_2` fails as a listed known issue, on the bit-error check; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; with three passes in every round (checked in the statistics records) a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 40c7299: every layout decodes without a wrong bit except two readers over three tracks (976, 4,190 and 923 wrong bits), a known issue |
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make unit-itr` (the timing target) | acquisition within 100 bit times in 52 of 64 runs (worst 149 bits, rate 0.94), not met; RMS phase error under 2% of a bit in all 64 runs (worst 0.0194 bit, trellis upsets included), and no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue; the harness passes in both simulators (see `dv/formal/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue, and proved by induction only on the condition of five parts of the tag invariant that have no proof (the order properties and the other ten parts are proved by induction, each part assuming the others); the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-398 ps before it, from the canceller's output register into a row lane's warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed with the stock flow and one slew-repair step after the global route, no router DRC or antenna violation, setup and hold met at both corners (slow +1.3 and +90.2 ps, fast +709.9 and +7.5 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 42 pins over the 320 ps slew limit (worst 614.5 ps), where the layout of 6568468, whose RTL differs only in `sol_sync`, had 5 (worst 354.4 ps) |
@@ -167,8 +167,9 @@ Limitations:
   No top-level case shows it.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff (a full one-beat queue first appears
-  after step 17), and the progress bound only from the states reachable 6
-  clocks after reset. Slot release has no proved bound and is checked in
+  after step 17). Its induction proof rests on five parts of the tag
+  invariant that no solver decided within 15 minutes. The progress bound is
+  proved only from the states reachable 6 clocks after reset. Slot release has no proved bound and is checked in
   simulation only. m26 is equivalent by reasoning, but its proof gave no
   answer in 20 minutes, so it is waived.
 - Layout. The layout meets setup and hold at both corners with no router or
