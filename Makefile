@@ -12,25 +12,45 @@ CFG_DEFINES = $(foreach kv,$(CFG),+define+SOL_$(kv))
 # Plusargs for one unit testbench run, for example UNIT_ARGS=+acq_limit=200
 UNIT_ARGS ?=
 
-# Builds that lint and elaborate: the default and every parameter value one at a time
-BUILDS := default READERS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
+# Builds that lint and elaborate: the default and every parameter value one at a time, with +
+# joining two settings of one build
+BUILDS := default READERS=2+TRACKS=2 READERS=4 TRACKS=1 TRACKS=2 ISI_MEM=2 ISI_MEM=3 \
   WINDOWS=2 WINDOWS=3 WINDOWS=4 WINDOWS=5 WINDOWS=6 WINDOWS=7 LLR_W=5 LLR_W=7
 
 # Unit testbenches run by make test
 UNITS ?= sync row itc col regs itr fe eq2d trellis
 
-vdefs = $(if $(filter default,$(1)),,+define+SOL_$(1))
-sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
+vdefs = $(if $(filter default,$(1)),,$(foreach kv,$(subst +, ,$(1)),+define+SOL_$(kv)))
+sdefs = $(if $(filter default,$(1)),,$(foreach kv,$(subst +, ,$(1)),-D SOL_$(kv)))
+
+# Build that every tool must refuse, and the rule its message gives
+REFUSED := READERS=2+TRACKS=3
+REFUSAL := at least as many readers as tracks
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock clean
+.PHONY: all check lint lint-refused elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock clean
 
 all: lint elab test
 
 # Lint every build with Verilator and slang
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-refused
 	@echo "lint: all builds clean"
+
+# Check that lint and elaboration refuse more tracks than readers and name the rule
+lint-refused:
+	@echo "lint: $(REFUSED) refused"
+	@! verilator --lint-only -Wall --top-module sol_top rtl/verilator.vlt -f rtl/sol.f -f rtl/sol_sim.f \
+	  $(call vdefs,$(REFUSED)) > $(BUILD)/refused-verilator.log 2>&1 \
+	  && grep -q "$(REFUSAL)" $(BUILD)/refused-verilator.log \
+	  || { cat $(BUILD)/refused-verilator.log; echo "lint: Verilator did not refuse $(REFUSED)"; exit 1; }
+	@! slang -q --top sol_top -f rtl/sol.f -f rtl/sol_sim.f $(call sdefs,$(REFUSED)) \
+	  > $(BUILD)/refused-slang.log 2>&1 \
+	  && grep -q "$(REFUSAL)" $(BUILD)/refused-slang.log \
+	  || { cat $(BUILD)/refused-slang.log; echo "lint: slang did not refuse $(REFUSED)"; exit 1; }
+	@! $(ELAB_CMD) $(call sdefs,$(REFUSED)) > $(BUILD)/refused-elab.log 2>&1 \
+	  && grep -q "$(REFUSAL)" $(BUILD)/refused-elab.log \
+	  || { cat $(BUILD)/refused-elab.log; echo "lint: elaboration did not refuse $(REFUSED)"; exit 1; }
 
 lint-%:
 	@echo "lint: $*"

@@ -367,8 +367,6 @@ package sol_pkg;
       carry = (t == 0) ? NREADERS'(3'b011) : NREADERS'(3'b110);
     end else if (NTRACKS == 2) begin
       carry = (t == 0) ? NREADERS'(4'b0111) : NREADERS'(4'b1110);
-    end else if (NREADERS == 2) begin
-      carry = (t == 0) ? NREADERS'(2'b01) : (t == 1) ? NREADERS'(2'b11) : NREADERS'(2'b10);
     end else begin
       carry = (t == 0) ? NREADERS'(4'b0011) : (t == 1) ? NREADERS'(4'b0110) : NREADERS'(4'b1100);
     end
@@ -378,7 +376,6 @@ package sol_pkg;
   function automatic int unsigned track_centre_reader(int unsigned t);
     if (NTRACKS == 1) return (NREADERS - 1) / 2;
     if (NREADERS == NTRACKS) return t;
-    if (NREADERS == 2) return (t == 2) ? 1 : 0;
     return (t == 0) ? 0 : (t == NTRACKS - 1) ? NREADERS - 1 : 1;
   endfunction
 

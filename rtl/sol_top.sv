@@ -105,6 +105,12 @@ module sol_top
   sol_itc_evt_t                                           itc_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Refuse fewer readers than tracks
+  if (CFG.TRACKS > CFG.READERS) begin : g_layout_check
+    $fatal(1, "sol_top: TRACKS %0d exceeds READERS %0d, and a build needs at least as many readers as tracks",
+           CFG.TRACKS, CFG.READERS);
+  end
+
   // Register the formatter inputs and the samples together
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

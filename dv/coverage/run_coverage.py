@@ -27,7 +27,7 @@ UNITS = ["sync", "row", "itc", "col", "itr", "regs", "fe", "eq2d"]
 TOP_TESTS = ["single", "back_to_back", "gate_mid", "sync_fail", "merge_stall", "reset_mid", "fe_loops",
              "asperity_hangover", "stat_missing", "freeze_periodic", "retry_verdicts", "pressure_cut",
              "overrun_recover", "tracks_1", "gpr_target", "skew_late_mark", "skew_seek", "ta_window_2"]
-BUILD_TESTS = ["tracks_2", "readers_2", "readers_4", "isi_mem_2", "isi_mem_3", "two_pass_w2", "windows_3",
+BUILD_TESTS = ["tracks_2", "readers_2", "readers_2_tracks_1", "readers_4", "isi_mem_2", "isi_mem_3", "two_pass_w2", "windows_3",
                "windows_4", "windows_5", "windows_6", "two_pass_w7", "llr_w_5", "llr_w_7"]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_FATAL"]
 VERILATE_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal",

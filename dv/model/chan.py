@@ -101,7 +101,6 @@ READER_LAYOUTS = {
     (2, 2): ((0.0, 1.0), 0.35, (None, None)),
     (3, 2): ((0.0, 0.5, 1.0), 0.35, (None, 0, None)),
     (4, 2): ((0.0, 1.0 / 3.0, 2.0 / 3.0, 1.0), 0.35, (None, 0, 3, None)),
-    (2, 3): ((0.25, 1.75), 0.5, (None, None)),
     (3, 3): ((0.0, 1.0, 2.0), 0.35, (None, None, None)),
     (4, 3): ((0.0, 2.0 / 3.0, 4.0 / 3.0, 2.0), 0.35, (None, 0, 3, None)),
 }
@@ -109,6 +108,8 @@ CARRY_WEIGHT = 0.1
 
 
 def reader_layout(readers, tracks):
+    if tracks > readers:
+        raise ValueError(f"{readers} readers over {tracks} tracks: a build needs at least as many readers as tracks")
     positions, width, sources = READER_LAYOUTS[(readers, tracks)]
     return dict(positions=np.asarray(positions), width=width, sources=list(sources))
 

@@ -29,8 +29,6 @@ def centre_reader(readers, tracks, t):
         return (readers - 1) // 2
     if readers == tracks:
         return t
-    if readers == 2:
-        return 1 if t == 2 else 0
     return 0 if t == 0 else (readers - 1 if t == tracks - 1 else 1)
 
 
@@ -40,7 +38,7 @@ def track_readers(readers, tracks, t):
         return (1 << readers) - 1
     if readers == tracks:
         return 1 << t
-    table = {(3, 2): (0x3, 0x6), (4, 2): (0x7, 0xE), (2, 3): (0x1, 0x3, 0x2), (4, 3): (0x3, 0x6, 0xC)}
+    table = {(3, 2): (0x3, 0x6), (4, 2): (0x7, 0xE), (4, 3): (0x3, 0x6, 0xC)}
     return table[(readers, tracks)][t]
 
 

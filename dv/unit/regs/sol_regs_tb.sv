@@ -201,7 +201,6 @@ module sol_regs_tb;
   function automatic int centre_reader(int t);
     if (NTRACKS == 1) return (NREADERS == 2) ? 0 : 1;
     if (NREADERS == NTRACKS) return t;
-    if (NREADERS == 2) return (t == 2) ? 1 : 0;
     if (t == 0) return 0;
     return (t == NTRACKS - 1) ? NREADERS - 1 : 1;
   endfunction
@@ -212,7 +211,6 @@ module sol_regs_tb;
       8'h21, 8'h31, 8'h41: return 32'((1 << NREADERS) - 1);
       8'h32: return (t == 0) ? 32'h3 : 32'h6;
       8'h42: return (t == 0) ? 32'h7 : 32'hE;
-      8'h23: return (t == 0) ? 32'h1 : (t == 1) ? 32'h3 : 32'h2;
       8'h43: return (t == 0) ? 32'h3 : (t == 1) ? 32'h6 : 32'hC;
       default: return 32'(1 << t);
     endcase
