@@ -493,3 +493,33 @@ and T1, T3, T4 and T5 also in the RTL.
      - The false mark stored after reset of ``unit sync``, whose reader is
        corrected once in the second sector and starts at its own mark
        without ``skew_fix`` from the third (this fails on the old rule).
+
+Later review
+------------
+
+These rows are findings of a later review of the plan and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A4
+     - READERS 2 with the other parameters at their defaults (TRACKS 3) no
+       longer elaborates. The reviewer noted that this build could pass the
+       bit-exact and relative checks with a bit-error limit taken from the
+       double-precision model.
+     - low
+     - None. Such a limit would let the middle track out with tens of
+       percent of its bits wrong, a sector that the decoder can't correct,
+       so a passing test would hide a build that does not work. Every value
+       of each parameter is still built, linted and tested (READERS 2 with
+       TRACKS 2 and with TRACKS 1), and the refusal gives its reason at
+       elaboration (Build configuration).
+     - ``make lint`` and ``make elab`` over the build list, the top-level
+       suite (``readers_2``, ``readers_2_tracks_1``), and the refusal check
+       of ``make lint``.

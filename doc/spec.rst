@@ -67,6 +67,28 @@ LLR_W              5 to 7     6        LLR width on the streams and in the buffe
 MAX_SECTOR_BITS    fixed      36864    largest sector, in data bits
 =================  =========  =======  ==========================================
 
+A build must have at least as many readers as tracks. ``sol_top`` refuses a
+build with TRACKS above READERS at elaboration, with a message that gives this
+rule. ``make lint`` checks that Verilator, slang and the synthesis elaboration
+refuse READERS 2 with TRACKS 3 and print the rule.
+
+The rule exists because this design can't decode two readers over three
+tracks. After any READERS-input equalizer the middle track's interference is
+larger than its signal, and the row-column iteration does not converge on it,
+in both models and with every setting. In that build ``make test-top`` gave
+572, 846 and 249 wrong bits in 2,048 on tracks 0 to 2, and ``make accuracy
+ACCURACY_ARGS=--layouts`` gave 976, 4,190 and 923 in 10,240 at 30 dB with
+ideal timing. A column stage that keeps the middle track out of the first pass
+was tried in the double-precision chain at 30 dB and ideal timing, and it
+still left 137 wrong bits in 10,240 on that track after eight passes. That
+study has no make target and is not kept. A joint detector over the three
+tracks and both readers would be needed, and it is not part of this design.
+
+Every value of every parameter is still built, linted and tested. The READERS 2
+build of ``make lint`` and ``make elab`` has TRACKS 2, and the top-level suite
+runs READERS 2 with TRACKS 2 (``readers_2``) and with TRACKS 1
+(``readers_2_tracks_1``).
+
 Number conventions
 ------------------
 
@@ -145,7 +167,6 @@ Readers  Tracks  Positions                   sigma  Tracks carried       Timing 
 2        2       0, 1                        0.35   0; 1                 own loops
 3        2       0, 0.5, 1                   0.35   0; 0, 1; 1           reader 1 follows 0
 4        2       0, 1/3, 2/3, 1              0.35   0; 0, 1; 0, 1; 1     1 follows 0, 2 follows 3
-2        3       0.25, 1.75                  0.5    0, 1; 1, 2           own loops
 3        3       0, 1, 2                     0.35   0; 1; 2              own loops
 4        3       0, 2/3, 4/3, 2              0.35   0; 0, 1; 1, 2; 2     1 follows 0, 2 follows 3
 =======  ======  ==========================  =====  ===================  ========================

@@ -450,18 +450,20 @@ today is recorded in ``dv/known_issues.txt`` and in the coverage report.
 
 The top-level suite runs ``single`` in every build that changes one parameter
 from the default (``readers_2`` to ``llr_w_7``) and two passes at WINDOWS 2, 7
-and 8, so every value of every build parameter runs at the top level.
+and 8, so every value of every build parameter runs at the top level. READERS 2
+needs TRACKS 2 or 1 (see the specification, Build configuration), so
+``readers_2`` runs two readers over two tracks and ``readers_2_tracks_1`` two
+readers over one track.
 
 The channel generator places the readers of every build as the specification's
 reader layout gives them. ``dv/run_accuracy.py --layouts`` checks that each
 layout can decode every track at 30 dB with ideal timing, with samples taken
 at the bit centres, a least-squares equalizer and the double-precision
 detector, and that the tracks each reader carries and the timing sources
-agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. Every layout
-but one decodes without error. Two readers give only two observations of three
-tracks, so that build makes 976, 4,190 and 923 wrong bits on tracks 0 to 2 in
-10,240 at 30 dB and 926, 4,172 and 851 without noise, and ``readers_2`` fails
-on its default limit for that reason.
+agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. In the run of
+revision 40c7299 (``make accuracy ACCURACY_ARGS=--layouts``) every layout of
+the table decoded without error. That run also held two readers over three
+tracks, which failed and is now refused.
 
 A case can ask for two checks beyond the bit-error limit. With
 ``check_alignment`` the testbench counts each message's wrong decisions with

@@ -65,6 +65,19 @@ The build parameters are fields of one struct, `sol_cfg_t` in
 8 and LLR_W 5 to 7. Select a build with `CFG`, for example
 `make test CFG="TRACKS=2 WINDOWS=4"`.
 
+A build must have at least as many readers as tracks, and elaboration stops
+with a message that gives this rule when TRACKS exceeds READERS. Two readers
+can't be decoded over three tracks by this design, because after any
+READERS-input equalizer the middle track's interference is larger than its
+signal and the row-column iteration does not converge on it. That build made
+572, 846 and 249 wrong bits in 2,048 on tracks 0 to 2 (`make test-top`), and a
+column stage that keeps the middle track out of the first pass still left 137
+wrong bits in 10,240 on it at 30 dB after eight passes in the double-precision
+chain, in a study without a make target. A joint detector over the three
+tracks and both readers would be needed, and it is not part of this design.
+READERS 2 is built and tested with TRACKS 2 and 1 instead (see the
+specification, Build configuration).
+
 ## Documents
 
 | Document | Contents |
@@ -118,7 +131,7 @@ integration run, and `syn/README.rst` gives them in full.
 | `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; with three passes in every round (checked in the statistics records) a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
-| `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 40c7299: every layout decodes without a wrong bit except two readers over three tracks (976, 4,190 and 923 wrong bits), a known issue |
+| `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 40c7299: every layout of the specification decodes without a wrong bit; that run also held two readers over three tracks (976, 4,190 and 923 wrong bits), which is now refused |
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make unit-itr` (the timing target) | acquisition within 100 bit times in 52 of 64 runs (worst 149 bits, rate 0.94), not met; RMS phase error under 2% of a bit in all 64 runs (worst 0.0194 bit, trellis upsets included), and no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
@@ -133,19 +146,10 @@ integration run, and `syn/README.rst` gives them in full.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release, because the two-reader, three-track build does not decode its
-middle track.
+release while the acquisition target below is not met.
 
 Failing tests:
 
-- Two readers over three tracks (`readers_2`). Two readers give two
-  observations of three tracks, and the per-track detectors can't separate
-  the middle track from its neighbours. Track 1 has 846 wrong bits in 2,048
-  (`make test-top`). No per-sector setting decodes it (the best found leaves
-  about 8% wrong), and a column stage that keeps track 1 out of the first
-  pass still leaves about 1.3% in the double-precision chain. A joint
-  detector over all three tracks and both readers decodes this layout in a
-  double-precision check, but it is not designed.
 - Acquisition within 100 bit times (`unit-itr`, `test_path_timing_targets`)
   is met in 52 of 64 unit runs (worst 149 bits at rate 0.94) and in 33 of 48
   runs of the model's timing self-test. At 0.94 block J lies at bit 98, and
