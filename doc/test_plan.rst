@@ -461,9 +461,8 @@ layout can decode every track at 30 dB with ideal timing, with samples taken
 at the bit centres, a least-squares equalizer and the double-precision
 detector, and that the tracks each reader carries and the timing sources
 agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. In the run of
-revision 40c7299 (``make accuracy ACCURACY_ARGS=--layouts``) every layout of
-the table decoded without error. That run also held two readers over three
-tracks, which failed and is now refused.
+revision 7e409ee (``make accuracy ACCURACY_ARGS=--layouts``) all 8 layouts of
+the table decoded without error.
 
 A case can ask for two checks beyond the bit-error limit. With
 ``check_alignment`` the testbench counts each message's wrong decisions with
