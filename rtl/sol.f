@@ -31,6 +31,8 @@ rtl/sol_itc_acq.sv
 rtl/sol_itc_sums.sv
 rtl/sol_itc_msg.sv
 rtl/sol_itc_verdict.sv
+rtl/sol_itc_pick.sv
+rtl/sol_itc_engine.sv
 rtl/sol_itc.sv
 rtl/sol_fifo.sv
 rtl/sol_llr.sv

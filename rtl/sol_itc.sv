@@ -44,7 +44,6 @@ module sol_itc
 
   localparam int unsigned NTRK = CFG.TRACKS;
   localparam int unsigned NWIN = CFG.WINDOWS;
-  localparam int unsigned MAX_PASSES = 8;
   localparam int unsigned DRAIN = 2;
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 1);
 
@@ -114,48 +113,11 @@ module sol_itc
   logic [SLOT_W-1:0] fill_slot;
   logic [SEG_W-1:0] seg_count, seg_acc, fill_nsb;
 
-  // Slot classes, oldest first in allocation order
-  logic [SLOTS-1:0] free_vec, in_fill, in_wait, occupied, needs_pass;
-  logic [SLOTS-1:0] oldest_occ, oldest_need, oldest_wait;
-  logic any_free, any_wait, pressure;
-  logic [SLOT_W-1:0] free_slot, need_slot, wait_slot, alloc_slot;
-  logic can_alloc, alloc_from_wait;
-
-  always_comb begin
-    free_slot = '0;
-    need_slot = '0;
-    wait_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      free_vec[s] = (state[s] == SLOT_FREE);
-      if (free_vec[s]) free_slot = SLOT_W'(s);
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      in_fill[s] = (state[s] == SLOT_FILL);
-      in_wait[s] = (state[s] == SLOT_WAIT);
-      occupied[s] = !free_vec[s];
-      needs_pass[s] = (state[s] == SLOT_READY) || (state[s] == SLOT_ITER && !s_cut[s]);
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      oldest_occ[s]  = occupied[s];
-      oldest_need[s] = needs_pass[s];
-      oldest_wait[s] = in_wait[s];
-      for (int j = 0; j < SLOTS; j++) begin
-        if (j != s && older[j][s] && occupied[j]) oldest_occ[s] = 1'b0;
-        if (j != s && older[j][s] && needs_pass[j]) oldest_need[s] = 1'b0;
-        if (j != s && older[j][s] && in_wait[j]) oldest_wait[s] = 1'b0;
-      end
-      if (oldest_need[s]) need_slot = SLOT_W'(s);
-      if (oldest_wait[s]) wait_slot = SLOT_W'(s);
-    end
-    any_free = |free_vec;
-    any_wait = |in_wait;
-    pressure = !any_free && (|in_fill);
-
-    // Take the oldest waiting slot when none is free, so that a delivered sector never causes an overrun
-    can_alloc = any_free || any_wait;
-    alloc_from_wait = !any_free && any_wait;
-    alloc_slot = any_free ? free_slot : wait_slot;
-  end
+  // Slot classes and decisions
+  logic [SLOTS-1:0] in_fill, needs_pass, cut_now, wait_release, wait_retry;
+  logic [SLOTS-1:0] verdict_clear, all_seen, any_fail;
+  logic any_free, can_alloc, alloc_from_wait, idle_cut, mismatch;
+  logic [SLOT_W-1:0] need_slot, alloc_slot, idle_cut_slot;
 
   // ---------------------------------------------------------------------------
   // Equalizer descriptor sums
@@ -196,92 +158,77 @@ module sol_itc
   );
 
   // ---------------------------------------------------------------------------
-  // Pass engine
+  // Slot choice and pass engine
 
-  logic eng_busy;
+  logic eng_busy, eng_start, eng_end, round_end;
   logic [SLOT_W-1:0] eng_slot;
-  logic [NTRK-1:0] done_seen, done_now;
-  logic changed_any, changed_now;
-  logic eng_start, eng_end, round_end;
+  logic [NTRK-1:0] done_seen;
   logic [PASS_W-1:0] next_round_passes;
+  sol_pass_desc_t next_desc;
 
+  sol_itc_pick u_pick (
+      .state          (state),
+      .older          (older),
+      .slot_cut       (s_cut),
+      .slot_passes    (s_passes),
+      .slot_det       (s_det),
+      .all_seen       (all_seen),
+      .any_fail       (any_fail),
+      .eng_busy       (eng_busy),
+      .eng_slot       (eng_slot),
+      .in_fill        (in_fill),
+      .needs_pass     (needs_pass),
+      .need_slot      (need_slot),
+      .any_free       (any_free),
+      .can_alloc      (can_alloc),
+      .alloc_from_wait(alloc_from_wait),
+      .alloc_slot     (alloc_slot),
+      .cut_now        (cut_now),
+      .idle_cut       (idle_cut),
+      .idle_cut_slot  (idle_cut_slot),
+      .wait_release   (wait_release),
+      .wait_retry     (wait_retry)
+  );
+
+  // Describe the slot that the next pass takes
   always_comb begin
-    changed_now = 1'b0;
-    for (int t = 0; t < NTRK; t++) begin
-      done_now[t] = done_seen[t] || pass_rsp[t].done;
-      changed_now |= pass_rsp[t].done && pass_rsp[t].changed;
-    end
-    eng_start = !eng_busy && (|needs_pass);
-    eng_end = eng_busy && (&done_now);
-    next_round_passes = s_round_passes[eng_slot] + 1'b1;
-    round_end = s_cut[eng_slot] || (next_round_passes >= s_budget[eng_slot]) ||
-        (next_round_passes >= PASS_W'(2) && !(changed_any || changed_now));
+    next_desc.active = 1'b1;
+    next_desc.slot = need_slot;
+    next_desc.tag = s_tag[need_slot];
+    next_desc.round = s_round[need_slot];
+    next_desc.pass_index = s_passes[need_slot];
+    next_desc.first_pass = (s_passes[need_slot] == '0);
+    next_desc.seg = s_seg[need_slot];
+    next_desc.bits = s_bits[need_slot];
+    next_desc.det = s_det[need_slot];
+    next_desc.start_state = s_start[need_slot];
+    next_desc.target = s_target[need_slot];
+    next_desc.iti_taps = s_iti[need_slot];
+    next_desc.iti_ctrl = s_iti_ctrl[need_slot];
+    next_desc.iti_valid = s_iti_valid[need_slot];
   end
 
-  // Round 0 budget, with 0 taken as 1
-  function automatic logic [PASS_W-1:0] otf_budget(logic [PASS_W-1:0] otf_passes);
-    logic [PASS_W-1:0] budget = otf_passes;
-    if (budget == '0) budget = PASS_W'(1);
-    if (budget > PASS_W'(MAX_PASSES)) budget = PASS_W'(MAX_PASSES);
-    return budget;
-  endfunction
-
-  // Total retry budget, capped at the pass limit
-  function automatic logic [PASS_W-1:0] retry_total(logic [PASS_W-1:0] retry_passes);
-    return (retry_passes > PASS_W'(MAX_PASSES)) ? PASS_W'(MAX_PASSES) : retry_passes;
-  endfunction
-
-  // Retry round budget min(R, B_retry - used), with R of 0 taken as 1
-  function automatic logic [PASS_W-1:0] retry_budget(
-      logic [PASS_W-1:0] retry_round, logic [PASS_W-1:0] retry_passes, logic [PASS_W-1:0] used);
-    logic [PASS_W-1:0] round_passes = (retry_round == '0) ? PASS_W'(1) : retry_round;
-    logic [PASS_W-1:0] left = retry_total(retry_passes) - used;
-    return (round_passes < left) ? round_passes : left;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Pressure, cut and retry decisions
-
-  logic [SLOTS-1:0] cut_now, verdict_clear, all_seen, any_fail;
-  logic [SLOTS-1:0] wait_release, wait_retry;
-  logic idle_cut, stuck, wait_cut, mismatch;
-  logic [SLOT_W-1:0] idle_cut_slot;
-
-  always_comb begin
-    cut_now = '0;
-    idle_cut = 1'b0;
-    idle_cut_slot = '0;
-    wait_release = '0;
-    wait_retry = '0;
-
-    // Release the oldest waiting slot under pressure, else cut the oldest occupied one
-    wait_cut = pressure && any_wait;
-    stuck = (&in_wait);
-    for (int s = 0; s < SLOTS; s++) begin
-      if (pressure && !any_wait && oldest_occ[s] && !s_cut[s] &&
-          (state[s] inside {SLOT_READY, SLOT_ITER})) begin
-        cut_now[s] = 1'b1;
-      end
-      if (state[s] == SLOT_ITER && s_cut[s] && !(eng_busy && eng_slot == SLOT_W'(s))) begin
-        idle_cut = 1'b1;
-        idle_cut_slot = SLOT_W'(s);
-      end
-      if (in_wait[s]) begin
-        if ((wait_cut && oldest_wait[s]) || s_cut[s]) begin
-          wait_release[s] = 1'b1;
-        end else if (all_seen[s]) begin
-          if (!any_fail[s] || s_passes[s] >= retry_total(s_det[s].retry_passes)) begin
-            wait_release[s] = 1'b1;
-          end else if (any_free) begin
-            wait_retry[s] = 1'b1;
-          end else if (stuck && oldest_wait[s]) begin
-            // Every slot waits for a free one, so give up the oldest retry
-            wait_release[s] = 1'b1;
-          end
-        end
-      end
-    end
-  end
+  sol_itc_engine #(
+      .CFG(CFG)
+  ) u_engine (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .needs_pass       (needs_pass),
+      .next_desc        (next_desc),
+      .slot_cut         (s_cut),
+      .slot_round_passes(s_round_passes),
+      .slot_budget      (s_budget),
+      .pass_rsp         (pass_rsp),
+      .eng_busy         (eng_busy),
+      .eng_slot         (eng_slot),
+      .done_seen        (done_seen),
+      .eng_start        (eng_start),
+      .eng_end          (eng_end),
+      .round_end        (round_end),
+      .next_round_passes(next_round_passes),
+      .pass_cmd         (pass_cmd),
+      .pass_desc        (pass_desc)
+  );
 
   // ---------------------------------------------------------------------------
   // Messages
@@ -400,16 +347,9 @@ module sol_itc
       seg_count <= '0;
       seg_acc <= '0;
       fill_nsb <= '0;
-      eng_busy <= 1'b0;
-      eng_slot <= '0;
-      done_seen <= '0;
-      changed_any <= 1'b0;
-      pass_cmd <= '0;
-      pass_desc <= '0;
       stat_valid <= 1'b0;
       evt <= '0;
     end else begin
-      pass_cmd.start <= 1'b0;
       stat_valid <= 1'b0;
       evt <= '0;
 
@@ -509,45 +449,14 @@ module sol_itc
 
       // Start a pass
       if (eng_start) begin
-        eng_busy <= 1'b1;
-        eng_slot <= need_slot;
-        done_seen <= '0;
-        changed_any <= 1'b0;
         state[need_slot] <= SLOT_ITER;
-        pass_cmd.start <= 1'b1;
-        pass_cmd.slot <= need_slot;
-        pass_cmd.first_pass <= (s_passes[need_slot] == '0);
-        pass_cmd.seg <= s_seg[need_slot];
-        pass_cmd.bits <= s_bits[need_slot];
-        pass_desc.active <= 1'b1;
-        pass_desc.slot <= need_slot;
-        pass_desc.tag <= s_tag[need_slot];
-        pass_desc.round <= s_round[need_slot];
-        pass_desc.pass_index <= s_passes[need_slot];
-        pass_desc.first_pass <= (s_passes[need_slot] == '0);
-        pass_desc.seg <= s_seg[need_slot];
-        pass_desc.bits <= s_bits[need_slot];
-        pass_desc.det <= s_det[need_slot];
-        pass_desc.start_state <= s_start[need_slot];
-        pass_desc.target <= s_target[need_slot];
-        pass_desc.iti_taps <= s_iti[need_slot];
-        pass_desc.iti_ctrl <= s_iti_ctrl[need_slot];
-        pass_desc.iti_valid <= s_iti_valid[need_slot];
       end
 
-      // Collect the pass responses
-      if (eng_busy) begin
-        done_seen <= done_now;
-        if (changed_now) begin
-          changed_any <= 1'b1;
-        end
-        if (iti_taps_valid != '0) begin
-          s_iti_valid[eng_slot] <= 1'b1;
-        end
+      // Count the pass at its end
+      if (eng_busy && iti_taps_valid != '0) begin
+        s_iti_valid[eng_slot] <= 1'b1;
       end
       if (eng_end) begin
-        eng_busy <= 1'b0;
-        pass_desc.active <= 1'b0;
         s_passes[eng_slot] <= s_passes[eng_slot] + 1'b1;
         s_round_passes[eng_slot] <= next_round_passes;
         if (round_end) begin
@@ -666,7 +575,7 @@ module sol_itc
 
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_start |-> s_round_passes[need_slot] < start_limit &&
-      32'(s_passes[need_slot]) < MAX_PASSES)
+      32'(s_passes[need_slot]) < PASS_LIMIT)
   else $error("sol_itc: pass past the round budget on slot %0d", need_slot);
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,6 +9,7 @@ package sol_itc_pkg;
   localparam int unsigned SLOT_STATE_W = 3;
   localparam int unsigned MSG_RING_DEPTH = 4;
   localparam int unsigned MSG_RING_W = $clog2(MSG_RING_DEPTH);
+  localparam int unsigned PASS_LIMIT = 8;
 
   typedef enum logic [SLOT_STATE_W-1:0] {
     SLOT_FREE  = 3'd0,
@@ -88,5 +89,26 @@ package sol_itc_pkg;
     logic       mismatch;
     logic [1:0] verdicts;
   } sol_itc_evt_t;
+
+  // Round 0 budget, with 0 taken as 1
+  function automatic logic [PASS_W-1:0] otf_budget(logic [PASS_W-1:0] otf_passes);
+    logic [PASS_W-1:0] budget = otf_passes;
+    if (budget == '0) budget = PASS_W'(1);
+    if (budget > PASS_W'(PASS_LIMIT)) budget = PASS_W'(PASS_LIMIT);
+    return budget;
+  endfunction
+
+  // Total retry budget, capped at the pass limit
+  function automatic logic [PASS_W-1:0] retry_total(logic [PASS_W-1:0] retry_passes);
+    return (retry_passes > PASS_W'(PASS_LIMIT)) ? PASS_W'(PASS_LIMIT) : retry_passes;
+  endfunction
+
+  // Retry round budget min(R, B_retry - used), with R of 0 taken as 1
+  function automatic logic [PASS_W-1:0] retry_budget(
+      logic [PASS_W-1:0] retry_round, logic [PASS_W-1:0] retry_passes, logic [PASS_W-1:0] used);
+    logic [PASS_W-1:0] round_passes = (retry_round == '0) ? PASS_W'(1) : retry_round;
+    logic [PASS_W-1:0] left = retry_total(retry_passes) - used;
+    return (round_passes < left) ? round_passes : left;
+  endfunction
 
 endpackage

@@ -10,5 +10,7 @@ sol_itc_acq.sv
 sol_itc_sums.sv
 sol_itc_msg.sv
 sol_itc_verdict.sv
+sol_itc_pick.sv
+sol_itc_engine.sv
 sol_itc.sv
 sol_handoff_formal.sv

@@ -27,4 +27,6 @@ rtl/sol_itc_acq.sv
 rtl/sol_itc_sums.sv
 rtl/sol_itc_msg.sv
 rtl/sol_itc_verdict.sv
+rtl/sol_itc_pick.sv
+rtl/sol_itc_engine.sv
 rtl/sol_itc.sv

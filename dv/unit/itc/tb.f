@@ -11,5 +11,7 @@ rtl/sol_itc_acq.sv
 rtl/sol_itc_sums.sv
 rtl/sol_itc_msg.sv
 rtl/sol_itc_verdict.sv
+rtl/sol_itc_pick.sv
+rtl/sol_itc_engine.sv
 rtl/sol_itc.sv
 dv/unit/itc/sol_itc_tb.sv
