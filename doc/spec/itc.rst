@@ -8,6 +8,22 @@ rounds for sending and accounts for every tag on the LLR streams. It holds the
 slot descriptors and feeds the lane stages with the descriptor of the slot in
 pass.
 
+The parts in the table below are instances inside ``sol_itc``, which itself
+keeps the slot state registers, the descriptor fields and the statistics
+record that they read.
+
+=====================  ===============  ==================================================  =========================
+Module                 Instance         Contents                                            Section
+=====================  ===============  ==================================================  =========================
+``sol_itc_acq``        ``u_acq``        acquisition queue and tag counter                   Sector lifecycle
+``sol_itc_sums``       ``u_sums``       sums of the equalizer descriptors over the tracks   Sector lifecycle
+``sol_itc_pick``       ``u_pick``       slot classes, the slots to allocate and to pass     Pressure and cut
+                                        next, and the pressure, cut and retry decisions
+``sol_itc_engine``     ``u_engine``     pass engine, ``pass_cmd`` and ``pass_desc``         Pass engine
+``sol_itc_msg``        ``u_msg``        one-beat queue, send queue and message ring         Messages
+``sol_itc_verdict``    ``u_verdict``    verdict matching per slot                           Verdicts and retry rounds
+=====================  ===============  ==================================================  =========================
+
 Ports
 -----
 
