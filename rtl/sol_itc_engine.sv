@@ -30,7 +30,7 @@ module sol_itc_engine
   logic [NTRK-1:0] done_now;
   logic changed_any, changed_now;
 
-  // Close the pass when every track is done
+  // Start and end of a pass, and the round end
   always_comb begin
     changed_now = 1'b0;
     for (int t = 0; t < NTRK; t++) begin
