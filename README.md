@@ -127,7 +127,7 @@ integration run, and `syn/README.rst` gives them in full.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 608 passed and 12 failed on the acquisition target (known issue) |
 | `make test-model` | 13 detection and 96 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
-| `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; the one failure was `readers_2`, then two readers over three tracks, a build that is now refused; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`). On revision 7e409ee `readers_2` (two readers over two tracks) and `readers_2_tracks_1` pass with no wrong bit, and the other tests have not run again |
+| `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; the one failure was `readers_2`, then two readers over three tracks, a build that is now refused; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`). On revision f2f3670, with the reader-count rule and the split scheduler, all 93 tests pass, `readers_2` (two readers over two tracks) and `readers_2_tracks_1` with no wrong bit |
 | `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; with three passes in every round (checked in the statistics records) a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
