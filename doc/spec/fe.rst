@@ -108,40 +108,96 @@ bit is set, with ``e`` the error and ``l`` the level:
 * ``Sg = sum(sign(l) * e)``, where ``sign(0)`` is 0
 * ``Sb = sum(e)``
 
-Both sums are registered and used in clock ``m + 1``. In clock ``m + 1`` the
-loops are updated at the end of the clock as follows, where block ``m - 7`` is
-the block whose ``p`` is computed in that clock and block ``m - 8`` the block
-whose ``x`` is computed.
-
-Every setting of an update (``gain_shift`` and ``gain_freeze`` for the gain,
-``baseline_shift`` and ``baseline_freeze`` for the baseline) is read from the
-bank of the block named in its rule.
+Both sums are registered and used in clock ``m + 1``, in which block
+``m - 7`` has its ``p`` computed and block ``m - 8`` its ``x``. The errors of
+clock ``m`` belong to block ``a = m - 46`` (see Loop latency). At the end of
+clock ``m + 1`` the loops are updated as follows.
 
 * If block ``m - 7`` carries a start marker, the gain used for it is ``gain``
   of its bank, and ``G`` becomes ``gain * 256``.
-* Otherwise, unless ``gain_freeze`` of block ``m - 7`` is set or any sample of
-  block ``m - 7`` carries an erasure flag, ``G`` becomes
-  ``clamp(G - ((Sg * 256) >> gain_shift), 0, 2^20 - 1)``.
+* Otherwise, if the errors of clock ``m`` are used and ``gain_freeze`` is
+  clear, ``G`` becomes ``clamp(G - ((Sg * 256) >> gain_shift), 0, 2^20 - 1)``.
 * If block ``m - 8`` carries a start marker, the baseline used for it is
   ``baseline`` of its bank, and ``B`` becomes ``baseline * 256``.
-* Otherwise, unless ``baseline_freeze`` of block ``m - 8`` is set or any
-  sample of block ``m - 8`` carries an erasure flag, ``B`` becomes
-  ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
+* Otherwise, if the errors of clock ``m`` are used and ``baseline_freeze`` is
+  clear, ``B`` becomes ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
 
-The loop error of clock ``m`` therefore first affects the gain of block
-``m - 6`` and the baseline of block ``m - 7``. After reset ``G`` is ``2^18``
-(gain 1.0) and ``B`` is 0. The loops restart from the bank's values at every
-start marker, and ``sol_itr`` clears ``valid`` while it acquires, so the loops
-do not move on the preamble before timing is locked.
+The preamble estimates take the place of these updates once per sector (see
+Preamble acquisition). ``gain_freeze``, ``gain_shift``, ``baseline_freeze``
+and ``baseline_shift`` are read from the bank of block ``a``. The errors of
+clock ``m`` are used only if both of the following hold:
+
+* No block from ``a + 1`` to ``m - 7`` is the first block of a restart. A
+  restart begins at every block that carries a start marker, and at block
+  ``s + 32`` when the preamble estimates of the sector are used.
+* No sample of block ``a`` carries an erasure flag.
+
+Every error that was measured at a gain or baseline from before the latest
+restart is therefore dropped. A start marker is the only place where the bank
+changes, so a block ``a`` whose errors are used has the bank of blocks
+``m - 8`` and ``m - 7``. After reset ``G`` is ``2^18`` (gain 1.0) and ``B``
+is 0. The blocks before block 0 carry no marker and no flag, so the errors are
+used from the first clock after reset. ``sol_itr`` clears ``valid`` while it
+acquires, so the loops do not move on the preamble before timing is locked.
+
+Loop latency
+------------
+
+``sol_itr`` delays its input by 20 blocks before its NCO and sends the loop
+error of a bit in its output stream, which runs 14 bits behind the NCO. The
+bits on ``loop_err`` in clock ``m`` therefore lie in blocks ``m - 46`` to
+``m - 40``, near block ``m - 41`` at a ratio of 0.94 bits per sample and near
+``m - 44`` at 0.5. Block ``m - 46`` is the earliest block that they can come
+from, with the lowest rate, the largest frequency offset and the kicks of the
+aided preamble. Because ``a`` is never later than the block that an error was
+measured on, a restart drops every error of the blocks before it. The cost is
+up to six blocks of errors after each restart, which ``sol_itr`` sends with
+``valid`` clear in most cases anyway. If the delay line or the decision delay
+of ``sol_itr`` changes, ``a`` must change with it.
+
+A block's errors reach the update 33 to 39 clocks after its ``p`` was
+computed. With ``d`` the loop latency in blocks, the update that first changes
+the gain of block ``j + 1`` holds the errors of block ``j - d``:
+
+=========  ==========  ========
+Loop       Ratio 0.94  Ratio 0.5
+=========  ==========  ========
+Gain       34          37
+Baseline   33          36
+=========  ==========  ========
+
+Each loop integrates its error once per block, so it is stable if its gain
+``k`` per block, the fraction of an error that one update removes, is below
+``2 sin(pi / (4d + 2))``. This bound is 0.047 at ``d = 33``, 0.045 at
+``d = 34`` and 0.042 at ``d = 37``. For the gain loop ``k = Sl / (2^gain_shift * g)``, where ``Sl``
+is the sum of ``|l|`` over a block's bits and ``g`` the gain that the loop
+settles at. For the baseline loop ``k = N / 2^baseline_shift``, where ``N``
+is the number of bits per block. Random data on the nominal target (16, 32,
+16) give a mean ``|l|`` of 32, which yields the following values at the reset
+shifts of 8 and ``g = 1024``:
+
+=========  ==========  ==========  =============
+Loop       Ratio 0.94  Ratio 0.5   Bound at 0.94
+=========  ==========  ==========  =============
+Gain       0.00046     0.00024     0.045
+Baseline   0.0147      0.0078      0.047
+=========  ==========  ==========  =============
+
+Both loops are stable at the reset shifts, and the baseline loop, the faster
+of the two, keeps a phase margin of about 60 degrees at 0.94. At 0.94 a
+``baseline_shift`` of 7 is still stable but rings, and 6 is unstable. The
+gain loop is stable at 0.94 for a ``gain_shift`` of 2 or more at ``g = 1024``,
+and each halving of ``g`` needs one more.
 
 Preamble acquisition
 --------------------
 
 The loops alone cannot remove a large gain or baseline error within the
-preamble. Their error comes back through ``sol_itr`` about 7 clocks after the
-block it belongs to has passed the gain stage, so no loop step makes the error fall faster than about
-e-fold in 12 clocks, and only about 30 clocks of tracked preamble remain at the
-highest bit rate. A gain error of 3 dB would still be about 1 dB at the sync
+preamble. Their error comes back through ``sol_itr`` 33 to 39 clocks after
+its block has passed the gain stage (see Loop latency), so no loop step makes
+the error fall faster than about e-fold in 35 clocks. The errors of the first
+tracked bits return only that long after timing is locked, and a gain error
+of 3 dB would be almost unchanged at the sync
 mark. The unit therefore measures the preamble itself and sets ``G`` and ``B``
 once per sector from that measurement. The loops then continue from there.
 
@@ -267,8 +323,8 @@ square stage.
 A sample whose erasure flag is set leaves on ``out`` as ``x = 0``, the mean of
 ordinary data once the baseline is removed, and carries its flag. The spike
 therefore does not reach the interpolator of ``sol_itr`` or the equalizer taps
-of any track. The gain and baseline loops hold while a flagged sample passes
-their stage, the preamble estimate is dropped if its window holds a flagged
+of any track. The gain and baseline loops drop the errors that belong to a
+block with a flagged sample, the preamble estimate is dropped if its window holds a flagged
 sample (see the sections above), and ``sol_itr`` returns no loop error for a
 bit that it marks as erased.
 
@@ -305,7 +361,8 @@ Reset
 -----
 
 ``rst_n`` clears the active bank, the previous read gate, the detector's state
-and the loops' state as stated above, and ends any preamble acquisition.
+and the loops' state as stated above, and ends any preamble acquisition. The
+loops then see no restart and no flag in the blocks before block 0.
 ``out`` carries zeros and no marker until the first block has passed the
 pipeline.
 
