@@ -68,6 +68,11 @@ module sol_fe #(
   localparam int unsigned DIV_W = ACQ_SUM_W + QUOT_W;
   localparam int unsigned ACQ_PROD_W = ACQ_SUM_W + QUOT_W + 1;
   localparam int unsigned FILL_STAGES = 4;
+  // Loop errors of clock m belong to block m - 46, the earliest block that sol_itr can have measured
+  // them on: 20 blocks of its delay line, 7 clocks to its output and up to 9 blocks of its 14-bit
+  // decision delay. They reach the updates 39 clocks after that block's gain stage.
+  localparam int unsigned ERR_LAG = 39;
+  localparam int unsigned AGE_W = $clog2(ERR_LAG + 1);
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
@@ -429,6 +434,28 @@ module sol_fe #(
     end
   end
 
+  // Blocks since the latest restart and flags of the blocks the errors belong to
+  // The bank never changes without a restart, so errors that pass the age test share the banks of
+  // the two stages and need no bank of their own.
+  logic [  AGE_W-1:0] restart_age;
+  logic [  AGE_W-1:0] age_now;
+  logic [ERR_LAG-1:0] erased_record;
+  logic               errors_used;
+
+  assign age_now = (mark4.start || acq_base_now) ? '0
+                 : (restart_age == AGE_W'(ERR_LAG)) ? restart_age : restart_age + 1'b1;
+  assign errors_used = age_now == AGE_W'(ERR_LAG) && !erased_record[ERR_LAG-1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_age   <= AGE_W'(ERR_LAG);
+      erased_record <= '0;
+    end else begin
+      restart_age   <= age_now;
+      erased_record <= {erased_record[ERR_LAG-2:0], erase4 != '0};
+    end
+  end
+
   // Gain stage
   logic        [   G_W-1:0] gain_acc;
   logic        [GAIN_W-1:0] gain_use;
@@ -460,7 +487,7 @@ module sol_fe #(
         gain_acc <= {set4.gain, G_EXTRA'(0)};
       end else if (acq_gain_now) begin
         if (!set4.gain_freeze) gain_acc <= {acq_gain, G_EXTRA'(0)};
-      end else if (!set4.gain_freeze && erase4 == '0) begin
+      end else if (!set4.gain_freeze && errors_used) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [   G_W+1:0] next;
         delta = (STEP_W'(gain_sum) <<< G_EXTRA) >>> set4.gain_shift;
@@ -491,7 +518,7 @@ module sol_fe #(
         base_acc <= {set5.baseline, B_EXTRA'(0)};
       end else if (acq_base_now) begin
         if (!set5.baseline_freeze) base_acc <= {acq_base, B_EXTRA'(0)};
-      end else if (!set5.baseline_freeze && erase5 == '0) begin
+      end else if (!set5.baseline_freeze && errors_used) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [  STEP_W:0] next;
         delta = (STEP_W'(base_sum) <<< B_EXTRA) >>> set5.baseline_shift;
