@@ -1,4 +1,4 @@
-// Front-end acquisition and erasure testbench
+// Front-end acquisition, erasure and loop testbench
 
 module sol_fe_tb;
 
@@ -31,6 +31,31 @@ module sol_fe_tb;
   localparam int TAIL_LEVEL = 80;
   localparam int RELEASE_SLACK = 40;
   localparam int TA_LEAD_MIN = 8;
+  localparam int LAG_MIN = 40;
+  localparam int LAG_MAX = 46;
+  localparam int FROZEN_BLOCKS = 60;
+  localparam int ADAPT_BLOCKS = 160;
+  localparam int ADAPT_SHIFT = 4;
+  localparam int ONES_ADC = 20;
+  localparam int ONES_LEVEL = 64;
+  localparam int PRESET_BLOCKS = 140;
+  localparam int PRESET_LEVEL = 29;
+  localparam int PRESET_ERROR = 10;
+  localparam int TONE_BLOCKS = 4;
+  localparam int PRESET_FIRST_MOVE = 71;
+  localparam int RESET_SHIFT = 8;
+  localparam int STABLE_BLOCKS = 12000;
+  localparam int STABLE_START_BASE = -16;
+  localparam real STABLE_OFFSET = 12.0;
+  localparam int STABLE_HOLD = 2000;
+  localparam real STABLE_OVERSHOOT = 7.0;
+  localparam int STABLE_LEVELS[5][LANES] = '{
+      '{64, -32, 32, -64},
+      '{0, 64, -64, 0},
+      '{-32, 32, 64, -64},
+      '{32, 0, -32, 0},
+      '{-64, 64, -32, 32}
+  };
 
   typedef enum int {
     CASE_PLAIN,
@@ -433,6 +458,241 @@ module sol_fe_tb;
     end
   endtask
 
+  // Return each block's loop errors lag clocks after the block arrives, as sol_itr does through its
+  // delay line, and record the outputs and the gain and baseline in use
+  typedef enum int {
+    ERR_CLOSED,
+    ERR_FIXED
+  } err_mode_e;
+
+  task automatic play_loop(input int stim[], input int level[], input bit pulse[], input bit bank[],
+                           input err_mode_e mode[], input int fixed, input int lag, output int out_x[],
+                           output real gain_trace[], output real base_trace[]);
+    int blocks;
+    sol_loop_err_t schedule[];
+    blocks = pulse.size();
+    out_x = new[blocks*LANES];
+    gain_trace = new[blocks];
+    base_trace = new[blocks];
+    schedule = new[blocks + lag + 1];
+    foreach (schedule[c]) schedule[c] = '0;
+    for (int c = 0; c < blocks + FE_LAT; c++) begin
+      @(negedge clk);
+
+      // Take block n from the output and send its errors back
+      if (c >= FE_LAT) begin
+        int n;
+        n = c - FE_LAT;
+        gain_trace[n] = real'(u_fe.gain_acc >> 8);
+        base_trace[n] = real'($signed(u_fe.base_acc) >>> 8);
+        for (int k = 0; k < LANES; k++) begin
+          int x, e;
+          x = $signed(out.x[k]);
+          out_x[LANES*n+k] = x;
+          e = (mode[n] == ERR_FIXED) ? fixed : x - level[LANES*n+k];
+          schedule[n+lag].err[k] = ERR_W'(saturate(e, ERR_W));
+          schedule[n+lag].level[k] = Y_W'(level[LANES*n+k]);
+          schedule[n+lag].valid[k] = 1'b1;
+        end
+      end
+
+      // Drive the next block and this clock's errors
+      if (c < blocks) begin
+        for (int k = 0; k < LANES; k++) adc[k] = ADC_W'(stim[LANES*c+k]);
+        sector_pulse = pulse[c];
+        start_bank = bank[c];
+      end else begin
+        adc = '0;
+        sector_pulse = 1'b0;
+      end
+      loop_err = schedule[c];
+    end
+    loop_err = '0;
+    adc = '0;
+    sector_pulse = 1'b0;
+  endtask
+
+  // Bank with both loops at the given shift, no preamble acquisition and the detector off
+  function automatic sol_fe_set_t loop_set(int shift, bit freeze, int level);
+    sol_fe_set_t set;
+    set = '0;
+    set.gain = 12'd1024;
+    set.gain_shift = 4'(shift);
+    set.baseline_shift = 4'(shift);
+    set.gain_freeze = freeze;
+    set.baseline_freeze = freeze;
+    set.preamble_level = 8'(level);
+    set.ta_threshold = 10'd100;
+    return set;
+  endfunction
+
+  // Run a frozen sector of all-ones data into an adapting sector whose own errors are zero
+  // The second sector must keep its start gain and baseline, so every output equals 4 * a.
+  task automatic run_frozen_then_adapting(input int lag);
+    int blocks, stim[], level[], out_x[], wrong, first_wrong;
+    bit pulse[], bank[];
+    err_mode_e mode[];
+    real gain_trace[], base_trace[];
+    blocks = FROZEN_BLOCKS + ADAPT_BLOCKS;
+    stim = new[blocks*LANES];
+    level = new[blocks*LANES];
+    pulse = new[blocks];
+    bank = new[blocks];
+    mode = new[blocks];
+    set_bank[0] = loop_set(ADAPT_SHIFT, 1'b1, 0);
+    set_bank[1] = loop_set(ADAPT_SHIFT, 1'b0, 0);
+    $display("sol_fe_tb: frozen sector of all-ones data, then an adapting sector, errors back after %0d clocks",
+             lag);
+
+    // Build the two sectors
+    for (int n = 0; n < blocks; n++) begin
+      pulse[n] = n == 0 || n == FROZEN_BLOCKS;
+      bank[n] = n >= FROZEN_BLOCKS;
+      mode[n] = ERR_CLOSED;
+      for (int k = 0; k < LANES; k++) begin
+        int a;
+        a = (n < FROZEN_BLOCKS) ? ONES_ADC : 8 * random_range(-2, 2);
+        stim[LANES*n+k] = a;
+        level[LANES*n+k] = (n < FROZEN_BLOCKS) ? ONES_LEVEL : 4 * a;
+      end
+    end
+
+    play_loop(stim, level, pulse, bank, mode, 0, lag, out_x, gain_trace, base_trace);
+
+    // Compare the adapting sector with its start values
+    wrong = 0;
+    first_wrong = -1;
+    for (int n = FROZEN_BLOCKS; n < blocks; n++) begin
+      for (int k = 0; k < LANES; k++) begin
+        if (out_x[LANES*n+k] != 4 * stim[LANES*n+k]) begin
+          wrong++;
+          if (first_wrong < 0) first_wrong = n - FROZEN_BLOCKS;
+        end
+      end
+    end
+    $display("sol_fe_tb: adapting sector ends at gain %0.0f baseline %0.0f, %0d samples moved",
+             gain_trace[blocks-1], base_trace[blocks-1], wrong);
+    if (wrong == 0) begin
+      passed++;
+    end else begin
+      $display("sol_fe_tb: first sample moved in block s + %0d", first_wrong);
+      failed++;
+      $error("sol_fe_tb: the adapting sector integrated the frozen sector's errors (lag %0d)", lag);
+    end
+  endtask
+
+  // Preset the loops from a periodic preamble with errors of +10 on every block
+  // The errors of blocks s to s + 31 were measured before the preset and must be dropped, so the
+  // outputs repeat with the tone until the first errors of block s + 32 act on block s + 71.
+  task automatic run_preset_restart(input int lag);
+    int stim[], level[], out_x[], first_change;
+    bit pulse[], bank[];
+    err_mode_e mode[];
+    real gain_trace[], base_trace[];
+    stim = new[PRESET_BLOCKS*LANES];
+    level = new[PRESET_BLOCKS*LANES];
+    pulse = new[PRESET_BLOCKS];
+    bank = new[PRESET_BLOCKS];
+    mode = new[PRESET_BLOCKS];
+    set_bank[0] = loop_set(ADAPT_SHIFT, 1'b0, PRESET_LEVEL);
+    $display("sol_fe_tb: preamble preset with errors of %0d on every block, errors back after %0d clocks",
+             PRESET_ERROR, lag);
+
+    // Build a tone of 16 samples per period
+    for (int n = 0; n < PRESET_BLOCKS; n++) begin
+      pulse[n] = n == 0;
+      bank[n] = 1'b0;
+      mode[n] = ERR_FIXED;
+      for (int k = 0; k < LANES; k++) begin
+        stim[LANES*n+k] = $rtoi($floor(12.0 * $sin(2.0 * 3.14159265 * real'(LANES * n + k) / 16.0) + 2.5));
+        level[LANES*n+k] = ONES_LEVEL;
+      end
+    end
+
+    play_loop(stim, level, pulse, bank, mode, PRESET_ERROR, lag, out_x, gain_trace, base_trace);
+
+    // Find the first block after the preset that does not repeat the block a period before
+    first_change = -1;
+    for (int n = APPLY + TONE_BLOCKS; n < PRESET_BLOCKS && first_change < 0; n++) begin
+      for (int k = 0; k < LANES; k++)
+        if (out_x[LANES*n+k] != out_x[LANES*(n-TONE_BLOCKS)+k]) first_change = n;
+    end
+    $display("sol_fe_tb: preset gain %0.0f baseline %0.0f, first block to move is s + %0d, expected s + %0d",
+             gain_trace[APPLY], base_trace[APPLY], first_change, PRESET_FIRST_MOVE);
+    if (first_change == PRESET_FIRST_MOVE) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("sol_fe_tb: errors from before the preset acted, or the first errors after it did not (lag %0d)", lag);
+    end
+  endtask
+
+  // Close both loops at the reset shifts with a gain and a baseline error
+  // The samples are 3/4 of the levels plus 3 ADC steps, so the gain must settle at 4096 / 3, and the
+  // baseline must follow 12 * g / 1024 without growing swings.
+  task automatic run_stability(input int lag);
+    int stim[], level[], out_x[];
+    bit pulse[], bank[];
+    err_mode_e mode[];
+    real gain_trace[], base_trace[];
+    real gain_goal, gain_peak, base_peak, base_worst;
+    int gain_settle, base_settle;
+    stim = new[STABLE_BLOCKS*LANES];
+    level = new[STABLE_BLOCKS*LANES];
+    pulse = new[STABLE_BLOCKS];
+    bank = new[STABLE_BLOCKS];
+    mode = new[STABLE_BLOCKS];
+    set_bank[0] = loop_set(RESET_SHIFT, 1'b0, 0);
+    set_bank[0].baseline = 8'(STABLE_START_BASE);
+    gain_goal = 4096.0 / 3.0;
+    $display("sol_fe_tb: both loops at shift %0d from gain 1024 and baseline %0d, errors back after %0d clocks",
+             RESET_SHIFT, STABLE_START_BASE, lag);
+
+    // Repeat five blocks that hold every level of the nominal target and sum to zero each
+    for (int n = 0; n < STABLE_BLOCKS; n++) begin
+      pulse[n] = n == 0;
+      bank[n] = 1'b0;
+      mode[n] = ERR_CLOSED;
+      for (int k = 0; k < LANES; k++) begin
+        int l;
+        l = STABLE_LEVELS[n%5][k];
+        level[LANES*n+k] = l;
+        stim[LANES*n+k] = 3 * l / 16 + 3;
+      end
+    end
+
+    play_loop(stim, level, pulse, bank, mode, 0, lag, out_x, gain_trace, base_trace);
+
+    // Measure the overshoot past the goals and the last block outside the bands
+    gain_peak = 0.0;
+    base_peak = 0.0;
+    base_worst = 0.0;
+    gain_settle = 0;
+    base_settle = 0;
+    for (int n = 0; n < STABLE_BLOCKS; n++) begin
+      real gain_error, base_error;
+      gain_error = gain_trace[n] - gain_goal;
+      base_error = base_trace[n] - STABLE_OFFSET * gain_trace[n] / 1024.0;
+      if (gain_error > gain_peak) gain_peak = gain_error;
+      if (base_error > base_peak) base_peak = base_error;
+      if (gain_error > 0.01 * gain_goal || gain_error < -0.01 * gain_goal) gain_settle = n + 1;
+      if (base_error > 1.0 || base_error < -1.0) base_settle = n + 1;
+      if (n >= STABLE_BLOCKS - STABLE_HOLD && (base_error > base_worst || -base_error > base_worst))
+        base_worst = (base_error > 0.0) ? base_error : -base_error;
+    end
+    $display("sol_fe_tb: gain %0.0f to %0.0f (goal %0.2f), within 1%% from block %0d, overshoot %0.2f",
+             gain_trace[0], gain_trace[STABLE_BLOCKS-1], gain_goal, gain_settle, gain_peak);
+    $display("sol_fe_tb: baseline %0.0f to %0.0f, within 1 of 12 * g / 1024 from block %0d, overshoot %0.2f, last %0d blocks within %0.2f",
+             base_trace[0], base_trace[STABLE_BLOCKS-1], base_settle, base_peak, STABLE_HOLD, base_worst);
+    if (gain_settle < STABLE_BLOCKS - STABLE_HOLD && base_settle < STABLE_BLOCKS - STABLE_HOLD
+        && gain_peak < 0.01 * gain_goal && base_peak < STABLE_OVERSHOOT) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("sol_fe_tb: the loops did not settle at lag %0d", lag);
+    end
+  endtask
+
   initial begin
     build_stimulus();
     set_bank[0] = '0;
@@ -477,6 +737,12 @@ module sol_fe_tb;
     run_span();
     run_preamble(1);
     run_preamble(-1);
+    run_frozen_then_adapting(LAG_MIN);
+    run_frozen_then_adapting(LAG_MAX);
+    run_preset_restart(LAG_MIN);
+    run_preset_restart(LAG_MAX);
+    run_stability(LAG_MIN);
+    run_stability(LAG_MAX);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("sol_fe_tb: %0d checks failed", failed);
