@@ -122,6 +122,9 @@ clock ``m + 1`` the loops are updated as follows.
 * Otherwise, if the errors of clock ``m`` are used and ``baseline_freeze`` is
   clear, ``B`` becomes ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
 
+The errors of clock ``m`` therefore first affect the gain of block ``m - 6``
+and the baseline of block ``m - 7``.
+
 The preamble estimates take the place of these updates once per sector (see
 Preamble acquisition). ``gain_freeze``, ``gain_shift``, ``baseline_freeze``
 and ``baseline_shift`` are read from the bank of block ``a``. The errors of
@@ -139,6 +142,12 @@ changes, so a block ``a`` whose errors are used has the bank of blocks
 is 0. The blocks before block 0 carry no marker and no flag, so the errors are
 used from the first clock after reset. ``sol_itr`` clears ``valid`` while it
 acquires, so the loops do not move on the preamble before timing is locked.
+
+``make unit-fe`` runs a frozen sector of all-ones data into an adapting sector
+and checks that the adapting sector keeps its start gain and baseline. It also
+returns an error on every block of a preset sector and checks that block
+``s + 71`` is the first to change after the preset, which is the first block
+that the errors of block ``s + 32`` reach.
 
 Loop latency
 ------------
@@ -169,12 +178,13 @@ Baseline   33          36
 Each loop integrates its error once per block, so it is stable if its gain
 ``k`` per block, the fraction of an error that one update removes, is below
 ``2 sin(pi / (4d + 2))``. This bound is 0.047 at ``d = 33``, 0.045 at
-``d = 34`` and 0.042 at ``d = 37``. For the gain loop ``k = Sl / (2^gain_shift * g)``, where ``Sl``
-is the sum of ``|l|`` over a block's bits and ``g`` the gain that the loop
-settles at. For the baseline loop ``k = N / 2^baseline_shift``, where ``N``
-is the number of bits per block. Random data on the nominal target (16, 32,
-16) give a mean ``|l|`` of 32, which yields the following values at the reset
-shifts of 8 and ``g = 1024``:
+``d = 34`` and 0.042 at ``d = 37``. For the gain loop
+``k = Sl / (2^gain_shift * g)``, where ``Sl`` is the sum of ``|l|`` over a
+block's bits and ``g`` the gain that the loop settles at. For the baseline
+loop ``k = N / 2^baseline_shift``, where ``N`` is the number of bits per
+block. Random data on the nominal target (16, 32, 16) give a mean ``|l|`` of
+32, which yields the following values at the reset shifts of 8 and
+``g = 1024``:
 
 =========  ==========  ==========  =============
 Loop       Ratio 0.94  Ratio 0.5   Bound at 0.94
@@ -186,20 +196,29 @@ Baseline   0.0147      0.0078      0.047
 Both loops are stable at the reset shifts, and the baseline loop, the faster
 of the two, keeps a phase margin of about 60 degrees at 0.94. At 0.94 a
 ``baseline_shift`` of 7 is still stable but rings, and 6 is unstable. The
-gain loop is stable at 0.94 for a ``gain_shift`` of 2 or more at ``g = 1024``,
-and each halving of ``g`` needs one more.
+gain loop is stable at 0.94 for a ``gain_shift`` of 2 or more at
+``g = 1024``, and each halving of ``g`` needs one more.
+
+``make unit-fe`` closes both loops at the reset shifts with the errors of a
+block returned 40 and 46 clocks after it arrived (``d`` of 33 and 39 for the
+gain), on samples that need a gain of 1365.33 and a baseline of
+``12 * g / 1024``. Started from a baseline of -16, the baseline overshoots its
+goal by 0.85 and 2.84 and stays within 1 of it from block 120 and 203. The
+gain rises from 1024 to 1357 without overshoot and is within 1% of its goal
+from block 7217 and 7198. It stops short of the goal because every error
+rounds to 0 there.
 
 Preamble acquisition
 --------------------
 
 The loops alone cannot remove a large gain or baseline error within the
-preamble. Their error comes back through ``sol_itr`` 33 to 39 clocks after
+preamble. Their error comes back through ``sol_itr`` 32 to 38 clocks after
 its block has passed the gain stage (see Loop latency), so no loop step makes
 the error fall faster than about e-fold in 35 clocks. The errors of the first
 tracked bits return only that long after timing is locked, and a gain error
-of 3 dB would be almost unchanged at the sync
-mark. The unit therefore measures the preamble itself and sets ``G`` and ``B``
-once per sector from that measurement. The loops then continue from there.
+of 3 dB would be almost unchanged at the sync mark. The unit therefore
+measures the preamble itself and sets ``G`` and ``B`` once per sector from
+that measurement. The loops then continue from there.
 
 The measurement takes the 16 blocks that begin with the block carrying the
 start marker (block ``s`` to ``s + 15``, 64 samples) and forms, over the ``u``
