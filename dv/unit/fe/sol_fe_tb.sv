@@ -512,7 +512,7 @@ module sol_fe_tb;
     sector_pulse = 1'b0;
   endtask
 
-  // Bank with both loops at the given shift, no preamble acquisition and the detector off
+  // Bank with both loops at one shift and freeze, and the detector off
   function automatic sol_fe_set_t loop_set(int shift, bit freeze, int level);
     sol_fe_set_t set;
     set = '0;
