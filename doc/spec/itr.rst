@@ -4,15 +4,20 @@ Timing recovery (sol_itr)
 Each reader has one ``sol_itr``. It resamples the front end's output at the
 bit rate with an NCO and four cubic Farrow interpolators, takes tentative
 decisions from a four-state trellis over a 3-tap nominal target with a delay of
-14 bits, and closes a second-order loop on a Mueller-Muller timing error detector. At the start of a
-sector it acquires phase and frequency feed-forward from two DFT estimates on
-the 2T preamble, so the closed loop only has to track. Until the sync mark can
-arrive, the decisions on the preamble are the known preamble symbols.
+14 bits, and closes a second-order loop on a Mueller-Muller timing error
+detector. At the start of a sector it acquires phase and frequency
+feed-forward from two DFT estimates on the 2T preamble, so the closed loop only
+has to track. The estimates are measured by a second NCO and interpolators on
+the samples as they arrive, while the main NCO works on the same samples 20
+clocks later, so the correction reaches the preamble early. Until the sync
+mark can arrive, the decisions on the preamble are the known preamble symbols.
 
-The acquisition (DFT windows, angle pipeline, preset and kick) is placed in
-``sol_itr_acq`` and the trellis with its level and loop error in
-``sol_itr_trellis``. The NCO, the interpolators, the loop filter and the timing
-error detector stay in ``sol_itr``.
+The delay line, the NCO, the interpolators and the loop filter are placed in
+``sol_itr``. The look-ahead NCO and its interpolators are in
+``sol_itr_lookahead``, the acquisition (DFT windows, angle pipeline, preset
+and kick) in ``sol_itr_acq``, the timing error detectors in
+``sol_itr_detector`` and the trellis with its level and loop error in
+``sol_itr_trellis``.
 
 Ports
 -----
@@ -30,8 +35,9 @@ Port                Dir  Type                                  Meaning
 ``loop_err``        out  ``err_t`` (``sol_loop_err_t``)        loop error and level per bit, registered
 ==================  ===  ====================================  ===========================================
 
-The samples on ``in`` in clock ``c`` are called block ``c``. Sample ``j`` of
-block ``c`` (lane ``j``) lies at time ``4c + j`` in sample units. The output
+The samples that leave the delay line in clock ``c`` are called block ``c``.
+Sample ``j`` of block ``c`` (lane ``j``) lies at time ``4c + j`` in sample
+units. The output
 stream runs 14 bits behind the NCO. In clock ``c + 7``, ``out`` and
 ``loop_err`` carry as many bits as block ``c`` produced, and lane ``i`` holds
 the bit 14 bits before bit ``i`` of block ``c``.
@@ -57,6 +63,19 @@ The bank of block ``c`` is ``in.marker.bank`` of that block, and every setting
 that acts on the block's bits is read from that bank. The ideal sample of bit
 ``i`` with symbols ``a`` is ``h0*a[i] + h1*a[i-1] + h2*a[i-2]``.
 
+Delay line
+----------
+
+The unit delays the whole block on ``in`` (its four samples, erasure flags
+and marker with bank) by ``D = 20`` clocks (``ITR_LOOKAHEAD``) before the NCO
+and the interpolators. The block on ``in`` in clock ``c`` therefore leaves the
+delay line as block ``c + D``, with its flags and marker unchanged. Every rule
+of the NCO, the interpolator, the trellis, the detector and the loop filter,
+the erasure rules, the leader rules and the bank of a block count blocks at
+the delay line's output. Only the look-ahead (see Acquisition) reads ``in``
+without the delay. After reset the delay line holds ``D`` blocks of zeros
+with bank 0, no marker and no flag, which leave it as blocks 0 to ``D - 1``.
+
 NCO
 ---
 
@@ -65,9 +84,11 @@ the next bit relative to the start of the next block. For block ``c`` it uses
 a step ``s`` (signed Q3.16) and a kick ``K`` (signed Q3.16), both defined
 below, and computes:
 
-1. ``q = p + K``. If ``q < 0`` in the block that receives the acquisition kick
-   (block ``J`` below), ``q = q + s`` and the block is said to slip. If ``q < 0``
-   in any other block, ``q = 0``.
+1. ``q = p + K``, or ``q = 0`` in block ``c0`` of an acquisition (a block
+   that carries a start marker whose bank has ``acq_enable`` set). If
+   ``q < 0`` in the block that receives the acquisition kick (block ``J``
+   below), ``q = q + s`` and the block is said to slip. If ``q < 0`` in any
+   other block, ``q = 0``.
 2. ``p_i = q + i * s`` for ``i = 0 .. 4``.
 3. ``count`` is the number of ``i`` in ``0 .. 3`` with ``p_i < 4 * 2^16``.
 4. The new ``p`` is ``p_j - 4 * 2^16`` with ``p_j`` the first ``p_i`` at or
@@ -82,12 +103,14 @@ Bit ``i < count`` of the block has base ``n_i = p_i >> 16`` (0 to 3) and
 fraction ``mu_i = (p_i >> 8) & 255``. Its instant lies at time
 ``4c + p_i / 2^16``.
 
-Block 0 is the first block on ``in`` after reset, and it starts at ``p = 0``.
-The front end's pipeline fill blocks (zeros with bank 0 and no marker) come
-first on ``in``, and they advance the NCO and the loops like any other block.
-In the top level eleven blocks come before the first ADC block. Ten are the
-front end's latency and read as zeros. The eleventh is the front end's result
-for the ADC input register's reset value, a block of zeros.
+Block 0 is the first block that leaves the delay line after reset, and it
+starts at ``p = 0``. The delay line's zero blocks and then the front end's
+pipeline fill blocks (zeros with bank 0 and no marker) come first, and they
+advance the NCO and the loops like any other block. In the top level
+``D + 11`` blocks come before the first ADC block. ``D`` are the delay line's
+reset value and ten are the front end's latency, and all of them read as
+zeros. The last is the front end's result for the ADC input register's reset
+value, a block of zeros.
 
 The step of block ``c`` is ``s = step + (F >> 8)``, with ``step`` from the
 block's bank and ``F`` the frequency integrator as it is in clock ``c``. If
@@ -200,20 +223,51 @@ At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
 Acquisition
 -----------
 
-When a block ``c0`` carries a start marker and its bank has ``acq_enable``
-set, acquisition starts. At the end of clock ``c0`` the unit clears ``F`` and
-``K`` and enters the acquisition state, in which the loop filter does not
-update and no bit is tracked. The bits of blocks ``c0`` to ``J - 1`` are
-therefore sent with ``loop_err.valid`` clear.
+When block ``c0`` carries a start marker and its bank has ``acq_enable``
+set, acquisition starts. Block ``c0`` starts at ``p = 0`` (see NCO), so its
+first bit lies at time ``4 * c0``. At the end of clock ``c0`` the unit clears
+``F`` and ``K`` and enters the acquisition state, in which the loop filter
+does not update and no bit is tracked. The NCO therefore runs at ``step``
+alone until block ``J`` below, and the bits of blocks ``c0`` to ``J - 1`` are
+sent with ``loop_err.valid`` clear. Bits are numbered from 0 at the first bit
+of block ``c0``, and the number saturates at 255.
 
-Bits are numbered from 0 at the first bit of block ``c0``, and the number
-saturates at 255. The preamble ``1100`` repeated gives a pure tone at a
-quarter of the bit rate, which the unit measures with a 4-point DFT over two
-windows: window 1 holds the 28 bits 0 to 27, window 2 the 16 bits 38 to 53.
-Their centres (bits 13.5 and 45.5) lie 32 bits apart. Window 1 is the longer
-one because the extrapolation to block ``J`` below weighs its noise less than
-that of window 2. The sums are 13-bit signed values. With ``r`` the bit number
-modulo 4, each window sums
+Look-ahead
+~~~~~~~~~~
+
+The estimate is measured ``D`` clocks ahead of the NCO, on the blocks on
+``in`` before the delay line, so that its correction reaches the preamble
+early. The look-ahead has an NCO and four interpolators of its own. Look-ahead
+block ``c'`` is the block on ``in`` in clock ``c'``, which leaves the delay
+line as block ``c' + D``. Its window is the seven samples at times ``4c' - 1``
+to ``4c' + 5`` of the undelayed stream, and the look-ahead processes block
+``c'`` in clock ``c'``, the clock in which the NCO processes block ``c'``.
+
+The look-ahead NCO holds its own phase ``p'`` and runs steps 2 to 4 of the NCO
+with ``q = p'`` and ``s = step`` of the block's bank, without a kick and
+without ``F``. When look-ahead block ``c0'`` carries a start marker whose bank
+has ``acq_enable`` set, it takes ``q = 0`` for that block. After reset ``p'``
+is 0. Its bases, fractions, interpolator arithmetic and erasure flags are
+those of the NCO and the interpolator above. Its bits are numbered from 0 at
+the first bit of block ``c0'`` and the number saturates at 255.
+
+Block ``c0 = c0' + D`` is the same block at the delay line's output. Because
+the NCO also starts block ``c0`` at ``p = 0`` and runs at the step of every
+block's bank until block ``J``, bit ``n`` of the NCO and bit ``n`` of the
+look-ahead lie at the same time relative to the start of blocks ``c0`` and
+``c0'``. The phases that the look-ahead measures therefore hold for the bits
+of the NCO. This also holds across a start marker whose bank has
+``acq_enable`` clear, which only switches the bank of both.
+
+Phase and frequency estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The preamble ``1100`` repeated gives a pure tone at a quarter of the bit rate,
+which the unit measures with a 4-point DFT over two windows of look-ahead
+bits. Window 1 holds the 28 bits 0 to 27 and window 2 the 24 bits 66 to 89.
+Their centres (bits 13.5 and 77.5) lie 64 bits apart. The sums are 13-bit
+signed values. With ``r`` the look-ahead bit number modulo 4 and ``y`` the
+look-ahead interpolator's output, each window sums
 
 * ``I = sum(y, r = 0) - sum(y, r = 2)``
 * ``Q = sum(y, r = 3) - sum(y, r = 1)``
@@ -228,40 +282,98 @@ comes from the angle function below. All phases are in units of 1/1024 bit,
 modulo one bit, and are held as 10-bit two's complement values
 (``wrap``). With ``thR`` the target's angle and ``th1``, ``th2`` the windows':
 
-* ``m2 = wrap(th2 - thR + 512)``, the phase error of window 2, positive when late
-* ``dm = wrap(th2 - th1)``, the phase drift over 32 bits
+* ``m2 = wrap(th2 - thR + 512)``, the phase error of window 2, positive when
+  late
+* ``dm = wrap(th2 - th1)``, the phase drift over 64 bits
 
-The unit records the block ``b46`` and the position ``p46`` (the ``p_i`` of
-the bit) of bit 46, and the block ``b53`` of bit 53, as block numbers counted
-from ``c0``. The correction then acts on block ``J = b53 + 12`` (counted from
-``c0``) as follows.
+``step`` in these formulas and the target whose angle gives ``thR`` are those
+of the bank of block ``c0'``.
 
-* ``F`` is set to ``clamp(-rnd(dm * step, 7), -2^20, 2^20)`` at the end of clock
-  ``c0 + J``, and ``s`` of block ``J`` already uses this value in place of
-  ``F``.
-* ``dist = 4 * (J - b46) * 2^16 + step - p46``, the time in Q16 samples from
-  the centre of window 2 to the middle of block ``J``'s first bit period.
-* ``C = rnd(m2 * step, 10) + rnd(dm * dist, 15)``. If ``C > step >> 1`` it is
-  reduced by ``step`` (shift +1), and if ``C < -(step >> 1)`` it is increased by
-  ``step`` (shift -1). ``C`` is then clamped to ``+-2^16`` and the kick of
-  block ``J`` is ``K = -C``.
+Block J
+~~~~~~~
+
+With ``b89`` the look-ahead block that holds bit 89, counted from ``c0'``,
+the correction acts on block ``J = b89 + 12 - D``, counted from ``c0``. Its
+clock ``c0 + J`` is 12 clocks after the look-ahead's clock of block
+``c0' + b89``. ``nJ`` is the number of the first bit of block ``J``, which is
+the number of bits in blocks ``c0`` to ``J - 1``.
+
+* ``F`` is set to ``clamp(-rnd(dm * step, 8), -2^20, 2^20)`` at the end of
+  clock ``c0 + J``, and ``s`` of block ``J`` already uses this value in place
+  of ``F``.
+* ``C = rnd(m2 * step, 10) + rnd(dm * step * (2 * nJ - 155), 17)``, the phase
+  error in Q16 samples carried from the centre of window 2 to bit ``nJ``. If
+  ``C > step >> 1`` it is reduced by ``step`` (shift +1), and if
+  ``C < -(step >> 1)`` it is increased by ``step`` (shift -1). ``C`` is then
+  clamped to ``+-2^16`` and the kick of block ``J`` is ``K = -C``.
 * The unit enters the tracking state with block ``J``, whose bits are the
   first tracked bits.
+
+In clock ``c0 + J`` the preset and the acquisition kick take the place of the
+loop filter's update, whatever ``loop_freeze`` is. The first update in the
+tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
+``J - 8`` (``Za`` of block ``J - 7``), which holds no tracked bit, so ``F``
+keeps the preset until the ``Za`` of block ``J`` arrives in clock
+``c0 + J + 8``.
+
+The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
+of the bits from block ``J`` on follow from the estimate. The angle function
+also returns the quarter turn ``qt`` that its fold removed (0 for ``re >= 0``
+in the first case, 2 for ``re < 0``, 1 for ``im > 0`` in the second case and 3
+otherwise). With ``qt2`` and ``qtR`` those of window 2 and of the target,
+``k = qt2 - qtR + u + shift`` modulo 4, where ``u`` is 1 when
+``th2 - thR + 512 >= 512`` and 0 otherwise, and ``shift`` is that of ``C``.
+The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
+``J`` slipped, and the preamble symbol of bit ``n`` is ``P(n + o)``, with
+``P(x)`` +1 for ``x mod 4`` of 0 or 1 and -1 otherwise. ``o`` is kept until
+the next acquisition.
+
+A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
+same acquisition, ``n < 128`` and the estimate was not dropped. The trellis
+then keeps only the preamble symbols of these bits (see Tentative decisions and
+loop error), so the loop tracks with an exact reference while the samples are
+still preamble. Bit 128 lies at least 14 bits before the earliest reader's
+sync mark under the formatter timing rules, even when the acquisition kick has
+moved the instants by a bit. After reset, and in the blocks of an acquisition
+before ``J``, no bit is aided.
+
+Restart
+~~~~~~~
+
+A start marker whose bank has ``acq_enable`` set on look-ahead block ``c1'``
+restarts the look-ahead at ``p' = 0`` and its windows. It drops the estimate
+of the running acquisition unless that acquisition's block ``J`` came before
+it, that is unless ``c1' > c0' + b89 + 12``. Its estimate is then never
+applied, and the NCO stays in the acquisition state, running at ``step``
+alone with no kick, no preset and no aided bit, until the marker leaves the
+delay line as block ``c1 = c1' + D``. Block ``c1`` restarts the NCO at
+``p = 0`` with ``F = K = 0`` and becomes block ``c0`` of the new
+acquisition. A start marker in block ``J`` of the NCO is the case
+``c1' = c0' + J`` and also drops the estimate.
+
+A start marker whose bank has ``acq_enable`` clear only switches the bank,
+also during an acquisition. The acquisition goes on with the step and target
+of its own block ``c0'``, while the step of every block, in the look-ahead
+and in the NCO with block ``J`` included, and the trellis take the new bank's
+fields.
 
 Acquisition without an estimate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An erased bit makes the phase of its window meaningless, and so does a
-window without signal. A window is lost if any of its bits carries an erasure
-flag or if ``max(|I|, |Q|)`` of its sums is below 32 (for window 1, of its kept
-sums). In the unit test window 2 gives about 250 to 370. If either window is
-lost, the acquisition gives no estimate of its own. Block ``J`` then takes
-``K = 0``, none of its bits is aided, and the unit sets ``out.no_estimate`` in
-the clock after block ``J``'s clock, for one clock. The sector's statistics
-record it.
+window without signal. A window is lost if any of its look-ahead bits carries
+an erasure flag or if ``max(|I|, |Q|)`` of its sums is below 32 (for window
+1, of its kept sums). If
+either window is lost, the acquisition gives no estimate of its own. Block
+``J`` then takes ``K = 0`` and ``F = 0``, none of its bits is aided, and the
+unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for one
+clock. The sector's statistics record it.
 
-The substitute frequency of a block is the first of these that applies, with
-``peer`` as it is in the clock of that block:
+Readers that acquire in the same clock offer their estimates only from the
+clock after their block ``J``, and they reach ``peer`` one clock later, so a
+reader without an estimate borrows a frequency two blocks after block ``J``.
+The substitute frequency ``F2`` of block ``J + 2`` is the first of these that
+applies, with ``peer`` as it is in the clock of that block:
 
 1. ``peer[s].freq``, where ``s`` is this reader's ``source``, if ``s`` is
    another reader and ``peer[s].estimate`` is set.
@@ -270,13 +382,16 @@ The substitute frequency of a block is the first of these that applies, with
 3. The last sector's frequency, which is ``F`` as it was when this
    acquisition started (0 after reset).
 
+The reader keeps ``F2`` and does not switch to an estimate that another
+reader offers later. Its own loop pulls in what is left from block ``J + 4``
+on, and a follower takes its leader's corrections from then on under the
+rules of Leaders and followers.
+
 If window 2 is lost, ``G`` is at least 4 and the kept sums of window 1 are not
 below 32, the phase comes from the kept groups of window 1 alone, even when
 later bits of window 1 are erased. An asperity that starts after window 1
-often flags its last bits through the detector's look-ahead, which is why the
-kept groups are used. Readers that acquire in the same clock offer their estimates only from
-the clock after their block ``J``, and they reach ``peer`` one clock later, so
-the frequency is taken two blocks after block ``J``. The blocks run as follows.
+often flags its last bits through the front end's look-ahead, which is why the
+kept groups are used. The blocks run as follows.
 
 ============  ===============================================================
 Block         Loop update
@@ -286,7 +401,8 @@ Block         Loop update
 ``J + 2``     ``K = 0``, ``F`` becomes the substitute frequency ``F2``, and
               ``s`` of block ``J + 2`` already uses it
 ``J + 3``     ``K = 0``, ``F`` holds
-``J + 4``     ``K = -C1``, ``F`` holds
+``J + 4``     ``K = -C1`` if window 1 is kept and ``K = 0`` otherwise, ``F``
+              holds
 ============  ===============================================================
 
 With ``n2`` the number of the first bit of block ``J + 2``,
@@ -300,17 +416,17 @@ which is the phase error at the centre carried over the bits up to block
 from then on. ``C1`` is folded into half a bit and clamped like ``C``, which
 gives its shift, and its quarter turn is ``k = qt1 - qtR + u1 + shift``, with
 ``qt1`` that of window 1 and ``u1`` 1 when ``th1 - thR + 512 >= 512``. Block
-``J + 4`` then takes the place of block ``J`` of an acquisition with an
-estimate. Only its kick may slip a bit, it sets the preamble offset, and its
-bits and the later ones up to bit 127 are aided. These updates replace those of
-the loop filter and of a leader, whatever ``loop_freeze`` is. ``corr.kick`` is
-0 in the clock after block ``J + 4``, and ``corr.estimate`` stays clear. A
-start marker whose bank has ``acq_enable`` set in blocks ``J + 1`` to ``J + 4``
-wins and drops the kick.
-
-In every other case without an estimate, ``F`` of block ``J`` is the
-substitute frequency, and the loop has to pull in the phase from block ``J``
-on.
+``J + 4`` with window 1 kept then takes the place of block ``J`` of an
+acquisition with an estimate. Only its kick may slip a bit, it sets the
+preamble offset, and its bits and the later ones up to bit 127 are aided.
+Without window 1 no bit of the acquisition is aided. The updates of blocks
+``J`` to ``J + 4`` replace those of the loop filter and of a leader, whatever
+``loop_freeze`` is. ``corr.kick`` is 0 in the clock after block ``J + 4``, and
+``corr.estimate`` stays clear. A start marker whose bank has ``acq_enable``
+set in blocks ``J + 1`` to ``J + 4`` wins and drops the rest of these
+updates. ``m1``, ``G``, ``qt1`` and ``step`` are those of the acquisition of
+block ``J``, even when a start marker restarts the look-ahead in blocks
+``J + 1`` to ``J + 4``.
 
 Leaders and followers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -348,67 +464,34 @@ Field         Format  Meaning
 ``freq``      s24     ``F``
 ============  ======  ============================================================
 
-``step`` in these formulas and the target whose angle gives ``thR`` are those
-of the bank of block ``c0``. A start marker whose bank has ``acq_enable`` set
-restarts acquisition, and this holds in block ``J`` too. The new acquisition
-then wins, so block ``J`` takes ``step`` alone, with no kick, no preset and no
-aided bit, and becomes block ``c0`` of the new acquisition.
-
-A start marker whose bank has ``acq_enable`` clear only switches the bank,
-also during an acquisition. The acquisition goes on with the step and target
-of its own block ``c0``, while the NCO step of every block, block ``J``
-included, and the trellis take the new bank's fields.
-
-In clock ``c0 + J`` the preset and the acquisition kick take the place of the
-loop filter's update, whatever ``loop_freeze`` is. The first update in the
-tracking state is in clock ``c0 + J + 1``. It uses the ``Z`` of block
-``J - 8`` (``Za`` of block ``J - 7``), which holds no tracked bit, so ``F``
-keeps the preset until the ``Za`` of block ``J`` arrives in clock
-``c0 + J + 8``.
-
-The preamble is fixed as ``1100`` repeated (``P`` below), and the symbols
-of the bits from block ``J`` on follow from the estimate. The angle function
-also returns the quarter turn ``qt`` that its fold removed (0 for ``re >= 0``
-in the first case, 2 for ``re < 0``, 1 for ``im > 0`` in the second case and 3
-otherwise). With ``qt2`` and ``qtR`` those of window 2 and of the target,
-``k = qt2 - qtR + u + shift`` modulo 4, where ``u`` is 1 when
-``th2 - thR + 512 >= 512`` and 0 otherwise, and ``shift`` is that of ``C``.
-The preamble offset is ``o = k + sl`` modulo 4, where ``sl`` is 1 if block
-``J`` slipped, and the preamble symbol of bit ``n`` is ``P(n + o)``, with
-``P(x)`` +1 for ``x mod 4`` of 0 or 1 and -1 otherwise. ``o`` is kept until
-the next acquisition.
-
-A bit ``n`` is aided when it belongs to block ``J`` or a later block of the
-same acquisition, ``n < 128`` and the estimate was not dropped. The trellis
-then keeps only the preamble symbols of these bits (see Tentative decisions and
-loop error), so the loop tracks with an exact reference while the samples are
-still preamble. Bit 128 lies at least 14 bits before the earliest reader's
-sync mark under the formatter timing rules, even when the acquisition kick has
-moved the instants by a bit. After reset, and in the blocks of an acquisition
-before ``J``, no bit is aided.
-
 Acquisition budget
 ~~~~~~~~~~~~~~~~~~
 
 A run is acquired when the phase error stays within 0.05 bit, and this must
-happen within 100 bits of bit 0. The budget is the sum of these steps:
+happen by bit 100. With the look-ahead the preset and the kick act on a block
+between the two windows, so the kick places block ``J`` by interpolating the
+two phases rather than extrapolating them. The NCO must then hold the phase
+within 0.05 bit from block ``J`` on with the preset frequency alone until the
+aided loop's first correction, and the loop pulls in what is left before bit
+100. The bits below follow from ``D = 20``, a step exactly ``1 / ratio`` and
+the 12-clock path from bit 89 to block ``J``.
 
-==================================  ==================  ==================
-Step                                Ratio 0.5           Ratio 0.94
-==================================  ==================  ==================
-Windows 1 and 2 (bits 0 to 53)      54 bits             54 bits
-Pipeline, bit 53 to block ``J``     12 blocks, 24 bits  12 blocks, 45 bits
-Decision delay (aided preamble)     0 bits              0 bits
-Settling                            22 bits             1 bit
-Total                               100 bits            100 bits
-==================================  ==================  ==================
+===============================================  =============  =============
+Step                                             Ratio 0.5      Ratio 0.94
+===============================================  =============  =============
+Windows on the look-ahead                        bits 0 to 89   bits 0 to 89
+Block of bit 89 (``b89``)                        44             23
+Presets and kick, first bit of block ``J``       bit 72         bit 57
+Closed loop's first correction, ``Za`` of ``J``  bit 88         bit 87
+Pull-in before bit 100                           12 bits        13 bits
+===============================================  =============  =============
 
-The pipeline is the interpolator (five clocks), the window sum (one clock),
-the angle function (four clocks), the products of the correction and the kick
-register (one clock each). At a ratio of 0.94 no time is left to settle, so
-the preset and the kick of block ``J`` must place the phase within 0.05 bit,
-and the aided loop then holds it there. It responds eight clocks (30 bits)
-after block ``J``.
+The path from bit 89 to block ``J`` is the interpolator (five clocks), the
+window sum (one clock), the angle function (four clocks), the products of
+the correction and the kick register (one clock each), less the ``D`` clocks
+that the look-ahead runs ahead. The closed loop's first correction comes
+eight clocks after block ``J``, when ``Za`` of block ``J`` reaches the loop
+filter.
 
 Angle function
 --------------
@@ -459,8 +542,10 @@ The preamble runs until 144 bits after the sector pulse, the earliest sync
 mark that the formatter timing rules allow. The phase error of a bit is the
 time of its instant minus the nearest true bit centre, in bits. A run is
 acquired at the first bit, counted from bit 0 of the acquisition, after which
-every phase error stays within 0.05 bit, and this must happen within 100 bits.
-The RMS phase error from bit 400 on must stay under 0.02 bit. Every decision on
+every phase error stays within 0.05 bit, and this must happen within 100 bits
+(``+acq_limit``). The test prints each run's figures and the worst phase error
+over the runs at every bit from the earliest block ``J`` to bit 100. The RMS
+phase error from bit 400 on must stay under 0.02 bit. Every decision on
 ``out`` from bit 128 on must equal the symbol of the nearest true bit.
 
 In one run of every ratio and offset the test upsets the trellis once, after
@@ -471,15 +556,17 @@ upset and stay correct, and the phase error must stay within 0.05 bit.
 
 A last run at 0.94 and +0.5 % acquires first on a bank with another target
 and restarts on a second sector pulse timed so that the new start marker
-reaches the unit in the clock in which window 1 of the first acquisition
-completes. The restarted acquisition must use the new bank's target, and its
+reaches the look-ahead in the clock in which window 1 of the first
+acquisition completes. The restarted acquisition must use the new bank's target, and its
 RMS phase error and decisions must meet the limits above.
 
 The test ends with six short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
 preset and the kick in its clock, the preset unchanged for the eight clocks
-after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it. A second sector pulse then brings a start marker into block ``J``,
-which must leave ``F`` and ``K`` at 0 and restart acquisition. A pulse that
+after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it.
+A second sector pulse then brings a start marker into the look-ahead in the
+clock of block ``J``, which must drop the estimate, leave ``F`` and ``K`` at
+0 until the marker leaves the delay line and restart acquisition there. A pulse that
 selects a bank with another target and acquisition disabled, ten clocks after
 the first, must leave the target angle as it was. A pulse that brings a bank
 with ``loop_freeze`` set into block ``J`` must still load the preset and the
@@ -498,7 +585,7 @@ must take the unit's own preset and kick. In every later clock ``K`` and ``F``
 must equal the leader's of the clock before, or be 0 and held while the
 bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
 loop. Three runs with window 1 flagged then check the substitute frequency of
-block ``J``: the lowest-numbered reader's, the source's over a lower-numbered
+block ``J + 2``: the lowest-numbered reader's, the source's over a lower-numbered
 reader's, and the next reader's when reader 1 has no estimate. Each must
 raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
 
@@ -512,42 +599,6 @@ The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
 (16, 32, 16). On the aided preamble it uses ``kp_pre_shift`` 3 with
 ``ki_pre_shift`` 1 at 0.5, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 at
-0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several hundred bits after
-a disturbance, and a ``kp_shift`` of 3 is unstable with the loop latency of
-nine clocks. The results of ``make unit-itr`` over the 16 start phases are
-given below.
-
-=====  =======  ===============  =================  ==============
-Ratio  Offset   Runs acquired    Worst acquisition  Worst RMS
-=====  =======  ===============  =================  ==============
-0.5    -0.5 %   15 of 16         106 bits           0.0129 bit
-0.5    +0.5 %   16 of 16         98 bits            0.0119 bit
-0.94   -0.5 %   10 of 16         142 bits           0.0166 bit
-0.94   +0.5 %   11 of 16         149 bits           0.0194 bit
-=====  =======  ===============  =================  ==============
-
-No decision from bit 128 on is wrong outside the 24 bits after the upset. The
-acquisition target is met in 52 of the 64 runs and the RMS target in all 64.
-Block ``J`` is bit 76 at a ratio of 0.5 and bit 98 at 0.94. Before the data
-kick was limited to 1/64 sample, the two runs with the upset at 0.94 missed the
-RMS target (0.0208 and 0.0275 bit), because the wrong decisions of the upset
-reached the detector and the phase left the 0.05 bit band for a few hundred
-bits. A limit of 2^11 still leaves one of them at 0.0219 bit.
-
-At 0.5 the aided loop has 24 bits to pull in what the preset and the kick
-leave. At 0.94 the budget leaves no time to settle, so a run meets the target
-only if the kick places block ``J`` within 0.05 bit and the frequency preset
-keeps it there until the aided loop responds 30 bits later. The phase error at
-block ``J`` follows the error of the frequency preset, which the test prints
-for every run as a fraction of the true offset. At 0.94 it lies between 0.85
-and 1.22 (standard deviation 0.08), and every late run has a preset at least
-10 % off. With ``UNIT_ARGS="+noise=0 +jitter=0"``, which leaves the ADC
-quantization, it lies between 0.92 and 1.09 (0.04) and 63 of the 64 runs
-acquire in time, so the noise of the two window phases limits the estimate. A
-least-squares fit over all of bits 0 to 53 would lower the error at block
-``J`` by about a tenth. Larger aided gains at 0.94 make it worse
-(``kp_pre_shift`` 3 with ``ki_pre_shift`` 3 meets 46 runs, 3 with 2 meets 45,
-4 with 2 meets 50, set with ``+kp_pre_high`` and ``+ki_pre_high``), and
-smaller ones leave it at 52. Meeting the target in every run at 0.94 needs a
-shorter path from bit 53 to block ``J``, a shorter loop latency or a higher
-preamble SNR than that of the test.
+0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several
+hundred bits after a disturbance, and a ``kp_shift`` of 3 is unstable with the
+loop latency of nine clocks.
