@@ -5,6 +5,8 @@ rtl/sol_fe.sv
 rtl/sol_itr_farrow.sv
 rtl/sol_itr_angle.sv
 rtl/sol_itr_acq.sv
+rtl/sol_itr_lookahead.sv
+rtl/sol_itr_detector.sv
 rtl/sol_itr_trellis.sv
 rtl/sol_itr.sv
 rtl/sol_sync_ring.sv

@@ -37,19 +37,13 @@ module sol_itr #(
   localparam int unsigned BASE_W = 2;
   localparam int unsigned IDX_W = 8;
   localparam int unsigned BIT_MAX = (1 << IDX_W) - 1;
-  localparam int unsigned WIN1_LEN = 28;
-  localparam int unsigned WIN2_LEN = 16;
-  localparam int unsigned SPACING_LOG2 = 5;
-  localparam int unsigned SPACING = 1 << SPACING_LOG2;
-  localparam int unsigned WIN2_START = (WIN1_LEN - WIN2_LEN) / 2 + SPACING;
-  localparam int unsigned WIN2_END = WIN2_START + WIN2_LEN - 1;
-  localparam int unsigned MARK_BIT = WIN2_START + WIN2_LEN / 2;
+  localparam int unsigned LOOKAHEAD = ITR_LOOKAHEAD;
+  localparam int unsigned ESTIMATE_LATENCY = 12;
   localparam int unsigned AIDED_END = 128;
   localparam int unsigned WINDOW = LANES + 3;
   localparam int unsigned SIDE_W = 3;
   localparam int unsigned DECISION_DELAY = 14;
-  localparam int unsigned Z_W = 2 * Y_W + 1;
-  localparam int unsigned ZSUM_W = Z_W + 2;
+  localparam int unsigned ZSUM_W = 2 * Y_W + 3;
   localparam int unsigned ZGAIN = 4;
   localparam int unsigned LATE_FREQ = 2;
   localparam int unsigned LATE_LOAD = 3;
@@ -68,18 +62,9 @@ module sol_itr #(
     logic [LANES-1:0]      fall;
     logic                  bank;
     logic                  tracked;
-    logic                  epoch;
-    logic                  first;
     logic [LANES-1:0]      aided;
     logic [LANES-1:0][1:0] quarter;
-    logic [LANES-1:0]      win1;
-    logic [LANES-1:0]      win2;
-    logic                  end1;
-    logic                  end2;
   } side_t;
-
-  set_t set_in;
-  assign set_in = set_bank[in.marker.bank];
 
   // Preamble symbol at a quarter position
   function automatic logic preamble_bit(logic [1:0] position);
@@ -87,28 +72,36 @@ module sol_itr #(
   endfunction
 
 
-  logic acq_begin;
-  assign acq_begin = in.marker.start && set_in.acq_enable;
-
-  // Sample history
-  in_t in_q;
-  in_t in_q2;
-  // Only the last sample of the oldest block enters the window
+  // Delay line
+  // Stage k holds the block on in from k + 1 clocks ago. The look-ahead reads stages 0 to 2, and the
+  // NCO reads stages LOOKAHEAD - 1 to LOOKAHEAD + 2, which hold the same blocks LOOKAHEAD clocks
+  // later. Only the marker of in_d and the last sample of in_q3 are read.
   // verilator lint_off UNUSEDSIGNAL
+  in_t line[LOOKAHEAD+3];
+  in_t in_d;
+  in_t in_q2;
   in_t in_q3;
   // verilator lint_on UNUSEDSIGNAL
+  in_t in_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_q  <= '0;
-      in_q2 <= '0;
-      in_q3 <= '0;
+      line <= '{default: '0};
     end else begin
-      in_q  <= in;
-      in_q2 <= in_q;
-      in_q3 <= in_q2;
+      line[0] <= in;
+      for (int k = 1; k < LOOKAHEAD + 3; k++) line[k] <= line[k-1];
     end
   end
+
+  assign in_d  = line[LOOKAHEAD-1];
+  assign in_q  = line[LOOKAHEAD];
+  assign in_q2 = line[LOOKAHEAD+1];
+  assign in_q3 = line[LOOKAHEAD+2];
+
+  set_t set_in;
+  logic acq_begin;
+  assign set_in = set_bank[in_d.marker.bank];
+  assign acq_begin = in_d.marker.start && set_in.acq_enable;
 
   // Loop state
   logic signed [   F_W-1:0] freq;
@@ -125,17 +118,19 @@ module sol_itr #(
   logic                     jump_now;
 
   assign acquiring_done = acquiring_q && !acquiring;
-  assign jump_now = acquiring_done || late_step == 3'(LATE_JUMP);
   logic signed [F_W-1:0] freq_step;
   logic signed [F_W-1:0] freq_preset;
   logic                  solve_valid;
+  logic                  solve_take;
+  logic                  first_only;
+  logic                  begin_ahead;
+  assign jump_now = acquiring_done || late_step == 3'(LATE_JUMP) && first_only;
   logic signed [F_W-1:0] freq_start;
   logic signed [F_W-1:0] last_freq;
   logic                  estimate;
   logic                  missed;
-  assign freq_step = acquiring && solve_valid || late_step == 3'(LATE_FREQ) ? freq_start : freq;
+  assign freq_step = acquiring && solve_take || late_step == 3'(LATE_FREQ) ? freq_start : freq;
   logic [PH_W+1:0] step_mult[LANES+2];
-  logic            epoch;
 
   // Step multiples for the next block
   // Block J takes the preset frequency in the clock in which the register loads it.
@@ -166,7 +161,6 @@ module sol_itr #(
   // NCO
   logic [ PH_W-1:0] phase;
   logic [IDX_W-1:0] bit_count;
-  logic [IDX_W-1:0] block_count;
   logic             start_pending;
   logic             fall_pending;
   ph_t              lane_pos      [LANES];
@@ -174,7 +168,6 @@ module sol_itr #(
   logic             nco_slip;
   logic             nco_first;
   logic [IDX_W-1:0] nco_base_bit;
-  logic [IDX_W-1:0] nco_block;
   logic [      1:0] nco_turn;
   logic             nco_aided;
 
@@ -183,7 +176,10 @@ module sol_itr #(
   always_comb begin
     ph_t q;
     ph_t position[LANES+1];
-    q = ph_t'({1'b0, phase}) + ph_t'(kick);
+
+    // Start an acquisition at phase 0, the same instant as the look-ahead's first bit
+    nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
+    q = nco_first ? '0 : ph_t'({1'b0, phase}) + ph_t'(kick);
 
     // Clamp a negative phase while tracking, so that no bit is dropped. Only the acquisition
     // kick may move the first instant a whole bit, which the preamble offset accounts for.
@@ -207,9 +203,7 @@ module sol_itr #(
       phase_next = '0;
     end
 
-    nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
     nco_base_bit = nco_first ? '0 : bit_count;
-    nco_block = nco_first ? '0 : block_count;
     nco_turn = jump_now ? seed_turn + 2'(nco_slip) : preamble_turn;
     nco_aided = !acquiring && aid_enable && (jump_now || aided_run);
   end
@@ -218,10 +212,8 @@ module sol_itr #(
     if (!rst_n) begin
       phase         <= '0;
       bit_count     <= IDX_W'(BIT_MAX);
-      block_count   <= IDX_W'(BIT_MAX);
       start_pending <= 1'b0;
       fall_pending  <= 1'b0;
-      epoch         <= 1'b0;
       preamble_turn <= '0;
       aided_run     <= 1'b0;
     end else begin
@@ -229,10 +221,8 @@ module sol_itr #(
       phase <= phase_next;
       bits_next = (IDX_W + 1)'(nco_base_bit) + (IDX_W + 1)'(nco_count);
       bit_count <= bits_next > (IDX_W + 1)'(BIT_MAX) ? IDX_W'(BIT_MAX) : IDX_W'(bits_next);
-      block_count <= nco_block == IDX_W'(BIT_MAX) ? nco_block : nco_block + 1'b1;
       start_pending <= nco_count == '0 && (start_pending || in_q.marker.start);
       fall_pending <= nco_count == '0 && (fall_pending || in_q.marker.fall);
-      if (acq_begin) epoch <= !epoch;
       preamble_turn <= nco_turn;
       aided_run <= nco_aided;
     end
@@ -242,26 +232,18 @@ module sol_itr #(
   side_t                         side1;
   logic  [LANES-1:0][BASE_W-1:0] base1;
   logic  [LANES-1:0][  MU_W-1:0] mu1;
-  logic  [IDX_W-1:0]             mark_block;
-  logic  [ PH_W-1:0]             mark_pos;
-  logic  [IDX_W-1:0]             last_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side1      <= '0;
       base1      <= '0;
       mu1        <= '0;
-      mark_block <= '0;
-      mark_pos   <= '0;
-      last_block <= '0;
     end else begin
       side_t side;
       side = '0;
       side.count = nco_count;
       side.bank = in_q.marker.bank;
       side.tracked = !acquiring;
-      side.epoch = epoch;
-      side.first = nco_first;
       for (int i = 0; i < LANES; i++) begin
         logic [IDX_W:0] index;
         index = (IDX_W + 1)'(nco_base_bit) + (IDX_W + 1)'(i);
@@ -270,17 +252,6 @@ module sol_itr #(
           mu1[i]   <= MU_W'(lane_pos[i] >>> (PH_FRAC - MU_W));
           side.quarter[i] = index[1:0];
           side.aided[i] = nco_aided && index < (IDX_W + 1)'(AIDED_END);
-          side.win1[i] = index < (IDX_W + 1)'(WIN1_LEN);
-          side.win2[i] = index >= (IDX_W + 1)'(WIN2_START) && index <= (IDX_W + 1)'(WIN2_END);
-          if (index == (IDX_W + 1)'(WIN1_LEN - 1)) side.end1 = 1'b1;
-          if (index == (IDX_W + 1)'(WIN2_END)) begin
-            side.end2 = 1'b1;
-            last_block <= nco_block;
-          end
-          if (index == (IDX_W + 1)'(MARK_BIT)) begin
-            mark_block <= nco_block;
-            mark_pos   <= PH_W'(lane_pos[i]);
-          end
         end else begin
           base1[i] <= '0;
           mu1[i]   <= '0;
@@ -457,40 +428,84 @@ module sol_itr #(
     loop_err.level = slice_level;
   end
 
+  // Look-ahead resampler on the undelayed blocks
+  logic                               ahead_epoch;
+  logic                               ahead_bits_epoch;
+  logic                               ahead_bits_first;
+  logic             [LANES-1:0]       ahead_win1;
+  logic             [LANES-1:0]       ahead_win2;
+  logic                               ahead_end1;
+  logic                               ahead_end2;
+  logic             [LANES-1:0][ 1:0] ahead_quarter;
+  logic             [LANES-1:0]       ahead_erase;
+  logic             [LANES-1:0][Y_W-1:0] ahead_y;
+  logic             [IDX_W-1:0]       jump_bit;
+
+  sol_itr_lookahead #(
+      .in_t     (in_t),
+      .set_t    (set_t),
+      .PH_W     (PH_W),
+      .IDX_W    (IDX_W),
+      .JUMP_BACK(LOOKAHEAD - ESTIMATE_LATENCY)
+  ) u_lookahead (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in         (in),
+      .in_q       (line[0]),
+      .in_q2      (line[1]),
+      .in_q3      (line[2]),
+      .set_bank   (set_bank),
+      .begin_ahead(begin_ahead),
+      .epoch      (ahead_epoch),
+      .bits_epoch (ahead_bits_epoch),
+      .bits_first (ahead_bits_first),
+      .win1       (ahead_win1),
+      .win2       (ahead_win2),
+      .end1       (ahead_end1),
+      .end2       (ahead_end2),
+      .quarter    (ahead_quarter),
+      .erase      (ahead_erase),
+      .y          (ahead_y),
+      .jump_bit   (jump_bit)
+  );
+
   // Acquisition
+  // A start marker on in in the clock of the estimate drops it, as the look-ahead restarts.
+  // verilator lint_off UNUSEDSIGNAL
+  set_t set_ahead;
+  // verilator lint_on UNUSEDSIGNAL
+  assign set_ahead = set_bank[in.marker.bank];
+  assign solve_take = solve_valid && !begin_ahead;
+
   logic signed [KICK_W-1:0] jump_kick;
   logic        [       1:0] data_turn;
   logic                     skip_estimate;
-  logic                     first_only;
   logic signed [KICK_W-1:0] late_kick;
   logic        [       1:0] late_shift;
   logic        [       1:0] first_turn;
 
   sol_itr_acq #(
       .IDX_W (IDX_W),
-      .PH_W  (PH_W),
       .STEP_W(STEP_W),
       .KICK_W(KICK_W),
       .F_W   (F_W)
   ) u_acq (
       .clk          (clk),
       .rst_n        (rst_n),
-      .acq_begin    (acq_begin),
-      .step         (set_in.step),
-      .nominal      (set_in.nominal),
-      .epoch        (epoch),
-      .mark_block   (mark_block),
-      .mark_pos     (mark_pos),
-      .last_block   (last_block),
-      .bits_epoch   (side5.epoch),
-      .bits_first   (side5.first),
-      .win1         (side5.win1),
-      .win2         (side5.win2),
-      .end1         (side5.end1),
-      .end2         (side5.end2),
-      .quarter      (side5.quarter),
-      .erase        (side5.erase),
-      .y            (y_lanes),
+      .acq_begin    (begin_ahead),
+      .step         (set_ahead.step),
+      .nominal      (set_ahead.nominal),
+      .epoch        (ahead_epoch),
+      .jump_bit     (jump_bit),
+      .bits_epoch   (ahead_bits_epoch),
+      .bits_first   (ahead_bits_first),
+      .win1         (ahead_win1),
+      .win2         (ahead_win2),
+      .end1         (ahead_end1),
+      .end2         (ahead_end2),
+      .quarter      (ahead_quarter),
+      .erase        (ahead_erase),
+      .y            (ahead_y),
       .late_load    (late_step == 3'(LATE_LOAD)),
       .late_bit     (bit_count),
       .late_freq    (freq),
@@ -528,18 +543,16 @@ module sol_itr #(
     leader_ok = follow && leader.tracking && leader.estimate;
   end
 
-  // Frequency of block J without an estimate of its own
-  // The source's estimate wins, then the lowest-numbered reader's, then the last sector's. A reader
-  // that keeps window 1 takes it in block J + 2 instead, when readers that acquired with it offer
-  // theirs.
+  // Frequency of block J, and of block J + 2 without an estimate of its own
+  // The source's estimate wins, then the lowest-numbered reader's, then the last sector's. It is
+  // taken in block J + 2, when readers that acquired in the same clock offer theirs, and kept.
   always_comb begin
     freq_start = last_freq;
     for (int r = CFG.READERS - 1; r >= 0; r--) begin
       if (r != int'(READER) && peer[r].estimate) freq_start = peer[r].freq;
     end
     if (follow && leader.estimate) freq_start = leader.freq;
-    if (acquiring && first_only) freq_start = '0;
-    if (!skip_estimate) freq_start = freq_preset;
+    if (acquiring) freq_start = skip_estimate ? '0 : freq_preset;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -579,7 +592,7 @@ module sol_itr #(
         late_step <= '0;
       end else if (acquiring) begin
         kick <= '0;
-        if (solve_valid) begin
+        if (solve_take) begin
           freq       <= freq_start;
           kick       <= skip_estimate ? '0 : jump_kick;
           seed_turn  <= data_turn + jump_shift;
@@ -587,13 +600,14 @@ module sol_itr #(
           acquiring  <= 1'b0;
           estimate   <= !skip_estimate;
           missed     <= skip_estimate;
-          late_step  <= 3'(skip_estimate && first_only);
+          late_step  <= 3'(skip_estimate);
         end
       end else if (late_step != '0 && late_step < 3'(LATE_JUMP)) begin
-        // Hold the loop until the kick from window 1, taking the frequency of block J + 2
+        // Hold the loop until block J + 4, taking the frequency of block J + 2 and the kick of
+        // window 1 if it was kept
         kick <= '0;
         if (late_step == 3'(LATE_FREQ)) freq <= freq_start;
-        if (late_step == 3'(LATE_KICK)) begin
+        if (late_step == 3'(LATE_KICK) && first_only) begin
           kick       <= late_kick;
           seed_turn  <= first_turn + late_shift;
           aid_enable <= 1'b1;
@@ -615,134 +629,29 @@ module sol_itr #(
     end
   end
 
-  // Preamble levels of the next block's bank
-  // The table is formed a clock ahead, so that the aided detector only selects a level before its
-  // products.
-  logic signed [Y_W-1:0] preamble_level[8];
+  // Timing error detectors
+  logic [NOM_TAPS-1:0][GPR_COEF_W-1:0] nominal_next;
+  assign nominal_next = set_bank[side4.bank].nominal;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      preamble_level <= '{default: '0};
-    end else begin
-      logic signed [Y_W+2:0] h0;
-      logic signed [Y_W+2:0] h1;
-      logic signed [Y_W+2:0] h2;
-      logic signed [Y_W+2:0] level;
-      h0 = (Y_W + 3)'($signed(set_bank[side4.bank].nominal[0]));
-      h1 = (Y_W + 3)'($signed(set_bank[side4.bank].nominal[1]));
-      h2 = (Y_W + 3)'($signed(set_bank[side4.bank].nominal[2]));
-      for (int pattern = 0; pattern < 8; pattern++) begin
-        level = (pattern[0] ? h0 : -h0) + (pattern[1] ? h1 : -h1) + (pattern[2] ? h2 : -h2);
-        if (level > 2 ** (Y_W - 1) - 1) level = (Y_W + 3)'(2 ** (Y_W - 1) - 1);
-        else if (level < -(2 ** (Y_W - 1))) level = (Y_W + 3)'(-(2 ** (Y_W - 1)));
-        preamble_level[pattern] <= Y_W'(level);
-      end
-    end
-  end
-
-  // Aided Mueller-Muller detector on the preamble symbols
-  logic                  aided_clock;
-  logic                  aided_any;
-  logic [1:0]            aided_known;
-  y_t                    aided_y;
-  y_t                    aided_level;
-  logic                  aided_ok;
-  logic signed [Z_W-1:0] aided_term [LANES];
-
-  assign aided_any = side5.aided != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aided_clock <= 1'b0;
-      aided_known <= '0;
-      aided_y     <= '0;
-      aided_level <= '0;
-      aided_ok    <= 1'b0;
-      aided_term  <= '{default: '0};
-    end else begin
-      logic [1:0] past;
-      y_t         prev_y;
-      y_t         prev_level;
-      logic       prev_ok;
-      y_t         level;
-      logic       ok;
-      past = aided_known;
-      prev_y = aided_y;
-      prev_level = aided_level;
-      prev_ok = aided_ok;
-      for (int i = 0; i < LANES; i++) begin
-        level = preamble_level[{past, known[i]}];
-        ok = side5.aided[i] && !side5.erase[i];
-        aided_term[i] <= (3'(i) < side5.count && ok && prev_ok) ?
-            Z_W'(prev_y) * Z_W'(level) - Z_W'(y5[i]) * Z_W'(prev_level) : '0;
-        if (3'(i) < side5.count) begin
-          past = {past[0], known[i]};
-          prev_y = y5[i];
-          prev_level = level;
-          prev_ok = ok;
-        end
-      end
-      aided_known <= past;
-      aided_y <= prev_y;
-      aided_level <= prev_level;
-      aided_ok <= prev_ok;
-      aided_clock <= aided_any;
-    end
-  end
-
-  // Mueller-Muller detector
-  y_t                    last_y;
-  y_t                    last_level;
-  logic                  last_ok;
-  logic signed [Z_W-1:0] z_term     [LANES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_y     <= '0;
-      last_level <= '0;
-      last_ok    <= 1'b0;
-      z_term     <= '{default: '0};
-      z_sum      <= '0;
-      z_preamble <= 1'b0;
-    end else begin
-      y_t                       prev_y;
-      y_t                       prev_level;
-      logic                     prev_ok;
-      logic                     ok;
-      y_t                       this_y;
-      y_t                       this_level;
-      logic signed [   Z_W-1:0] early;
-      logic signed [   Z_W-1:0] late;
-      logic signed [ZSUM_W-1:0] total;
-      prev_y = last_y;
-      prev_level = last_level;
-      prev_ok = last_ok;
-      for (int i = 0; i < LANES; i++) begin
-        this_y = out.y[i];
-        this_level = loop_err.level[i];
-        ok = loop_err.valid[i];
-        early = Z_W'(prev_y) * Z_W'(this_level);
-        late = Z_W'(this_y) * Z_W'(prev_level);
-        z_term[i] <= (3'(i) < out.count && ok && prev_ok && !aided_clock && !out_aided[i]) ?
-            early - late : '0;
-        if (3'(i) < out.count) begin
-          prev_y = this_y;
-          prev_level = this_level;
-          prev_ok = ok;
-        end
-      end
-      last_y <= prev_y;
-      last_level <= prev_level;
-      last_ok <= prev_ok;
-      // Take the aided sum of a preamble block and the slicer's sum otherwise
-      total = '0;
-      for (int i = 0; i < LANES; i++) begin
-        total = total + ZSUM_W'(aided_clock ? aided_term[i] : z_term[i]);
-      end
-      z_sum <= total;
-      z_preamble <= aided_clock;
-    end
-  end
+  sol_itr_detector #(
+      .ZSUM_W(ZSUM_W)
+  ) u_detector (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .count       (side5.count),
+      .y           (y_lanes),
+      .erase       (side5.erase),
+      .aided       (side5.aided),
+      .known       (known),
+      .nominal_next(nominal_next),
+      .out_count   (out.count),
+      .out_y       (out.y),
+      .out_level   (loop_err.level),
+      .out_valid   (loop_err.valid),
+      .out_aided   (out_aided),
+      .z_sum       (z_sum),
+      .z_preamble  (z_preamble)
+  );
 
   // Offer the loop corrections to the other readers
   always_comb begin
@@ -767,6 +676,11 @@ module sol_itr #(
 
   assert property (@(posedge clk) disable iff (!rst_n) phase < PH_W'(PH_FOUR))
   else $error("sol_itr: NCO phase out of range");
+
+  // The look-ahead runs at the same instants as the NCO until block J
+  assert property (@(posedge clk) disable iff (!rst_n) acquiring_done && aid_enable |-> nco_base_bit
+      == jump_bit)
+  else $error("sol_itr: block J starts at another bit than the look-ahead found");
 `endif
 
 endmodule

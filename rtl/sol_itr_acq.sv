@@ -4,7 +4,6 @@ module sol_itr_acq
   import sol_pkg::*;
 #(
     parameter int unsigned IDX_W  = 8,
-    parameter int unsigned PH_W   = 19,
     parameter int unsigned STEP_W = 18,
     parameter int unsigned KICK_W = 20,
     parameter int unsigned F_W    = 24
@@ -15,9 +14,7 @@ module sol_itr_acq
     input  logic        [      STEP_W-1:0]         step,
     input  logic        [    NOM_TAPS-1:0][GPR_COEF_W-1:0] nominal,
     input  logic                                   epoch,
-    input  logic        [       IDX_W-1:0]         mark_block,
-    input  logic        [        PH_W-1:0]         mark_pos,
-    input  logic        [       IDX_W-1:0]         last_block,
+    input  logic        [       IDX_W-1:0]         jump_bit,
     input  logic                                   bits_epoch,
     input  logic                                   bits_first,
     input  logic        [       LANES-1:0]         win1,
@@ -44,15 +41,15 @@ module sol_itr_acq
 
   localparam int unsigned PH_FRAC = 16;
   localparam int signed F_LIMIT = 1 << 20;
-  localparam int unsigned SPACING_LOG2 = 5;
+  localparam int unsigned SPACING_LOG2 = 6;
   localparam int unsigned FREQ_SHIFT = SPACING_LOG2 + 2;
-  localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 10;
-  localparam int unsigned JUMP_DELAY = 12;
+  localparam int unsigned EXTRA_SHIFT = SPACING_LOG2 + 11;
+  localparam int signed WIN2_TWICE_CENTRE = 155;
   localparam int unsigned ACC_W = 13;
   localparam int unsigned TH_W = 11;
   localparam int unsigned PHASE_W = 10;
   localparam int unsigned HALF_BIT = 1 << (PHASE_W - 1);
-  localparam int unsigned DIST_W = 26;
+  localparam int unsigned SPAN_W = STEP_W + IDX_W + 3;
   localparam int unsigned TAG_R = 0;
   localparam int unsigned TAG_W1 = 1;
   localparam int unsigned TAG_W2 = 2;
@@ -261,10 +258,12 @@ module sol_itr_acq
   phase_t                         theta_first;
   logic signed [      KICK_W+8:0] first_phase;
   logic signed [      KICK_W+8:0] jump_phase;
-  logic signed [DIST_W+PHASE_W:0] jump_extra;
+  logic signed [SPAN_W+PHASE_W:0] jump_extra;
   logic signed [        STEP_W:0] step_negated;
-  logic signed [      DIST_W-1:0] jump_dist;
+  logic signed [      SPAN_W-1:0] jump_span;
   logic        [      STEP_W-1:0] acq_step;
+  logic        [      STEP_W-1:0] solve_step;
+  logic        [     GROUP_W-1:0] solve_groups;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,11 +279,13 @@ module sol_itr_acq
       jump_extra    <= '0;
       freq_preset   <= '0;
       step_negated  <= '0;
-      jump_dist     <= '0;
+      jump_span     <= '0;
       acq_step      <= '0;
+      solve_step    <= '0;
+      solve_groups  <= '0;
       skip_estimate <= 1'b0;
     end else begin
-      logic signed [   IDX_W+1:0] blocks;
+      logic signed [   IDX_W+1:0] span;
       phase_t                     phase_error;
       phase_t                     drift;
       logic signed [F_W+STEP_W:0] preset;
@@ -295,10 +296,9 @@ module sol_itr_acq
         step_negated <= -(STEP_W + 1)'({1'b0, step});
       end
 
-      // Track the distance from window 2 to block J while the windows fill
-      blocks = (IDX_W + 2)'(last_block) - (IDX_W + 2)'(mark_block) + (IDX_W + 2)'(JUMP_DELAY);
-      jump_dist <= (DIST_W'(blocks) <<< (PH_FRAC + 2)) + DIST_W'({1'b0, acq_step})
-          - DIST_W'({1'b0, mark_pos});
+      // Scale the span from window 2's centre to block J while the angle pipeline runs
+      span = ((IDX_W + 2)'(jump_bit) <<< 1) - (IDX_W + 2)'(WIN2_TWICE_CENTRE);
+      jump_span <= SPAN_W'(span) * SPAN_W'({1'b0, acq_step});
 
       // Form the products of the correction as the angle of window 2 arrives
       // The rounding constants ride in the products, and the frequency preset uses -step, because
@@ -322,8 +322,8 @@ module sol_itr_acq
           solve_valid <= 1'b1;
           jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step})
               + (KICK_W + 9)'(1 << 9);
-          jump_extra <= (DIST_W + PHASE_W + 1)'(drift) * (DIST_W + PHASE_W + 1)'(jump_dist)
-              + (DIST_W + PHASE_W + 1)'(1 << (EXTRA_SHIFT - 1));
+          jump_extra <= (SPAN_W + PHASE_W + 1)'(drift) * (SPAN_W + PHASE_W + 1)'(jump_span)
+              + (SPAN_W + PHASE_W + 1)'(1 << (EXTRA_SHIFT - 1));
           preset = ((F_W + STEP_W + 1)'(drift) * (F_W + STEP_W + 1)'(step_negated)
               + (F_W + STEP_W + 1)'((1 << (FREQ_SHIFT - 1)) - 1)) >>> FREQ_SHIFT;
           if (preset > (F_W + STEP_W + 1)'(F_LIMIT)) freq_preset <= F_W'(F_LIMIT);
@@ -336,6 +336,10 @@ module sol_itr_acq
           skip_estimate <= lost_first || lost_second;
           if (lost_first || lost_second) freq_preset <= '0;
           first_only <= lost_second && !window_weak[0] && prefix_groups >= GROUP_W'(GROUPS_MIN);
+
+          // Keep what the kick from window 1 needs, because a restart may reuse the windows before it
+          solve_step <= acq_step;
+          solve_groups <= prefix_groups;
           data_turn <= angle_quadrant - turn_target + 2'(phase_wrapped(angle_theta, theta_target));
         end
       end
@@ -356,7 +360,7 @@ module sol_itr_acq
       late_product <= '0;
     end else if (late_load) begin
       logic signed [LATE_W-1:0] span;
-      span = (LATE_W'(late_bit) <<< 1) - (LATE_W'(prefix_groups) <<< 2) + LATE_W'(1);
+      span = (LATE_W'(late_bit) <<< 1) - (LATE_W'(solve_groups) <<< 2) + LATE_W'(1);
       late_product <= (LATE_W + F_W)'(span) * (LATE_W + F_W)'(late_freq)
           + (LATE_W + F_W)'(1 << (LATE_SHIFT - 1));
     end
@@ -364,7 +368,7 @@ module sol_itr_acq
 
   // Kick from window 1 alone, within half a bit
   always_comb begin
-    late_kick = -fold((first_phase >>> 10) - (KICK_W + 9)'(late_product >>> LATE_SHIFT), acq_step,
+    late_kick = -fold((first_phase >>> 10) - (KICK_W + 9)'(late_product >>> LATE_SHIFT), solve_step,
                       late_shift);
   end
 

@@ -51,6 +51,7 @@ package sol_pkg;
 
   // Fixed widths
   localparam int unsigned LANES = 4;  // samples or bits per clock on the sample path
+  localparam int unsigned ITR_LOOKAHEAD = 20;  // clocks the timing acquisition runs ahead of the NCO
   localparam int unsigned ADC_W = 6;
   localparam int unsigned FE_W = 8;
   localparam int unsigned Y_W = 8;
