@@ -18,11 +18,12 @@ module sol_itr_tb;
   localparam int unsigned RECOVER_BITS = 24;
   localparam int unsigned UPSET_METRIC = 1024;
   localparam int unsigned JUMP_BLOCKS = 12;
+  localparam int unsigned LAST_WINDOW_BIT = 89;
   localparam int unsigned RESTART_PHASE = 3;
   localparam int OTHER_H0 = 8;
   localparam int OTHER_H2 = 24;
   localparam int unsigned IDX_W = 8;
-  localparam int unsigned NCO_DELAY = 11;
+  localparam int unsigned NCO_DELAY = 11 + ITR_LOOKAHEAD;
   localparam int unsigned PULSE_SPAN = 10;
   localparam int unsigned FALL_AFTER = 200;
   localparam int unsigned TABLE_RES = 256;
@@ -38,7 +39,7 @@ module sol_itr_tb;
   localparam int unsigned ZERO_CLOCKS = 1500;
   localparam int unsigned PHASE_LIMIT = 4 << 16;
   localparam int unsigned PRESET_CLOCKS = 8;
-  localparam int unsigned WINDOW_2_HIT = 11;
+  localparam int unsigned WINDOW_2_HIT = 19;
   localparam int unsigned WINDOW_1_HIT = 2;
   localparam real LATE_LIMIT = 0.1;
 
@@ -81,6 +82,12 @@ module sol_itr_tb;
   int                                   held_clocks;
   int                                   own_clocks;
   int                                   missed_pulses;
+  int                                   jump_first_bit;
+  int                                   main_restart_at;
+  real                                  jump_error;
+  real                                  worst_error  [2][ACQ_LIMIT + 1];
+  int                                   wide_runs    [2][ACQ_LIMIT + 1];
+  int                                   earliest_jump[2];
   int                                   kp_pre_shifts[2] = '{3, 4};
   int                                   ki_pre_shifts[2] = '{1, 3};
 
@@ -358,8 +365,15 @@ module sol_itr_tb;
     bit counting;
     real square_sum;
     int square_count;
+    int ahead_blocks;
+    int last_window_block;
+    int main_blocks;
 
     configure(ratio, kp, ki, kp_pre, ki_pre);
+    ahead_blocks = -1;
+    last_window_block = -1;
+    main_blocks = 0;
+    jump_first_bit = -1;
 
     // Acquire first on bank 0 with another target, so that a restart must load bank 1's target
     if (restart_at > 0) begin
@@ -393,11 +407,24 @@ module sol_itr_tb;
       start_bank   = sector_pulse && (restart_at == 0 || cycle == restart_at);
       if (cycle == PULSE_CLOCK + FALL_AFTER) read_gate = 1'b0;
 
-      // Note when window 1 completes and when a restart loads the target in that clock
-      if (begin_delay < 0 && u_itr.acq_begin) begin_delay = cycle - PULSE_CLOCK;
-      if (window_end < 0 && u_itr.side5.end1 && u_itr.side5.epoch == u_itr.epoch)
+      // Note when window 1 of the look-ahead completes and when a restart loads the target then
+      if (begin_delay < 0 && u_itr.begin_ahead) begin_delay = cycle - PULSE_CLOCK;
+      if (window_end < 0 && u_itr.u_lookahead.side5.end1
+          && u_itr.u_lookahead.side5.epoch == u_itr.u_lookahead.epoch)
         window_end = cycle;
       if (u_itr.u_acq.target_load && u_itr.u_acq.done1) collided = 1'b1;
+
+      // Count the look-ahead's blocks up to the one that holds the last bit of window 2
+      if (u_itr.u_lookahead.nco_first) begin
+        ahead_blocks = 0;
+        last_window_block = -1;
+      end
+      if (ahead_blocks >= 0) begin
+        if (last_window_block < 0 && int'(u_itr.u_lookahead.nco_base_bit)
+            + int'(u_itr.u_lookahead.nco_count) > LAST_WINDOW_BIT)
+          last_window_block = ahead_blocks;
+        ahead_blocks++;
+      end
 
       // Phase error of every bit the NCO places, from the last acquisition on
       if (u_itr.nco_first) begin
@@ -405,6 +432,7 @@ module sol_itr_tb;
         errors.delete();
         truth.delete();
         bit_number = 0;
+        main_blocks = 0;
       end
 
       // Compare the frequency preset with the true offset of the step
@@ -413,11 +441,16 @@ module sol_itr_tb;
             / ((bit_period - real'(itr_set[1].step) / 65536.0) * 16777216.0);
       end
 
-      // The kick must reach the block that the distance to window 2 was computed for
+      // The kick must reach block J, JUMP_BLOCKS after window 2's last block less the look-ahead,
+      // at the bit the look-ahead found for it
       if (u_itr.acquiring_done) begin
-        check(u_itr.nco_block == u_itr.last_block + IDX_W'(JUMP_BLOCKS), $sformatf(
-              "kick on block %0d, window 2 ended in block %0d", u_itr.nco_block, u_itr.last_block));
+        jump_first_bit = int'(u_itr.nco_base_bit);
+        check(main_blocks == last_window_block + JUMP_BLOCKS - ITR_LOOKAHEAD
+              && u_itr.nco_base_bit == u_itr.jump_bit, $sformatf(
+              "kick on block %0d at bit %0d, window 2 ended in look-ahead block %0d, bit %0d expected",
+              main_blocks, u_itr.nco_base_bit, last_window_block, u_itr.jump_bit));
       end
+      if (counting) main_blocks++;
       if (counting) begin
         for (int i = 0; i < int'(u_itr.nco_count); i++) begin
           real instant;
@@ -500,6 +533,22 @@ module sol_itr_tb;
       square_count++;
     end
     rms   = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
+    jump_error = jump_first_bit >= 0 && jump_first_bit < errors.size() ? errors[jump_first_bit] : 1.0;
+
+    // Keep the worst phase error of every bit from block J to the acquisition bound
+    if (restart_at == 0) begin
+      int side;
+      side = ratio > 0.7 ? 1 : 0;
+      if (jump_first_bit >= 0 && jump_first_bit < earliest_jump[side])
+        earliest_jump[side] = jump_first_bit;
+      for (int b = jump_first_bit < 0 ? ACQ_LIMIT + 1 : jump_first_bit; b <= ACQ_LIMIT
+           && b < errors.size(); b++) begin
+        real size;
+        size = errors[b] < 0.0 ? -errors[b] : errors[b];
+        if (size > worst_error[side][b]) worst_error[side][b] = size;
+        if (size > ACQ_THRESHOLD) wide_runs[side][b]++;
+      end
+    end
 
     // Compare the decisions with the true symbols, allowing the recovery bits after the upset
     wrong = 0;
@@ -553,6 +602,7 @@ module sol_itr_tb;
     late_loaded = '0;
     late_error = 1.0;
     epoch_at_solve = 1'b0;
+    main_restart_at = -1;
     for (int c = 0; c < PULSE_CLOCK + 160; c++) begin
       @(negedge clk);
       sector_pulse = cycle == PULSE_CLOCK || cycle == second_at;
@@ -560,12 +610,13 @@ module sol_itr_tb;
 
       // Take the solution in block J's clock, and the loop state after its edge
       if (begin_at < 0 && u_itr.acq_begin) begin_at = cycle;
+      if (begin_at >= 0 && cycle > begin_at && u_itr.acq_begin) main_restart_at = cycle;
       if (solve_at >= 0 && cycle == solve_at + 1) begin
         freq_after = u_itr.freq;
         kick_after = u_itr.kick;
         acquiring_after = u_itr.acquiring;
         offered_kick = u_itr.corr.kick;
-        solve_restarted = solve_restarted && u_itr.epoch != epoch_at_solve;
+        solve_restarted = solve_restarted && u_itr.u_lookahead.epoch != epoch_at_solve;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
         preset_held++;
@@ -588,8 +639,8 @@ module sol_itr_tb;
       end
       if (solve_at < 0 && u_itr.acquiring && u_itr.solve_valid) begin
         solve_at = cycle;
-        solve_restarted = u_itr.acq_begin;
-        epoch_at_solve = u_itr.epoch;
+        solve_restarted = u_itr.begin_ahead;
+        epoch_at_solve = u_itr.u_lookahead.epoch;
         theta = u_itr.u_acq.theta_target;
         preset = u_itr.freq_preset;
         jump = u_itr.jump_kick;
@@ -630,13 +681,23 @@ module sol_itr_tb;
     check(aided_clocks > 0 && !u_itr.u_acq.window_erased[0] && !u_itr.u_acq.window_erased[1],
           "collisions: reference run not aided");
 
-    // A start marker in block J restarts acquisition with no kick and no preset
-    collide(solve_ref - delay, 1'b1, begin_at, solve_at, restarted, theta, preset, jump,
-            freq_after, kick_after, acquiring_after, held);
+    // A start marker on the look-ahead in block J's clock drops the estimate, and the NCO restarts
+    // when the marker leaves the delay line
+    collide(solve_ref - (delay - ITR_LOOKAHEAD), 1'b1, begin_at, solve_at, restarted, theta, preset,
+            jump, freq_after, kick_after, acquiring_after, held);
     check(solve_at == solve_ref && restarted, "collisions: the start marker missed block J");
-    check(freq_after == '0 && kick_after == '0 && acquiring_after, $sformatf(
+    check(freq_after == '0 && kick_after == '0 && acquiring_after && held == 0, $sformatf(
           "collisions: restart in block J left frequency %0d, kick %0d, acquiring %0b",
           freq_after, kick_after, acquiring_after));
+    check(main_restart_at == solve_ref + ITR_LOOKAHEAD, $sformatf(
+          "collisions: the NCO restarted in clock %0d, expected %0d", main_restart_at,
+          solve_ref + ITR_LOOKAHEAD));
+
+    // A start marker one clock later comes after block J and keeps its estimate
+    collide(solve_ref - (delay - ITR_LOOKAHEAD) + 1, 1'b1, begin_at, solve_at, restarted, theta,
+            preset, jump, freq_after, kick_after, acquiring_after, held);
+    check(solve_at == solve_ref && !restarted && freq_after == preset && kick_after == jump
+          && !acquiring_after, "collisions: a start marker after block J dropped its estimate");
 
     // A marker without acquisition keeps the target of block c0's bank
     collide(PULSE_CLOCK + 10, 1'b0, begin_at, solve_at, restarted, theta, preset, jump,
@@ -683,9 +744,10 @@ module sol_itr_tb;
     $display("asperity over window 1: %0d groups kept", u_itr.u_acq.prefix_groups);
     check(u_itr.u_acq.window_erased[0] && !u_itr.u_acq.first_only && solve_at == solve_ref,
           "asperity: window 1 not erased");
-    check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0 && !late_seen,
-          $sformatf("asperity: frequency %0d, kick %0d, %0d aided clocks after block J",
-                    freq_after, kick_after, aided_clocks));
+    check(freq_after == '0 && kick_after == '0 && !acquiring_after && aided_clocks == 0
+          && late_seen && late_loaded == '0 && !late_aided, $sformatf(
+          "asperity: frequency %0d, kick %0d and %0d in block J + 4, %0d aided clocks after block J",
+          freq_after, kick_after, late_loaded, aided_clocks));
   endtask
 
   // Leaders, followers and readers without an estimate of their own
@@ -742,13 +804,13 @@ module sol_itr_tb;
       collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after,
               kick_after, acquiring_after, held);
       asperity_from = 0;
-      $display("no estimate: source %0d, frequency %0d, expected %0d", follow_source, freq_after,
-               expected);
+      $display("no estimate: source %0d, frequency %0d in block J and %0d in J + 2, expected %0d",
+               follow_source, freq_after, late_freq, expected);
       follow_source = -1;
-      check(freq_after == 24'(expected) && kick_after == '0 && missed_pulses == 1
-            && !u_itr.corr.estimate, $sformatf(
-            "no estimate: frequency %0d against %0d, kick %0d, %0d flags", freq_after, expected,
-            kick_after, missed_pulses));
+      check(freq_after == '0 && late_freq == 24'(expected) && kick_after == '0
+            && missed_pulses == 1 && !u_itr.corr.estimate, $sformatf(
+            "no estimate: frequency %0d then %0d against %0d, kick %0d, %0d flags", freq_after,
+            late_freq, expected, kick_after, missed_pulses));
     end
     peer = '{default: '0};
   endtask
@@ -787,6 +849,9 @@ module sol_itr_tb;
     void'($value$plusargs("ki_pre_high=%d", ki_pre_shifts[1]));
     worst_acquired = 0;
     acquired_runs = 0;
+    worst_error = '{default: '{default: 0.0}};
+    wide_runs = '{default: '{default: 0}};
+    earliest_jump = '{ACQ_LIMIT, ACQ_LIMIT};
     worst_rms = 0.0;
     adc = '0;
     build_pulse();
@@ -806,8 +871,9 @@ module sol_itr_tb;
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
-              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
-              ratios[r], offsets[o], p, acquired, rms, wrong, preset_ratio);
+              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, block J at bit %0d with phase error %0.4f bit, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
+              ratios[r], offsets[o], p, acquired, jump_first_bit, jump_error, rms, wrong,
+              preset_ratio);
           check(acquired <= acq_limit, $sformatf("acquisition took %0d bits", acquired));
           check(rms < rms_limit, $sformatf("steady-state rms %0.4f bit", rms));
           if (acquired <= acq_limit) acquired_runs++;
@@ -819,6 +885,16 @@ module sol_itr_tb;
     $display(
         "%0d of 64 runs acquired within %0d bits, worst acquisition %0d bits, worst rms %0.4f bit",
         acquired_runs, acq_limit, worst_acquired, worst_rms);
+
+    // Print the worst phase error over the 32 runs of each ratio at every bit from block J on
+    $display("phase error from block J to bit %0d, worst of 32 runs and runs outside %0.2f bit",
+             ACQ_LIMIT, ACQ_THRESHOLD);
+    $display("  bit  ratio 0.50        ratio 0.94");
+    for (int b = earliest_jump[0] < earliest_jump[1] ? earliest_jump[0] : earliest_jump[1];
+         b <= ACQ_LIMIT; b++) begin
+      $display("  %3d  %0.4f  %2d runs   %0.4f  %2d runs", b, worst_error[0][b], wide_runs[0][b],
+               worst_error[1][b], wide_runs[1][b]);
+    end
 
     // Restart acquisition in the clock in which window 1 of the first one completes
     // The NCO runs open loop until block J, so the same run meets window 1 at the same clock again.
