@@ -493,3 +493,52 @@ and T1, T3, T4 and T5 also in the RTL.
      - The false mark stored after reset of ``unit sync``, whose reader is
        corrected once in the second sector and starts at its own mark
        without ``skew_fix`` from the third (this fails on the old rule).
+
+Review of the acquisition timing
+--------------------------------
+
+A review of the acquisition timing against the 100-bit target found three
+faults, A1 to A3. A1 and A2 are fixed in the timing recovery specification
+and RTL, and their rows are given here. A3 concerns the front end's loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Rate 0.94 and offset -0.5 % or +0.5 %. Window 2 ends at bit 53 and
+       its correction reaches the interpolator 12 clocks later, at block J
+       near bit 98, so the aided loop's first correction comes after bit
+       100. A frequency preset 10 % off then carries the phase more than
+       0.05 bit off, and 12 of the 64 runs of ``make unit-itr`` acquire late
+       (worst 149 bits).
+     - high
+     - The samples pass a delay line of 20 clocks before the NCO, and a
+       look-ahead NCO with its own four interpolators at the nominal step
+       measures the windows on the undelayed samples (bits 0 to 27 and 66 to
+       89). Block J is ``b89 + 12 - 20``, between the two windows, and the
+       kick interpolates the two phases to its first bit. The NCO starts
+       every acquisition at phase 0, so its bits lie at the look-ahead's
+       instants (timing recovery, Acquisition).
+     - ``unit itr``: all 64 runs acquire at block J (bit 57 at 0.94, bit 72
+       at 0.5) with the phase within 0.034 bit from there to bit 100, and
+       each run checks block J's number and first bit. The restart and
+       collision runs cover a restart on the look-ahead.
+   * - A2
+     - A reader whose preamble windows are both lost borrows its frequency
+       in block J. Readers that acquire in the same clock offer their
+       estimates only from the clock after their block J, so the reader
+       takes the last sector's frequency, and the rule did not say whether
+       it switches to an estimate offered later.
+     - medium
+     - Every reader without an estimate takes ``F = 0`` in block J and the
+       substitute in block J + 2, in the order source, lowest-numbered
+       reader, last sector, and keeps it. Its loop pulls in what is left.
+     - The three no-estimate runs of ``unit itr`` (``F = 0`` in block J and
+       each substitute in block J + 2). No test offers an estimate after
+       block J + 2.

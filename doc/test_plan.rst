@@ -565,6 +565,11 @@ COVER_T2     four readers over three tracks from the tests'        ``readers_4``
              least-squares start taps
 COVER_T3     the asperity hold on the 2T preamble ends before      ``ta_window_1``, ``ta_window_2``,    covered
              the sync mark                                         ``leader_asperity``, ``unit fe``
+COVER_A1     the look-ahead's kick in block J at rates 0.5 and     ``unit itr``                         covered
+             0.94, and a start marker on the look-ahead in block
+             J's clock and one clock later
+COVER_A2     a reader without an estimate takes ``F = 0`` in       ``unit itr``                         covered
+             block J and the substitute in block J + 2
 ===========  ====================================================  ===================================  =======
 
 Every scenario now runs in at least one top-level test. The gaps that remain
