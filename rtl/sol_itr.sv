@@ -429,17 +429,17 @@ module sol_itr #(
   end
 
   // Look-ahead resampler on the undelayed blocks
-  logic                               ahead_epoch;
-  logic                               ahead_bits_epoch;
-  logic                               ahead_bits_first;
-  logic             [LANES-1:0]       ahead_win1;
-  logic             [LANES-1:0]       ahead_win2;
-  logic                               ahead_end1;
-  logic                               ahead_end2;
-  logic             [LANES-1:0][ 1:0] ahead_quarter;
-  logic             [LANES-1:0]       ahead_erase;
-  logic             [LANES-1:0][Y_W-1:0] ahead_y;
-  logic             [IDX_W-1:0]       jump_bit;
+  logic                             ahead_epoch;
+  logic                             ahead_bits_epoch;
+  logic                             ahead_bits_first;
+  logic [LANES-1:0]                 ahead_win1;
+  logic [LANES-1:0]                 ahead_win2;
+  logic                             ahead_end1;
+  logic                             ahead_end2;
+  logic [LANES-1:0][         1:0]   ahead_quarter;
+  logic [LANES-1:0]                 ahead_erase;
+  logic [LANES-1:0][     Y_W-1:0]   ahead_y;
+  logic [IDX_W-1:0]                 jump_bit;
 
   sol_itr_lookahead #(
       .in_t     (in_t),

@@ -5,21 +5,21 @@ module sol_itr_detector
 #(
     parameter int unsigned ZSUM_W = 2 * Y_W + 3
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic        [                         2:0]     count,
-    input  logic        [                   LANES-1:0][Y_W-1:0] y,
-    input  logic        [                   LANES-1:0]     erase,
-    input  logic        [                   LANES-1:0]     aided,
-    input  logic        [                   LANES-1:0]     known,
-    input  logic        [NOM_TAPS-1:0][GPR_COEF_W-1:0]     nominal_next,
-    input  logic        [                         2:0]     out_count,
-    input  logic        [                   LANES-1:0][Y_W-1:0] out_y,
-    input  logic        [                   LANES-1:0][Y_W-1:0] out_level,
-    input  logic        [                   LANES-1:0]     out_valid,
-    input  logic        [                   LANES-1:0]     out_aided,
-    output logic signed [                  ZSUM_W-1:0]     z_sum,
-    output logic                                           z_preamble
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic        [         2:0]                  count,
+    input  logic        [   LANES-1:0][        Y_W-1:0] y,
+    input  logic        [   LANES-1:0]                  erase,
+    input  logic        [   LANES-1:0]                  aided,
+    input  logic        [   LANES-1:0]                  known,
+    input  logic        [NOM_TAPS-1:0][GPR_COEF_W-1:0]  nominal_next,
+    input  logic        [         2:0]                  out_count,
+    input  logic        [   LANES-1:0][        Y_W-1:0] out_y,
+    input  logic        [   LANES-1:0][        Y_W-1:0] out_level,
+    input  logic        [   LANES-1:0]                  out_valid,
+    input  logic        [   LANES-1:0]                  out_aided,
+    output logic signed [  ZSUM_W-1:0]                  z_sum,
+    output logic                                        z_preamble
 );
 
   localparam int unsigned Z_W = 2 * Y_W + 1;
