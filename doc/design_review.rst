@@ -494,10 +494,11 @@ and T1, T3, T4 and T5 also in the RTL.
        corrected once in the second sector and starts at its own mark
        without ``skew_fix`` from the third (this fails on the old rule).
 
-Later review
-------------
+Review of the acquisition look-ahead and the reader-count rule
+--------------------------------------------------------------
 
-These rows are findings of a later review of the plan and the RTL.
+A review of the acquisition timing against the 100-bit target and of the
+reader-count rule found four faults, A1 to A4.
 
 .. list-table::
    :header-rows: 1
@@ -508,6 +509,38 @@ These rows are findings of a later review of the plan and the RTL.
      - Severity
      - Fix
      - Covered by
+   * - A1
+     - Rate 0.94 and offset -0.5 % or +0.5 %. Window 2 ends at bit 53 and
+       its correction reaches the interpolator 12 clocks later, at block J
+       near bit 98, so the aided loop's first correction comes after bit
+       100. A frequency preset 10 % off then carries the phase more than
+       0.05 bit off, and 12 of the 64 runs of ``make unit-itr`` acquire late
+       (worst 149 bits).
+     - high
+     - The samples pass a delay line of 20 clocks before the NCO, and a
+       look-ahead NCO with its own four interpolators at the nominal step
+       measures the windows on the undelayed samples (bits 0 to 27 and 66 to
+       89). Block J is ``b89 + 12 - 20``, between the two windows, and the
+       kick interpolates the two phases to its first bit. The NCO starts
+       every acquisition at phase 0, so its bits lie at the look-ahead's
+       instants (timing recovery, Acquisition).
+     - ``unit itr``: all 64 runs acquire at block J (bit 57 at 0.94, bit 72
+       at 0.5) with the phase within 0.034 bit from there to bit 100, and
+       each run checks block J's number and first bit. The restart and
+       collision runs cover a restart on the look-ahead.
+   * - A2
+     - A reader whose preamble windows are both lost borrows its frequency
+       in block J. Readers that acquire in the same clock offer their
+       estimates only from the clock after their block J, so the reader
+       takes the last sector's frequency, and the rule did not say whether
+       it switches to an estimate offered later.
+     - medium
+     - Every reader without an estimate takes ``F = 0`` in block J and the
+       substitute in block J + 2, in the order source, lowest-numbered
+       reader, last sector, and keeps it. Its loop pulls in what is left.
+     - The three no-estimate runs of ``unit itr`` (``F = 0`` in block J and
+       each substitute in block J + 2). No test offers an estimate after
+       block J + 2.
    * - A4
      - READERS 2 with the other parameters at their defaults (TRACKS 3) no
        longer elaborates. The reviewer noted that this build could pass the
