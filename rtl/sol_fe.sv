@@ -71,7 +71,7 @@ module sol_fe #(
   // Loop errors of clock m belong to block m - 46, the earliest block that sol_itr can have measured
   // them on: 20 blocks of its delay line, 7 clocks to its output and up to 9 blocks of its 14-bit
   // decision delay. They reach the updates 39 clocks after that block's gain stage.
-  localparam int unsigned ERR_LAG = 39;
+  localparam int unsigned ERR_LAG = sol_pkg::ITR_LOOKAHEAD + 19;
   localparam int unsigned AGE_W = $clog2(ERR_LAG + 1);
 
   typedef logic signed [ADC_W-1:0] adc_t;
