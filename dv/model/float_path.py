@@ -8,8 +8,9 @@ import numpy as np
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
 from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
-from .itr import (ACQ_BIT_A, ACQ_BIT_B, ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, ESTIMATE_FLOOR,
-                  DECISION_DELAY, KICK_DELAY, PEER_DELAY, WINDOW_1, WINDOW_2, preamble_symbol, to_signed)
+from .itr import (ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, DECISION_DELAY, ESTIMATE_FLOOR,
+                  ITR_LOOKAHEAD, KICK_DELAY, LATE_FREQ_BLOCKS, LATE_KICK_BLOCKS, PEER_DELAY, WINDOW_1, WINDOW_2,
+                  preamble_symbol, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -22,7 +23,8 @@ ACQ_KICK_LIMIT = 1.0
 F_LIMIT = 1.0 / 16.0
 TAP_LIMIT = 2.0
 TARGET_LIMIT = 4.0
-WINDOW_SPACING = 32.0
+WINDOW_SPACING = float(WINDOW_2[0] + WINDOW_2[1] - WINDOW_1[0] - WINDOW_1[1]) / 2.0
+WINDOW_2_CENTRE = (WINDOW_2[0] + WINDOW_2[1]) / 2.0
 AIDED_PENALTY = 1.0e6
 FLOAT_RESET_CORR = dict(kick=0.0, freq=0.0, tracking=True, estimate=False)
 PREAMBLE_SAMPLES = PREAMBLE_BLOCKS * LANES
@@ -196,10 +198,118 @@ class FloatTrellis:
         return out
 
 
+class FloatLookAhead:
+    """The acquisition's own NCO and interpolators on the undelayed blocks, and its two windows."""
+
+    def __init__(self, delay=ITR_LOOKAHEAD):
+        self.delay = delay
+        self.phase = 0.0
+        self.number = None
+        self.acq = None
+        self.estimate = None
+
+    def block(self, clock, window, erase_window, start_acq, settings):
+        step = int(settings["step"]) / Q16
+
+        # Restart on the marker, dropping an estimate still on its way to the main NCO
+        if start_acq:
+            self.phase = 0.0
+            self.number = 0
+            self.estimate = None
+            self.acq = dict(c0=clock, I=[0.0, 0.0], Q=[0.0, 0.0], step=step, erased=False, first={},
+                            nominal=tuple(to_signed(int(h), 8) for h in settings["nominal"]))
+
+        instants, count, self.phase, _ = float_advance(self.phase, 0.0, step, False)
+        acq = self.acq
+        if acq is None or self.number is None:
+            return
+        acq["first"][clock - acq["c0"]] = self.number
+        for i in range(count):
+            number = self.number
+            if number > WINDOW_2[1]:
+                break
+            position = instants[i]
+            base = int(math.floor(position))
+            y = lagrange([float(v) for v in window[base:base + 4]], position - base)
+            half = 0 if WINDOW_1[0] <= number <= WINDOW_1[1] else 1 if WINDOW_2[0] <= number <= WINDOW_2[1] else None
+            if half is not None:
+                acq["erased"] |= bool(any(erase_window[base:base + 4]))
+                r = number % 4
+                if r == 0:
+                    acq["I"][half] += y
+                elif r == 2:
+                    acq["I"][half] -= y
+                elif r == 3:
+                    acq["Q"][half] += y
+                else:
+                    acq["Q"][half] -= y
+            if number == WINDOW_2[1]:
+                self._resolve(clock - acq["c0"])
+            self.number = number + 1
+
+    def _resolve(self, b89):
+        acq = self.acq
+        step = acq["step"]
+        h0, h1, h2 = acq["nominal"]
+        th1, _ = float_angle(acq["I"][0], acq["Q"][0])
+        th2, turn2 = float_angle(acq["I"][1], acq["Q"][1])
+        th_ref, turn_ref = float_angle(h0 - h2, -h1)
+        m2 = wrap_bit(th2 - th_ref + 0.5)
+        dm = wrap_bit(th2 - th1)
+
+        # Carry the phase of window 2's centre to the first bit of block J, which the main NCO places at n * step
+        j = b89 + ACQ_BLOCKS - self.delay
+        first_j = acq["first"][j]
+        correction = m2 * step + dm * step * (first_j - WINDOW_2_CENTRE) / WINDOW_SPACING
+        shift = 0
+        if correction > step / 2.0:
+            correction -= step
+            shift = 1
+        elif correction < -step / 2.0:
+            correction += step
+            shift = -1
+        upper = 1 if th2 - th_ref >= 0 else 0
+        estimate = dict(c0=acq["c0"] + self.delay, J=j, due=acq["c0"] + b89 + ACQ_BLOCKS, b89=b89, first_j=first_j,
+                        F=min(max(-dm * step / WINDOW_SPACING, -F_LIMIT), F_LIMIT),
+                        C=min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT),
+                        k=(turn2 - turn_ref + upper + shift) % 4, m2=m2, dm=dm, shift=shift)
+
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
+        estimate["dropped"] = acq["erased"] or weak
+        if estimate["dropped"]:
+            estimate.update(F=0.0, C=0.0)
+        self.estimate = estimate
+        self.acq = None
+
+    def take(self, clock, c0):
+        estimate = self.estimate
+        if estimate is None or estimate["due"] != clock:
+            return None
+        self.estimate = None
+        return estimate if estimate["c0"] == c0 else None
+
+
+def float_advance(phase, kick, step, slip):
+    q = phase + kick
+    slipped = q < 0 and slip
+    if slipped:
+        q += step
+    elif q < 0:
+        q = 0.0
+    instants = [q + i * step for i in range(5)]
+    count = sum(1 for i in range(4) if instants[i] < 4.0)
+    beyond = [p for p in instants if p >= 4.0]
+    return instants, count, beyond[0] - 4.0 if beyond else 0.0, slipped
+
+
 class FloatTimingRecovery:
     decisions = "trellis"
 
-    def __init__(self):
+    def __init__(self, delay=ITR_LOOKAHEAD):
+        self.delay = delay
+        self.line = None
+        self.ahead = FloatLookAhead(delay)
         self.phase = 0.0
         self.freq = 0.0
         self.s1 = -1
@@ -224,6 +334,7 @@ class FloatTimingRecovery:
         self.followed = False
         self.start_freq = 0.0
         self.no_estimate_block = None
+        self.late = None
         self.corr_history = {}
         self.trellis = FloatTrellis()
 
@@ -233,7 +344,7 @@ class FloatTimingRecovery:
     def _peer(self, reader):
         return self.peers[reader] if self.peers is not None else FLOAT_RESET_CORR
 
-    def _fallback_freq(self, source):
+    def _borrowed_freq(self, source):
         readers = len(self.peers) if self.peers is not None else 0
         if source != self.reader and source < readers and self._peer(source)["estimate"]:
             return self._peer(source)["freq"]
@@ -241,6 +352,10 @@ class FloatTimingRecovery:
             if other != self.reader and self._peer(other)["estimate"]:
                 return self._peer(other)["freq"]
         return self.start_freq
+
+    def _at_j(self, block):
+        acq = self.acq
+        return acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]
 
     def _filter(self, block, start_acq, settings, source):
         aided_sum, aided_block = self.aided_sums.pop(block - AIDED_KICK_DELAY, (0.0, False))
@@ -254,18 +369,30 @@ class FloatTimingRecovery:
             self.start_freq = self.freq
             self.freq = 0.0
             self.estimate = False
+            self.late = None
             return 0.0, None
         acq = self.acq
         if acq is not None:
-            if acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            if self._at_j(block):
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
                 self.estimate = not acq["dropped"]
                 if acq["dropped"]:
                     self.no_estimate_block = block
-                return -acq["C"], None if acq["dropped"] else acq["k"]
+                    self.late = dict(J=block)
+                    return 0.0, None
+                return -acq["C"], acq["k"]
             return 0.0, None
+
+        # Hold the loop until block J + 4, loading the borrowed frequency at block J + 2
+        late = self.late
+        if late is not None:
+            if block - late["J"] == LATE_FREQ_BLOCKS:
+                self.freq = late["F"]
+            if block - late["J"] <= LATE_KICK_BLOCKS:
+                return 0.0, None
+            self.late = None
         leader = self._peer(source)
         self.followed = self.tracking and source != self.reader and leader["tracking"] and leader["estimate"]
         if self.followed:
@@ -281,18 +408,30 @@ class FloatTimingRecovery:
         return kick, None
 
     def block(self, block, window, erase_window, start, fall, settings):
+        # Measure the undelayed block, and resample the one that leaves the delay line
+        self.ahead.block(block, window, erase_window, bool(start and settings["acq_enable"]), settings)
+        if self.line is None:
+            self.line = deque([([0.0] * 7, [False] * 7, False, False, settings)] * self.delay)
+        self.line.append((window, erase_window, start, fall, settings))
+        window, erase_window, start, fall, settings = self.line.popleft()
+
         step = int(settings["step"]) / Q16
         start_acq = bool(start and settings["acq_enable"])
         h0, h1, h2 = [to_signed(int(h), 8) for h in settings["nominal"]]
+        if self.acq is not None and not start_acq:
+            estimate = self.ahead.take(block, self.acq["c0"])
+            if estimate is not None:
+                self.acq.update(estimate)
 
         source = int(settings["source"][self.reader]) if "source" in settings else self.reader
         acq = self.acq
         if start_acq:
             s = step
-        elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
-            if acq["dropped"]:
-                acq["F"] = self._fallback_freq(source)
+        elif self._at_j(block):
             s = step + acq["F"]
+        elif self.late is not None and block - self.late["J"] == LATE_FREQ_BLOCKS:
+            self.late["F"] = self._borrowed_freq(source)
+            s = step + self.late["F"]
         else:
             s = step + self.freq
         kick, turn = self._filter(block, start_acq, settings, source)
@@ -301,19 +440,10 @@ class FloatTimingRecovery:
             self.tracking = False
             self.aiding = False
             self.number = 0
-            self.acq = dict(c0=block, I=[0.0, 0.0], Q=[0.0, 0.0], step=step, nominal=(h0, h1, h2), erased=False)
+            self.acq = dict(c0=block, step=step)
 
-        # Advance the NCO
-        q = self.phase + kick
-        slipped = q < 0 and at_j
-        if slipped:
-            q += s
-        elif q < 0:
-            q = 0.0
-        instants = [q + i * s for i in range(5)]
-        count = sum(1 for i in range(4) if instants[i] < 4.0)
-        beyond = [p for p in instants if p >= 4.0]
-        self.phase = beyond[0] - 4.0 if beyond else 0.0
+        # Advance the NCO from 0 at the start block
+        instants, count, self.phase, slipped = float_advance(0.0 if start_acq else self.phase, kick, s, at_j)
         if at_j:
             self.offset = (turn + slipped) % 4
             self.aiding = True
@@ -352,7 +482,7 @@ class FloatTimingRecovery:
                     aided_ted += py * aided_level - y * plevel
             self.previous_aided = (y, aided_level) if aided and not erased else None
 
-            instant = (4 * block + position) * Q16
+            instant = (4 * (block - self.delay) + position) * Q16
             if self.decisions == "trellis":
                 known = preamble_symbol((number or 0) + self.offset) > 0
                 entered.append(dict(y=y, erase=erased, aided=aided, known=int(known),
@@ -360,30 +490,6 @@ class FloatTimingRecovery:
                                               instant=instant, slipped=slipped)))
             else:
                 ted += self._slice(out, y, erased, aided, number, (h0, h1, h2), tracked, instant, slipped)
-
-            acq = self.acq
-            if acq is not None:
-                half = None
-                if WINDOW_1[0] <= number <= WINDOW_1[1]:
-                    half = 0
-                elif WINDOW_2[0] <= number <= WINDOW_2[1]:
-                    half = 1
-                if half is not None:
-                    acq["erased"] |= erased
-                    r = number % 4
-                    if r == 0:
-                        acq["I"][half] += y
-                    elif r == 2:
-                        acq["I"][half] -= y
-                    elif r == 3:
-                        acq["Q"][half] += y
-                    else:
-                        acq["Q"][half] -= y
-                if number == ACQ_BIT_A:
-                    acq["b46"] = block - acq["c0"]
-                    acq["p46"] = position
-                if number == ACQ_BIT_B:
-                    self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
         if self.decisions == "trellis":
@@ -439,36 +545,6 @@ class FloatTimingRecovery:
                 ted += py * level - y * plevel
             self.previous = (y, level, usable)
         return ted
-
-    def _resolve_acquisition(self, b53, h0, h1, h2):
-        acq = self.acq
-        step = acq["step"]
-        th1, _ = float_angle(acq["I"][0], acq["Q"][0])
-        th2, turn2 = float_angle(acq["I"][1], acq["Q"][1])
-        th_ref, turn_ref = float_angle(h0 - h2, -h1)
-        m2 = wrap_bit(th2 - th_ref + 0.5)
-        dm = wrap_bit(th2 - th1)
-        j = b53 + ACQ_BLOCKS
-        dist = 4.0 * (j - acq["b46"]) + step - acq["p46"]
-        acq["J"] = j
-        acq["F"] = min(max(-dm * step / WINDOW_SPACING, -F_LIMIT), F_LIMIT)
-        correction = m2 * step + dm * dist / WINDOW_SPACING
-        shift = 0
-        if correction > step / 2.0:
-            correction -= step
-            shift = 1
-        elif correction < -step / 2.0:
-            correction += step
-            shift = -1
-        acq["C"] = min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT)
-        upper = 1 if th2 - th_ref >= 0 else 0
-        acq["k"] = (turn2 - turn_ref + upper + shift) % 4
-
-        # Drop the estimate of a window that holds an erased bit or too little signal
-        weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
-        acq["dropped"] = bool(acq.get("erased")) or weak
-        if acq["dropped"]:
-            acq.update(F=0.0, C=0.0)
 
 
 class FloatEqualizer:

@@ -1,5 +1,7 @@
 """Interpolated timing recovery model"""
 
+from collections import deque
+
 from . import rnd
 
 Y_W = 8
@@ -7,6 +9,7 @@ ERR_W = 8
 FRAC = 16
 BLOCK = 4 << FRAC
 ITR_LAT = 7
+ITR_LOOKAHEAD = 20
 KICK_DELAY = 9
 AIDED_KICK_DELAY = 8
 F_LIMIT = 1 << 20
@@ -16,9 +19,10 @@ KICK_LIMIT = 1 << 15
 DATA_KICK_LIMIT = 1 << 10
 ACQ_KICK_LIMIT = 1 << 16
 WINDOW_1 = (0, 27)
-WINDOW_2 = (38, 53)
-ACQ_BIT_A = 46
-ACQ_BIT_B = 53
+WINDOW_2 = (66, 89)
+WINDOW_2_CENTRE_TWICE = WINDOW_2[0] + WINDOW_2[1]
+F_SHIFT = 8
+DRIFT_SHIFT = 17
 ACQ_BLOCKS = 12
 LATE_FREQ_BLOCKS = 2
 LATE_KICK_BLOCKS = 4
@@ -92,13 +96,154 @@ def interpolate(x, mu):
     return sat_int(x0 + rnd(t2 * mu6, 16), Y_W)
 
 
+def fold(correction, step):
+    """Bring a phase kick within half a bit, counting the bit it moves, and clamp it."""
+    shift = 0
+    if correction > step >> 1:
+        correction -= step
+        shift = 1
+    elif correction < -(step >> 1):
+        correction += step
+        shift = -1
+    return min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT), shift
+
+
+def advance(phase, kick, step, slip):
+    """Instants of one block from the phase, the kick and the step, the count of bits and the next phase."""
+    q = phase + kick
+    slipped = q < 0 and slip
+    if slipped:
+        q += step
+    elif q < 0:
+        q = 0
+    instants = [q + i * step for i in range(5)]
+    count = sum(1 for i in range(4) if instants[i] < BLOCK)
+    beyond = [p for p in instants if p >= BLOCK]
+    return instants, count, beyond[0] - BLOCK if beyond else 0, slipped
+
+
+class LookAhead:
+    """The acquisition's own NCO and interpolators on the undelayed blocks, and its two windows."""
+
+    def __init__(self, delay=ITR_LOOKAHEAD):
+        self.delay = delay
+        self.phase = 0
+        self.number = None
+        self.acq = None
+        self.estimate = None
+        self.last = None
+
+    def block(self, clock, window, erase_window, start_acq, settings):
+        step = int(settings["step"])
+
+        # Restart on the marker, dropping an estimate still on its way to the main NCO
+        if start_acq:
+            self.phase = 0
+            self.number = 0
+            self.estimate = None
+            nominal = [to_signed(int(h), 8) for h in settings["nominal"]]
+            self.acq = dict(c0=clock, I=[0, 0], Q=[0, 0], step=step, nominal=nominal, erased=[False, False],
+                            prefix=(0, 0), groups=0, first={})
+
+        instants, count, self.phase, _ = advance(self.phase, 0, step, False)
+        acq = self.acq
+        if acq is None or self.number is None:
+            return
+        acq["first"][clock - acq["c0"]] = self.number
+        for i in range(count):
+            number = self.number
+            if number > WINDOW_2[1]:
+                break
+            position = instants[i]
+            base = position >> FRAC
+            mu = (position >> 8) & 255
+            y = interpolate([int(v) for v in window[base:base + 4]], mu)
+            erased = bool(any(erase_window[base:base + 4]))
+            self._measure(acq, number, y, erased)
+            if number == WINDOW_2[1]:
+                self._resolve(clock - acq["c0"])
+            self.number = number + 1
+
+    @staticmethod
+    def _measure(acq, number, y, erased):
+        if WINDOW_1[0] <= number <= WINDOW_1[1]:
+            half = 0
+        elif WINDOW_2[0] <= number <= WINDOW_2[1]:
+            half = 1
+        else:
+            return
+        acq["erased"][half] |= erased
+        r = number % 4
+        if r == 0:
+            acq["I"][half] += y
+        elif r == 2:
+            acq["I"][half] -= y
+        elif r == 3:
+            acq["Q"][half] += y
+        else:
+            acq["Q"][half] -= y
+
+        # Keep window 1's sums over its whole groups of four bits before the first erased bit
+        if half == 0 and not acq["erased"][0] and r == 3:
+            acq["prefix"] = (acq["I"][0], acq["Q"][0])
+            acq["groups"] += 1
+
+    def _resolve(self, b89):
+        acq = self.acq
+        step = acq["step"]
+        h0, h1, h2 = acq["nominal"]
+        th1, turn1 = angle(*acq["prefix"])
+        th2, turn2 = angle(acq["I"][1], acq["Q"][1])
+        th_ref, turn_ref = angle(h0 - h2, -h1)
+        m2 = wrap(th2 - th_ref + TARGET_OFFSET)
+        dm = wrap(th2 - th1)
+
+        # Block J counts from the main NCO's start block, which the delay line holds back
+        j = b89 + ACQ_BLOCKS - self.delay
+        first_j = acq["first"][j]
+        freq = min(max(-rnd(dm * step, F_SHIFT), -F_LIMIT), F_LIMIT)
+        correction = rnd(m2 * step, 10) + rnd(dm * step * (2 * first_j - WINDOW_2_CENTRE_TWICE), DRIFT_SHIFT)
+        kick, shift = fold(correction, step)
+        upper = 1 if th2 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
+        estimate = dict(c0=acq["c0"] + self.delay, J=j, due=acq["c0"] + b89 + ACQ_BLOCKS, b89=b89, first_j=first_j,
+                        step=step, F=freq, C=kick, k=(turn2 - turn_ref + upper + shift) % 4, th1=th1, th2=th2,
+                        th_ref=th_ref, m2=m2, dm=dm, shift=shift, groups=acq["groups"], erased=list(acq["erased"]))
+
+        # Keep the phase of window 1 for a sector whose window 2 alone is lost
+        upper1 = 1 if th1 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
+        estimate["phase1"] = rnd(wrap(th1 - th_ref + TARGET_OFFSET) * step, 10)
+        estimate["turn1"] = (turn1 - turn_ref + upper1) % 4
+
+        # Drop the estimate of a window that holds an erased bit or too little signal
+        weak = [max(abs(acq["prefix"][0]), abs(acq["prefix"][1])) < ESTIMATE_FLOOR,
+                max(abs(acq["I"][1]), abs(acq["Q"][1])) < ESTIMATE_FLOOR]
+        lost = [acq["erased"][half] or weak[half] for half in (0, 1)]
+        estimate["dropped"] = any(lost)
+        estimate["first_only"] = lost[1] and not weak[0] and acq["groups"] >= PREFIX_GROUPS_MIN
+        if estimate["dropped"]:
+            estimate.update(F=0, C=0)
+        self.estimate = self.last = estimate
+        self.acq = None
+
+    def take(self, clock, c0):
+        """The estimate that acts on the main NCO's block in this clock, if any."""
+        estimate = self.estimate
+        if estimate is None or estimate["due"] != clock:
+            return None
+        self.estimate = None
+        return estimate if estimate["c0"] == c0 else None
+
+
 class TimingRecovery:
     """One reader's timing recovery, one block per call."""
 
     # Tentative decisions from the trellis, or from the one-bit slicer that it replaced
     decisions = "trellis"
 
-    def __init__(self):
+    def __init__(self, delay=ITR_LOOKAHEAD):
+        self.delay = delay
+        self.line = None
+        self.ahead = LookAhead(delay)
         self.phase = 0
         self.freq = 0
         self.s1 = -1
@@ -135,8 +280,8 @@ class TimingRecovery:
     def _peer(self, reader):
         return self.peers[reader] if self.peers is not None else RESET_CORR
 
-    def _fallback_freq(self, source):
-        """Frequency of block J without an estimate: the leader's, another reader's, or the last sector's."""
+    def _borrowed_freq(self, source):
+        """Frequency of a reader without an estimate: the leader's, another reader's, or the last sector's."""
         readers = len(self.peers) if self.peers is not None else 0
         if source != self.reader and source < readers and self._peer(source)["estimate"]:
             return self._peer(source)["freq"]
@@ -144,6 +289,10 @@ class TimingRecovery:
             if other != self.reader and self._peer(other)["estimate"]:
                 return self._peer(other)["freq"]
         return self.start_freq
+
+    def _at_j(self, block):
+        acq = self.acq
+        return acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]
 
     def _filter(self, block, start_acq, settings, source):
         """Kick for this block, the quarter turn k if it is the acquisition's block J, and the next frequency."""
@@ -163,21 +312,21 @@ class TimingRecovery:
             return 0, None
         acq = self.acq
         if acq is not None:
-            if acq.get("J") is not None and block - acq["c0"] == acq["J"]:
+            if self._at_j(block):
                 self.acq = None
                 self.tracking = True
                 self.freq = acq["F"]
                 self.estimate = not acq["dropped"]
                 if acq["dropped"]:
+                    # Borrow the frequency two blocks on, when the peers offer theirs, and kick from window 1 if kept
                     self.no_estimate_block = block
-                    # Take the phase of window 1 alone, and the frequency two blocks on, when the peers offer theirs
-                    if acq["first_only"]:
-                        self.late = dict(J=block, groups=acq["groups"], phase=acq["phase1"], turn=acq["turn1"],
-                                         step=acq["step"])
-                return -acq["C"], None if acq["dropped"] else acq["k"]
+                    self.late = dict(J=block, kept=acq["first_only"], groups=acq["groups"], phase=acq["phase1"],
+                                     turn=acq["turn1"], step=acq["step"])
+                    return 0, None
+                return -acq["C"], acq["k"]
             return 0, None
 
-        # Hold the loop until the kick from window 1, loading the frequency of block J + 2 on the way
+        # Hold the loop until block J + 4, loading the frequency of block J + 2 on the way
         late = self.late
         if late is not None:
             if block - late["J"] == LATE_FREQ_BLOCKS:
@@ -186,10 +335,12 @@ class TimingRecovery:
             if block - late["J"] < LATE_KICK_BLOCKS:
                 return 0, None
             self.late = None
+            if not late["kept"]:
+                return 0, None
 
             # Extrapolate from the prefix centre to block J + 2, from which the frequency holds the phase
             span = 2 * late["number"] - (4 * late["groups"] - 1)
-            correction, shift = self._fold(late["phase"] - rnd(span * late["F"], 9), late["step"])
+            correction, shift = fold(late["phase"] - rnd(span * late["F"], 9), late["step"])
             return -correction, (late["turn"] + shift) % 4
 
         # Follow the leader's loop corrections while the leader tracks with an estimate of its own
@@ -267,28 +418,42 @@ class TimingRecovery:
         return ted
 
     def block(self, block, window, erase_window, start, fall, settings):
-        """Resample one block and send the bits one behind the NCO.
+        """Take the block on in, and resample the block that leaves the delay line in this clock.
 
-        window holds the seven samples at times 4c-1 .. 4c+5 and
-        erase_window their erasure flags.
+        block counts clocks, window holds the seven samples at times
+        4*block-1 .. 4*block+5 and erase_window their erasure flags. The
+        bits sent and their instants belong to block - delay.
         """
+        # Measure the undelayed block, and start the delay line with zero blocks of the bank at reset
+        self.ahead.block(block, window, erase_window, bool(start and settings["acq_enable"]), settings)
+        if self.line is None:
+            self.line = deque([([0] * 7, [False] * 7, False, False, settings)] * self.delay)
+        self.line.append((window, erase_window, start, fall, settings))
+        window, erase_window, start, fall, settings = self.line.popleft()
+        return self._resample(block, window, erase_window, start, fall, settings)
+
+    def _resample(self, block, window, erase_window, start, fall, settings):
         step = int(settings["step"])
         start_acq = bool(start and settings["acq_enable"])
         nominal = [to_signed(int(h), 8) for h in settings["nominal"]]
         h0, h1, h2 = nominal
+
+        # Take the estimate that the look-ahead's pipeline delivers in this clock
+        if self.acq is not None and not start_acq:
+            estimate = self.ahead.take(block, self.acq["c0"])
+            if estimate is not None:
+                self.acq.update(estimate)
 
         # Pick the step before this clock's loop update, block J taking the preset frequency
         source = int(settings["source"][self.reader]) if "source" in settings else self.reader
         acq = self.acq
         if start_acq:
             s = step
-        elif acq is not None and acq.get("J") is not None and block - acq["c0"] == acq["J"]:
-            # Take the frequency of a reader without an estimate from the peers of this clock
-            if acq["dropped"]:
-                acq["F"] = 0 if acq["first_only"] else self._fallback_freq(source)
+        elif self._at_j(block):
             s = step + (acq["F"] >> 8)
         elif self.late is not None and block - self.late["J"] == LATE_FREQ_BLOCKS:
-            self.late["F"] = self._fallback_freq(source)
+            # Borrow the frequency from the peers of this clock and keep it
+            self.late["F"] = self._borrowed_freq(source)
             s = step + (self.late["F"] >> 8)
         else:
             s = step + (self.freq >> 8)
@@ -298,20 +463,11 @@ class TimingRecovery:
             self.tracking = False
             self.aiding = False
             self.number = 0
-            self.acq = dict(c0=block, I=[0, 0], Q=[0, 0], step=step, nominal=nominal, erased=[False, False],
-                            prefix=(0, 0), groups=0)
+            self.acq = dict(c0=block, step=step)
 
-        # Advance the NCO, letting only the acquisition kick skip a bit
-        q = self.phase + kick
-        slipped = q < 0 and at_j
-        if slipped:
-            q += s
-        elif q < 0:
-            q = 0
-        instants = [q + i * s for i in range(5)]
-        count = sum(1 for i in range(4) if instants[i] < BLOCK)
-        beyond = [p for p in instants if p >= BLOCK]
-        self.phase = beyond[0] - BLOCK if beyond else 0
+        # Advance the NCO from 0 at the start block, letting only the acquisition kick skip a bit
+        phase = 0 if start_acq else self.phase
+        instants, count, self.phase, slipped = advance(phase, kick, s, at_j)
 
         # Aid the slicer with the preamble symbols from block J on
         if at_j:
@@ -332,6 +488,7 @@ class TimingRecovery:
         aided_ted = 0
         any_aided = False
         entered = []
+        origin = ((block - self.delay) << FRAC) * 4
         for i in range(count):
             position = instants[i]
             base = position >> FRAC
@@ -355,7 +512,7 @@ class TimingRecovery:
             self.previous_aided = (y, aided_level) if aided and not erased else None
 
             # Hand the bit to the trellis, or decide the pending bit with the slicer
-            instant = (block << FRAC) * 4 + position
+            instant = origin + position
             if self.decisions == "trellis":
                 known = preamble_symbol((number or 0) + self.offset) > 0
                 entered.append(dict(y=y, erase=erased, aided=aided, known=int(known),
@@ -363,36 +520,6 @@ class TimingRecovery:
                                               instant=instant, nco_instant=instant, slipped=slipped)))
             else:
                 ted += self._slice(out, y, erased, aided, number, nominal, tracked, instant, slipped)
-
-            # Preamble phase measurement
-            acq = self.acq
-            if acq is not None:
-                half = None
-                if WINDOW_1[0] <= number <= WINDOW_1[1]:
-                    half = 0
-                elif WINDOW_2[0] <= number <= WINDOW_2[1]:
-                    half = 1
-                if half is not None:
-                    acq["erased"][half] |= erased
-                    r = number % 4
-                    if r == 0:
-                        acq["I"][half] += y
-                    elif r == 2:
-                        acq["I"][half] -= y
-                    elif r == 3:
-                        acq["Q"][half] += y
-                    else:
-                        acq["Q"][half] -= y
-
-                    # Keep window 1's sums over its whole groups of four bits before the first erased bit
-                    if half == 0 and not acq["erased"][0] and r == 3:
-                        acq["prefix"] = (acq["I"][0], acq["Q"][0])
-                        acq["groups"] += 1
-                if number == ACQ_BIT_A:
-                    acq["b46"] = block - acq["c0"]
-                    acq["p46"] = position
-                if number == ACQ_BIT_B:
-                    self._resolve_acquisition(block - acq["c0"], *acq["nominal"])
             if number is not None:
                 self.number = min(number + 1, BIT_COUNT_MAX)
         if self.decisions == "trellis":
@@ -406,47 +533,3 @@ class TimingRecovery:
         self.corr_history.pop(block - 2 * PEER_DELAY, None)
 
         return out, (False, False) if self.decisions == "trellis" else marks
-
-    def _resolve_acquisition(self, b53, h0, h1, h2):
-        acq = self.acq
-        step = acq["step"]
-        th1, turn1 = angle(*acq["prefix"])
-        th2, turn2 = angle(acq["I"][1], acq["Q"][1])
-        th_ref, turn_ref = angle(h0 - h2, -h1)
-        m2 = wrap(th2 - th_ref + TARGET_OFFSET)
-        dm = wrap(th2 - th1)
-        j = b53 + ACQ_BLOCKS
-        dist = 4 * (j - acq["b46"]) * (1 << FRAC) + step - acq["p46"]
-        acq["J"] = j
-        acq["F"] = min(max(-rnd(dm * step, 7), -F_LIMIT), F_LIMIT)
-
-        acq["C"], shift = self._fold(rnd(m2 * step, 10) + rnd(dm * dist, 15), step)
-        upper = 1 if th2 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
-        acq["k"] = (turn2 - turn_ref + upper + shift) % 4
-        acq.update(th1=th1, th2=th2, th_ref=th_ref, m2=m2, dm=dm, shift=shift)
-
-        # Keep the phase of window 1 for a sector whose window 2 alone is lost
-        upper1 = 1 if th1 - th_ref + TARGET_OFFSET >= TARGET_OFFSET else 0
-        acq["phase1"] = rnd(wrap(th1 - th_ref + TARGET_OFFSET) * step, 10)
-        acq["turn1"] = (turn1 - turn_ref + upper1) % 4
-
-        # Drop the estimate of a window that holds an erased bit or too little signal
-        weak = [max(abs(acq["prefix"][0]), abs(acq["prefix"][1])) < ESTIMATE_FLOOR,
-                max(abs(acq["I"][1]), abs(acq["Q"][1])) < ESTIMATE_FLOOR]
-        lost = [acq["erased"][half] or weak[half] for half in (0, 1)]
-        acq["dropped"] = any(lost)
-        acq["first_only"] = lost[1] and not weak[0] and acq["groups"] >= PREFIX_GROUPS_MIN
-        if acq["dropped"]:
-            acq.update(F=0, C=0)
-
-    @staticmethod
-    def _fold(correction, step):
-        """Bring a phase kick within half a bit, counting the bit it moves, and clamp it."""
-        shift = 0
-        if correction > step >> 1:
-            correction -= step
-            shift = 1
-        elif correction < -(step >> 1):
-            correction += step
-            shift = -1
-        return min(max(correction, -ACQ_KICK_LIMIT), ACQ_KICK_LIMIT), shift

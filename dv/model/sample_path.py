@@ -6,7 +6,7 @@ import numpy as np
 
 from .eq2d import EQ_TAPS, Equalizer
 from .fe import FE_LAT, FrontEnd
-from .itr import ITR_LAT, PEER_DELAY, TimingRecovery
+from .itr import ITR_LAT, ITR_LOOKAHEAD, PEER_DELAY, TimingRecovery
 from .sync import LANES, Sync
 
 GAIN_SUM_DELAY = 10
@@ -163,6 +163,10 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         block_settings[n] = banks[active]
         bank_pairs[n] = (banks[0], banks[1])
 
+    def delayed_bank(c):
+        # Bank of the block that leaves the timing recovery's delay line in clock c, 0 for its reset blocks
+        return int(block_bank[c - ITR_LOOKAHEAD]) if c >= ITR_LOOKAHEAD else 0
+
     # Run the asperity detectors over the input register's block and every ADC block
     fill_settings = banks_at_reset
     held = np.zeros((readers, LANES), dtype=value) if held is None else np.asarray(held, dtype=value)
@@ -214,7 +218,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         c = n - 1
         if c >= 0:
             _itr_block(c, readers, timers, flat_x, flat_e, bool(pulse[c]), bool(fall[c]),
-                       block_settings[c], itr_blocks[c], gain_sums, base_sums, int(block_bank[c]), raised)
+                       block_settings[c], itr_blocks[c], gain_sums, base_sums, delayed_bank(c), raised)
         else:
             _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
                        fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
@@ -230,7 +234,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     clears = {int(clock) - offset for clock in skew_clears}
     for c in range(clocks + 64):
         if c < clocks - 1:
-            per_reader = [(itr_blocks[c][r]["bits"], int(block_bank[c]), itr_blocks[c][r].get("no_estimate", False))
+            per_reader = [(itr_blocks[c][r]["bits"], delayed_bank(c), itr_blocks[c][r].get("no_estimate", False))
                           for r in range(readers)]
             pair = bank_pairs[c]
         else:

@@ -12,7 +12,7 @@ if __package__ in (None, ""):
 from model import chan, float_path, lifecycle, sample_path, selftest  # noqa: E402
 from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
-from model.itr import RESET_CORR, TimingRecovery, angle, interpolate, wrap  # noqa: E402
+from model.itr import ITR_LOOKAHEAD, RESET_CORR, LookAhead, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
 from model.sync import Sync, preamble_phase  # noqa: E402
 
@@ -71,9 +71,10 @@ ITR_SET = dict(step=0x18000, nominal=[20, 40, 20], kp_shift=4, ki_shift=8, kp_pr
                loop_freeze=0, acq_enable=0)
 
 
-def slicer_timer():
-    # Take the decisions from the one-bit slicer, so that a block's bits leave with the block
-    timer = TimingRecovery()
+def slicer_timer(delay=0):
+    # Take the decisions from the one-bit slicer, so that a block's bits leave with the block, and leave out
+    # the delay line unless asked, so that block c is resampled in clock c
+    timer = TimingRecovery(delay)
     timer.decisions = "slicer"
     return timer
 
@@ -156,10 +157,51 @@ def test_nco_acquisition_kick_slips_and_aids():
         s2, s1 = s1, 2 * bit["dec"] - 1
 
 
+def test_delay_line_holds_blocks_back():
+    # The unit sends in every clock exactly what a unit without the delay line sends when it is given D zero
+    # blocks of the bank at reset and then the same blocks, with their flags, markers and banks
+    rng = np.random.default_rng(21)
+    clocks = 80
+    samples = rng.integers(-60, 60, 4 * (clocks + 2)).tolist()
+    erase = [bool(v) for v in rng.random(4 * (clocks + 2)) < 0.05]
+    plain = dict(ITR_SET, step=0x12345, nominal=[16, 32, 16])
+    other = dict(plain, step=0x11111, nominal=[8, 32, 24])
+    banks = [plain] * 30 + [other] * (clocks - 30)
+    blocks = [(samples[4 * c:4 * c + 7], erase[4 * c:4 * c + 7], c in (12, 30), c == 45, banks[c])
+              for c in range(clocks)]
+    zero = ([0] * 7, [False] * 7, False, False, plain)
+    delayed = TimingRecovery()
+    direct = TimingRecovery(0)
+    for c in range(clocks):
+        got, _ = delayed.block(c, *blocks[c])
+        want, _ = direct.block(c, *(blocks[c - ITR_LOOKAHEAD] if c >= ITR_LOOKAHEAD else zero))
+        for bit in want:
+            for key in ("instant", "nco_instant"):
+                if bit[key] is not None:
+                    bit[key] -= ITR_LOOKAHEAD << 18
+        assert got == want, c
+        assert delayed.phase == direct.phase
+    assert sum(bit["start"] for bit in got) <= 1
+
+
+def test_delay_line_starts_the_nco_at_the_marker():
+    # The look-ahead and then, D clocks later, the NCO take p = 0 in the block whose marker starts
+    # acquisition, so that the first bit of either lies at the start of the block
+    timer = slicer_timer(ITR_LOOKAHEAD)
+    settings = dict(ITR_SET, step=0x18000, acq_enable=1)
+    for c in range(40):
+        bits, _ = timer.block(c, [0] * 7, [False] * 7, c == 7, False, settings)
+        if c == 7:
+            assert timer.ahead.number == 3 and timer.ahead.phase == 0x8000
+        if c == 7 + ITR_LOOKAHEAD:
+            assert not timer.tracking and timer.acq["c0"] == c
+            assert [b["nco_instant"] - (7 << 18) for b in bits] == [0, 0x18000, 0x30000]
+
+
 def test_trellis_decisions_leave_fourteen_bits_late():
     # One sample per bit at mu 0 gives y = window[i + 1], so the sent y show which bit each lane holds,
     # and a start marker on block 3 rides with the first bit of that block
-    timer = TimingRecovery()
+    timer = TimingRecovery(0)
     settings = dict(ITR_SET, step=0x10000)
     sent = []
     for c in range(10):
@@ -236,12 +278,12 @@ def test_nco_parks_below_one_sample():
 
 
 def resolve_acquisition(I, Q, prefix):
-    # Resolve the acquisition of two window tones on a slicer-aided timer
-    timer = slicer_timer()
-    timer.acq = dict(c0=0, bit=48, I=I, Q=Q, step=0x11111, b46=10, p46=0x8000, prefix=prefix, groups=7,
-                     erased=[False, False])
-    timer._resolve_acquisition(12, 20, 40, 20)
-    return timer.acq
+    # Resolve the windows of two tones with bit 89 in look-ahead block 30, whose first bits are 3c + 1
+    ahead = LookAhead()
+    ahead.acq = dict(c0=0, I=I, Q=Q, step=0x11111, nominal=[20, 40, 20], prefix=prefix, groups=7,
+                     erased=[False, False], first={c: 3 * c + 1 for c in range(40)})
+    ahead._resolve(30)
+    return ahead.estimate
 
 
 def test_acquisition_hand_computed():
@@ -249,7 +291,8 @@ def test_acquisition_hand_computed():
     acq = resolve_acquisition([100, 100], [0, 0], (100, 0))
     assert (acq["th1"], acq["th2"], acq["th_ref"]) == (0, 0, 0)
     assert acq["m2"] == -512 and acq["dm"] == 0
-    assert acq["J"] == 24 and acq["F"] == 0
+    assert acq["J"] == 30 + 12 - ITR_LOOKAHEAD and acq["first_j"] == 67 and acq["F"] == 0
+    assert acq["c0"] == ITR_LOOKAHEAD and acq["due"] == 42
     assert acq["C"] == -34952 and acq["shift"] == 0
     assert acq["k"] == 2
 
@@ -258,16 +301,41 @@ def test_acquisition_drift_and_wrap():
     acq = resolve_acquisition([1000, 1000], [0, 60], (1000, 0))
     dm = acq["dm"]
     assert dm == acq["th2"] > 0
-    assert acq["F"] == -((dm * 0x11111 + 64) >> 7)
-    dist = 4 * (24 - 10) * 65536 + 0x11111 - 0x8000
-    raw = ((acq["m2"] * 0x11111 + 512) >> 10) + ((dm * dist + 16384) >> 15)
+    assert acq["F"] == -((dm * 0x11111 + 128) >> 8)
+    raw = ((acq["m2"] * 0x11111 + 512) >> 10) + ((dm * 0x11111 * (2 * 67 - 155) + (1 << 16)) >> 17)
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
 
-def preamble_run(banks, starts, blocks=48, step=0x11111, erased=(), amplitude=40.0, timer=None):
+def test_acquisition_kick_places_block_j():
+    # A clean tone 0.4 % off the step puts the bit centres an eighth of its period after each peak, and the
+    # kick and the preset of block J must place the NCO's bits there
+    step = 0x11111
+    for scale in (0.996, 1.004):
+        for peak in (10.3, 11.6):
+            period = 4.0 * step / 65536.0 * scale
+            timer = slicer_timer(ITR_LOOKAHEAD)
+            errors = []
+            for c in range(90):
+                times = np.arange(4 * c - 1, 4 * c + 6)
+                window = [int(v) for v in np.round(40.0 * np.cos(2.0 * np.pi * (times - peak) / period))]
+                bits, _ = timer.block(c, window, [False] * 7, c == 2, False, dict(ACQ_SET, step=step))
+                acq = timer.ahead.last
+                if acq is not None and c >= acq["due"]:
+                    assert timer.aiding
+                    for bit in bits:
+                        x = (bit["nco_instant"] / 65536.0 - peak - period / 8.0) / (period / 4.0)
+                        errors.append(x - round(x))
+            assert len(errors) > 100 and max(abs(e) for e in errors) < 0.02, (scale, peak)
+
+
+def preamble_timer():
+    return slicer_timer(ITR_LOOKAHEAD)
+
+
+def preamble_run(banks, starts, blocks=72, step=0x11111, erased=(), amplitude=40.0, timer=None):
     """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
     period = 4.0 * step / 65536.0
-    timer = slicer_timer() if timer is None else timer
+    timer = preamble_timer() if timer is None else timer
     trace = []
     for c in range(blocks):
         times = np.arange(4 * c - 1, 4 * c + 6)
@@ -276,15 +344,21 @@ def preamble_run(banks, starts, blocks=48, step=0x11111, erased=(), amplitude=40
         erase = [bool(t // 4 in erased) for t in times]
         bits, _ = timer.block(c, window, erase, c in starts, False, dict(settings, step=step))
         acq = dict(timer.acq) if timer.acq is not None else None
-        trace.append(dict(bits=bits, acq=acq, freq=timer.freq, tracking=timer.tracking, aiding=timer.aiding))
+        trace.append(dict(bits=bits, acq=acq, freq=timer.freq, tracking=timer.tracking, aiding=timer.aiding,
+                          estimate=timer.ahead.last))
     return trace
 
 
 ACQ_SET = dict(ITR_SET, nominal=[16, 32, 16], kp_shift=5, ki_shift=4, kp_pre_shift=5, ki_pre_shift=4, acq_enable=1)
 
+# Look-ahead blocks of window 1 and window 2 for a start marker on block 2 at 3.75 bits a block
+WINDOW_1_BLOCK = 5
+WINDOW_2_BLOCK = 22
+
 
 def block_j(trace):
-    acq = next(entry["acq"] for entry in trace if entry["acq"] is not None and "J" in entry["acq"])
+    """Clock of block J of the last resolved acquisition, and its estimate."""
+    acq = next(entry["estimate"] for entry in reversed(trace) if entry["estimate"] is not None)
     return acq["c0"] + acq["J"], acq
 
 
@@ -293,7 +367,7 @@ def test_acquisition_skips_an_erased_window():
     plain = preamble_run(ACQ_SET, {2})
     j, acq = block_j(plain)
     assert not any(acq["erased"]) and acq["groups"] == 7 and plain[j]["aiding"]
-    trace = preamble_run(ACQ_SET, {2}, erased={5})
+    trace = preamble_run(ACQ_SET, {2}, erased={WINDOW_1_BLOCK})
     j_erased, acq = block_j(trace)
     assert j_erased == j and acq["erased"] == [True, False] and acq["groups"] < 4
     assert acq["dropped"] and not acq["first_only"] and acq["F"] == 0 and acq["C"] == 0
@@ -305,20 +379,26 @@ def test_acquisition_skips_an_erased_window():
     assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
 
 
+def test_acquisition_erasure_between_the_windows_is_ignored():
+    plain = preamble_run(ACQ_SET, {2})
+    trace = preamble_run(ACQ_SET, {2}, erased={14})
+    assert block_j(trace)[1]["C"] == block_j(plain)[1]["C"] and not block_j(trace)[1]["dropped"]
+
+
 def test_acquisition_keeps_window_1_when_window_2_is_erased():
     # With window 2 erased, block J + 4 takes the kick from window 1 and lands where both windows put block J
     plain = preamble_run(ACQ_SET, {2})
     j, _ = block_j(plain)
-    timer = slicer_timer()
+    timer = preamble_timer()
     timer.peers = [RESET_CORR, dict(kick=0, freq=0, tracking=True, estimate=True)]
-    trace = preamble_run(ACQ_SET, {2}, erased={13}, timer=timer)
+    trace = preamble_run(ACQ_SET, {2}, erased={WINDOW_2_BLOCK}, timer=timer)
     j_erased, acq = block_j(trace)
     assert j_erased == j and acq["erased"] == [False, True] and acq["groups"] == 7 and acq["first_only"]
     assert trace[j]["freq"] == 0 and not trace[j]["aiding"] and timer.no_estimate_block == j
     assert not any(entry["aiding"] for entry in trace[j:j + 4]) and trace[j + 4]["aiding"]
     assert not timer.corr(j + 4)["estimate"] and timer.corr(j + 4)["kick"] == 0
 
-    # Compare the instants of block J + 4, which leave the trellis four clocks later, with the two-window run's
+    # Compare the instants of block J + 4 with the two-window run's
     ours = [b["nco_instant"] for b in trace[j + 8]["bits"] + trace[j + 9]["bits"]]
     theirs = [b["nco_instant"] for b in plain[j + 8]["bits"] + plain[j + 9]["bits"]]
     assert len(ours) == len(theirs) and all(abs(a - b) < 0.02 * 0x11111 for a, b in zip(ours, theirs))
@@ -326,7 +406,7 @@ def test_acquisition_keeps_window_1_when_window_2_is_erased():
 
 def test_acquisition_window_1_extrapolates_with_the_peer_frequency():
     # Block J + 2 takes the peer frequency, and the kick of J + 4 carries window 1's phase over the bits to J + 2
-    timer = slicer_timer()
+    timer = preamble_timer()
     timer.peers = [RESET_CORR, dict(kick=0, freq=20000, tracking=True, estimate=True)]
     seen = {}
     original = timer._filter
@@ -337,7 +417,7 @@ def test_acquisition_window_1_extrapolates_with_the_peer_frequency():
         return seen[block][1]
 
     timer._filter = snoop
-    trace = preamble_run(ACQ_SET, {2}, erased={13}, timer=timer)
+    trace = preamble_run(ACQ_SET, {2}, erased={WINDOW_2_BLOCK}, timer=timer)
     j, acq = block_j(trace)
     assert trace[j + 1]["freq"] == 0 and all(entry["freq"] == 20000 for entry in trace[j + 2:j + 5])
     late, (kick, turn) = seen[j + 4]
@@ -347,16 +427,35 @@ def test_acquisition_window_1_extrapolates_with_the_peer_frequency():
     assert kick == -(raw - shift * 0x11111) and turn == (acq["turn1"] + shift) % 4
 
 
-def test_acquisition_restart_in_block_j():
-    # A start marker in block J wins over the correction
+def test_acquisition_restart_in_the_clock_of_block_j():
+    # A start marker that reaches the look-ahead in the clock of block J drops the estimate, and the NCO
+    # runs on at step alone until the marker leaves the delay line and restarts it
     first = preamble_run(ACQ_SET, {2})
     j, _ = block_j(first)
     assert first[j]["tracking"] and any(b["valid"] for b in first[j]["bits"])
     trace = preamble_run(ACQ_SET, {2, j})
+    for entry in trace[j:j + ITR_LOOKAHEAD + 1]:
+        assert not entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
+        assert not any(b["valid"] or b["slipped"] for b in entry["bits"])
+    assert trace[j + ITR_LOOKAHEAD]["acq"]["c0"] == j + ITR_LOOKAHEAD
+    instants = [b["nco_instant"] for entry in trace[j - 2:j + ITR_LOOKAHEAD] for b in entry["bits"]]
+    assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
+
+    # A marker one clock after the estimate acted leaves it in place
+    trace = preamble_run(ACQ_SET, {2, j + 1})
+    assert trace[j]["tracking"] and trace[j]["aiding"] and trace[j]["freq"] == first[j]["freq"]
+
+
+def test_acquisition_restart_in_block_j():
+    # A start marker that leaves the delay line in block J restarts the NCO there, with no kick and no preset
+    first = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(first)
+    trace = preamble_run(ACQ_SET, {2, j - ITR_LOOKAHEAD})
     entry = trace[j]
     assert entry["acq"] is not None and entry["acq"]["c0"] == j
     assert not entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
     assert not any(b["valid"] or b["slipped"] for b in entry["bits"])
+    assert entry["bits"][0]["nco_instant"] == (j - ITR_LOOKAHEAD) << 18
     instants = [b["nco_instant"] for b in entry["bits"]]
     assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
 
@@ -364,10 +463,10 @@ def test_acquisition_restart_in_block_j():
 def test_acquisition_keeps_its_bank_across_a_plain_marker():
     # A marker with acquisition disabled switches the bank, but the target angle stays that of block c0
     other = dict(ACQ_SET, nominal=[8, 32, 24], acq_enable=0)
-    banks = [ACQ_SET] * 6 + [other] * 42
+    banks = [ACQ_SET] * 6 + [other] * 66
     trace = preamble_run(banks, {2, 6})
     j, acq = block_j(trace)
-    assert acq["c0"] == 2
+    assert acq["c0"] == 2 + ITR_LOOKAHEAD
     assert acq["th_ref"] == angle(16 - 16, -32)[0] != angle(8 - 24, -32)[0]
     assert trace[j]["tracking"] and trace[j]["aiding"]
     plain = preamble_run(ACQ_SET, {2})
@@ -380,14 +479,15 @@ def test_acquisition_preset_replaces_the_loop_update():
     first = preamble_run(ACQ_SET, {2})
     j, acq = block_j(first)
     assert acq["F"] != 0
-    banks = [ACQ_SET] * j + [frozen] + [ACQ_SET] * (48 - j - 1)
+    banks = [ACQ_SET] * (j - ITR_LOOKAHEAD) + [frozen] + [ACQ_SET] * (72 - j + ITR_LOOKAHEAD - 1)
     trace = preamble_run(banks, {2})
     assert trace[j]["freq"] == acq["F"]
     assert all(entry["freq"] == acq["F"] for entry in trace[j + 1:j + 8])
 
 
-def test_acquisition_without_signal_takes_a_peer_frequency():
-    # A tone of amplitude 2 leaves both windows under the floor of 32, so block J takes no kick and no aided bit
+def test_acquisition_without_signal_borrows_a_frequency_at_j_plus_2():
+    # A tone of amplitude 2 leaves both windows under the floor of 32, so block J takes no kick, F = 0 and
+    # no aided bit, and block J + 2 borrows a frequency, which it keeps when a peer offers one later
     plain = preamble_run(ACQ_SET, {2})
     j, _ = block_j(plain)
     leader = dict(kick=0, freq=900, tracking=True, estimate=True)
@@ -395,14 +495,19 @@ def test_acquisition_without_signal_takes_a_peer_frequency():
     none = dict(kick=0, freq=5, tracking=True, estimate=False)
     for peers, source, want in (([none, other, leader], 2, 900), ([none, other, leader], 0, -700),
                                 ([none, none, none], 0, 555)):
-        timer = slicer_timer()
+        timer = preamble_timer()
         timer.freq = 555
         timer.peers = peers
-        trace = preamble_run(dict(ACQ_SET, source=[source, 1, 2]), {2}, amplitude=2.0, timer=timer)
+        trace = preamble_run(dict(ACQ_SET, source=[source, 1, 2]), {2}, amplitude=2.0, timer=timer, blocks=j + 3)
         j_weak, acq = block_j(trace)
         assert j_weak == j and acq["dropped"] and not any(acq["erased"]) and not acq["first_only"]
-        assert trace[j]["freq"] == want and not trace[j]["aiding"], (source, want)
+        assert trace[j]["freq"] == 0 and trace[j + 1]["freq"] == 0 and trace[j + 2]["freq"] == want, (source, want)
         assert timer.no_estimate_block == j and not timer.corr(j)["estimate"]
+        assert not any(entry["aiding"] for entry in trace)
+        timer.peers = [dict(leader, freq=1234)] * 3
+        for c in range(j + 3, j + 5):
+            timer.block(c, [0] * 7, [False] * 7, False, False, dict(ACQ_SET, source=[source, 1, 2], step=0x11111))
+            assert timer.freq == want and not timer.aiding and not timer.corr(c)["estimate"], (source, c)
 
 
 def test_follower_applies_its_leaders_corrections():
@@ -1542,6 +1647,7 @@ def test_path_timing_targets():
     misses = []
     worst_acquired = 0
     worst_rms = 0.0
+    worst_preamble = 0.0
     for rate in (0.5, 0.94):
         for offset in (-0.005, 0.005):
             for phase in (0.0, 0.25, 0.5, 0.75):
@@ -1549,7 +1655,7 @@ def test_path_timing_targets():
                 _, trace = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
                                                        [settings], trace=True)
                 first = stimulus["sectors"][0]["pulse_clock"]
-                last = stimulus["sectors"][0]["fall_clock"]
+                last = stimulus["sectors"][0]["fall_clock"] + ITR_LOOKAHEAD
                 for r in range(3):
                     # Count bits from the acquisition's bit 0, which carries the start marker
                     bits = [bit for block in trace["itr"][first:last] for bit in block[r]["bits"]]
@@ -1560,13 +1666,18 @@ def test_path_timing_targets():
                     late = np.nonzero(np.abs(error) > 0.05)[0]
                     acquired = late.max() + 1 if len(late) else 0
                     rms = np.sqrt(np.mean(error[400:] ** 2))
+                    preamble = np.abs(error[100:128]).max()
                     worst_acquired = max(worst_acquired, acquired)
                     worst_rms = max(worst_rms, rms)
+                    worst_preamble = max(worst_preamble, preamble)
                     if acquired > 100 or rms >= 0.02:
-                        misses.append(f"ratio {rate} offset {offset} phase {phase} reader {r}: "
-                                      f"acquired at bit {acquired}, rms {rms:.3f}")
+                        print(f"test_sample_path: ratio {rate} offset {offset} phase {phase} reader {r}: "
+                              f"first bit within 0.05 bit for good {acquired}, worst error of bits 100 to 127 "
+                              f"{preamble:.3f} bit, rms from bit 400 {rms:.4f} bit", flush=True)
+                        misses.append(f"ratio {rate} offset {offset} phase {phase} reader {r}")
     print(f"test_sample_path: timing targets met in {48 - len(misses)} of 48 runs, worst acquisition "
-          f"{worst_acquired} bits, worst rms {worst_rms:.4f} bit", flush=True)
+          f"{worst_acquired} bits, worst rms {worst_rms:.4f} bit, worst error of bits 100 to 127 "
+          f"{worst_preamble:.3f} bit", flush=True)
     assert not misses, f"{len(misses)} of 48 runs miss: " + "; ".join(misses[:4])
 
 
