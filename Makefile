@@ -24,7 +24,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock clean
+.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock acq-budget clean
 
 all: lint elab test
 
@@ -85,6 +85,10 @@ stages:
 
 lock:
 	$(PYTHON) dv/run_lock.py $(LOCK_ARGS)
+
+# Phase error of the double-precision acquisition from block J to bit 100, outside CI
+acq-budget:
+	$(PYTHON) dv/run_acq_budget.py $(ACQ_BUDGET_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:

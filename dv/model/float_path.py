@@ -207,6 +207,7 @@ class FloatLookAhead:
         self.number = None
         self.acq = None
         self.estimate = None
+        self.last = None
 
     def block(self, clock, window, erase_window, start_acq, settings):
         step = int(settings["step"]) / Q16
@@ -279,7 +280,7 @@ class FloatLookAhead:
         estimate["dropped"] = acq["erased"] or weak
         if estimate["dropped"]:
             estimate.update(F=0.0, C=0.0)
-        self.estimate = estimate
+        self.estimate = self.last = estimate
         self.acq = None
 
     def take(self, clock, c0):

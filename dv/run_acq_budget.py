@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Acquisition budget of the double-precision timing recovery"""
+
+import argparse
+import os
+import sys
+import time
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, ROOT)
+
+from dv.model.float_path import FloatTimingRecovery  # noqa: E402
+from dv.model.itr import ITR_LOOKAHEAD  # noqa: E402
+
+PHASES = 16
+PULSE_CLOCK = 40
+PREAMBLE_AFTER = 144
+LEAD_BITS = 40
+ROLL_OFF = 0.3
+PULSE_SPAN = 10
+ADC_SCALE = 4.0
+ADC_MIN = -32
+ADC_MAX = 31
+NOMINAL = (16, 32, 16)
+NOISE = 0.4
+JITTER = 0.02
+THRESHOLD = 0.05
+LAST_BIT = 100
+RMS_FROM = 400
+RUN_BITS = 1100
+FIRST_CORRECTION_BLOCKS = 8
+
+# Loop shifts of the unit test as (kp, ki, kp_pre, ki_pre)
+GAINS = {0.5: (4, 3, 3, 1), 0.94: (5, 4, 4, 3)}
+OFFSETS = (-0.005, 0.005)
+
+
+def log(message):
+    print(f"run_acq_budget: {message}", flush=True)
+
+
+def nyquist(t):
+    t = np.asarray(t, dtype=float)
+    out = np.ones_like(t)
+    nonzero = t != 0.0
+    x = t[nonzero]
+    sinc = np.sin(np.pi * x) / (np.pi * x)
+    denominator = 1.0 - (2.0 * ROLL_OFF * x) ** 2
+    singular = np.abs(denominator) < 1e-9
+    out[nonzero] = np.where(singular, sinc * np.pi / 4.0,
+                            sinc * np.cos(np.pi * ROLL_OFF * x) / np.where(singular, 1.0, denominator))
+    return out
+
+
+def pulse(t):
+    # The target-shaped pulse, cut off where the unit test's table ends
+    h0, h1, h2 = NOMINAL
+    value = h0 * nyquist(t) + h1 * nyquist(t - 1.0) + h2 * nyquist(t - 2.0)
+    return np.where((t >= -PULSE_SPAN) & (t < PULSE_SPAN), value, 0.0)
+
+
+def preamble(m):
+    return np.where(np.mod(m, 4) < 2, 1.0, -1.0)
+
+
+def stimulus(ratio, offset, phase_step, clocks, rng, noise, jitter, analog):
+    """Front-end output of one unit-test run: a 2T preamble, then random data, with jitter and ADC noise."""
+    period = (1.0 / ratio) * (1.0 + offset)
+    first_centre = phase_step * period / PHASES - LEAD_BITS * period
+    data_from = int((4.0 * PULSE_CLOCK - first_centre) / period) + PREAMBLE_AFTER
+    times = np.arange(4 * clocks, dtype=float)
+    count = int((times[-1] - first_centre) / period) + 2 * PULSE_SPAN + 2
+    m = np.arange(count)
+    symbols = np.where(m < data_from, preamble(m), 2.0 * rng.integers(0, 2, count) - 1.0)
+    shifts = jitter * rng.standard_normal(count)
+
+    # Sum the pulses of the symbols around every sample time, with the preamble before symbol 0
+    bit_time = (times - first_centre) / period
+    centre = np.floor(bit_time).astype(np.int64)
+    value = np.zeros_like(times)
+    for k in range(-PULSE_SPAN + 1, PULSE_SPAN + 1):
+        index = centre + k
+        inside = index >= 0
+        a = np.where(inside, symbols[np.clip(index, 0, count - 1)], preamble(index))
+        shift = np.where(inside, shifts[np.clip(index, 0, count - 1)], 0.0)
+        value += a * pulse(bit_time - index - shift)
+
+    # Quantize as the ADC does and scale as the front end does at unity gain
+    if analog:
+        return value + ADC_SCALE * noise * rng.standard_normal(len(value)), period, first_centre
+    codes = np.clip(np.floor(value / ADC_SCALE + noise * rng.standard_normal(len(value)) + 0.5), ADC_MIN, ADC_MAX)
+    return ADC_SCALE * codes, period, first_centre
+
+
+def run(ratio, offset, phase_step, seed, bits, noise, jitter, analog):
+    """Phase error of every bit from the acquisition's bit 0, and the bits of blocks J and J + 8."""
+    rng = np.random.default_rng([seed, int(ratio * 100), int(offset * 1000) + 10, phase_step])
+    clocks = PULSE_CLOCK + ITR_LOOKAHEAD + int(bits / ratio / 4.0) + 16
+    x, period, first_centre = stimulus(ratio, offset, phase_step, clocks + 2, rng, noise, jitter, analog)
+    kp, ki, kp_pre, ki_pre = GAINS[ratio]
+    idle = dict(step=int(round(65536.0 / ratio)), nominal=list(NOMINAL), kp_shift=kp, ki_shift=ki,
+                kp_pre_shift=kp_pre, ki_pre_shift=ki_pre, loop_freeze=1, acq_enable=0, source=[0])
+    sector = dict(idle, loop_freeze=0, acq_enable=1)
+    flat = np.concatenate([[0.0], x])
+
+    timer = FloatTimingRecovery()
+    instants = []
+    for c in range(clocks):
+        settings = sector if c >= PULSE_CLOCK else idle
+        out, _ = timer.block(c, flat[4 * c:4 * c + 7].tolist(), [False] * 7, c == PULSE_CLOCK, False, settings)
+        instants += [(bit["instant"], bit["start"]) for bit in out]
+    begin = next(k for k, (_, start) in enumerate(instants) if start)
+    times = np.array([instant for instant, _ in instants[begin:]]) / 65536.0
+    position = (times - first_centre) / period
+    error = position - np.round(position)
+
+    # Find the first bits of block J and of block J + 8, whose instants follow from their blocks
+    estimate = timer.ahead.last
+    first_j = estimate["first_j"]
+    correction_start = 4.0 * (estimate["c0"] + estimate["J"] + FIRST_CORRECTION_BLOCKS - ITR_LOOKAHEAD)
+    first_correction = int(np.argmax(times >= correction_start))
+    return error, first_j, first_correction, bool(estimate["dropped"])
+
+
+def report(ratio, results):
+    """Worst, 99th percentile and RMS of the phase error at every fourth bit from block J to bit 100."""
+    first = min(min(r[1] for r in results[offset]) for offset in OFFSETS)
+    rows = list(range(first, LAST_BIT, 4)) + [LAST_BIT]
+    log(f"ratio {ratio}: phase error in bits at bit n, over {len(results[OFFSETS[0]])} runs per offset")
+    print("   bit" + "".join(f"     offset {offset * 100:+.1f} %     " for offset in OFFSETS), flush=True)
+    print("      " + "   worst    p99    rms" * len(OFFSETS), flush=True)
+    for n in rows:
+        line = f"{n:6d}"
+        for offset in OFFSETS:
+            values = np.array([error[n] for error, first_j, _, _ in results[offset] if first_j <= n])
+            magnitude = np.abs(values)
+            line += f"  {magnitude.max():.4f} {np.percentile(magnitude, 99):.4f} {np.sqrt(np.mean(values ** 2)):.4f}"
+        print(line, flush=True)
+    for offset in OFFSETS:
+        entries = results[offset]
+        inside = sum(1 for error, first_j, _, _ in entries if np.abs(error[first_j:LAST_BIT + 1]).max() <= THRESHOLD)
+        worst = max(np.abs(error[first_j:LAST_BIT + 1]).max() for error, first_j, _, _ in entries)
+        first_j = sorted({e[1] for e in entries})
+        corrections = sorted({e[2] for e in entries})
+        line = (f"ratio {ratio} offset {offset * 100:+.1f} %: block J at bit {first_j}, first correction at bit "
+                f"{corrections}, {inside} of {len(entries)} runs within {THRESHOLD} bit from block J to bit "
+                f"{LAST_BIT}, worst {worst:.4f} bit")
+        if len(entries[0][0]) >= RUN_BITS:
+            rms = max(np.sqrt(np.mean(error[RMS_FROM:RUN_BITS] ** 2)) for error, _, _, _ in entries)
+            line += f", worst RMS of bits {RMS_FROM} to {RUN_BITS - 1} {rms:.4f} bit"
+        dropped = sum(1 for e in entries if e[3])
+        if dropped:
+            line += f", {dropped} runs without an estimate"
+        log(line)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Phase error of the double-precision acquisition up to bit 100")
+    parser.add_argument("--seeds", type=int, default=8, help="stimulus seeds, 16 start phases each")
+    parser.add_argument("--bits", type=int, default=RUN_BITS, help="bits after the start marker in every run")
+    parser.add_argument("--noise", type=float, default=NOISE, help="ADC noise in LSB RMS")
+    parser.add_argument("--jitter", type=float, default=JITTER, help="symbol jitter in bits RMS")
+    parser.add_argument("--analog", action="store_true", help="leave out the ADC quantization")
+    parser.add_argument("--ratio", type=float, action="append", choices=sorted(GAINS))
+    args = parser.parse_args()
+    log(f"ADC noise {args.noise} LSB, jitter {args.jitter} bit, {'no quantization' if args.analog else '6-bit ADC'}, "
+        f"{args.seeds} seeds of {PHASES} start phases, {args.bits} bits a run")
+
+    started = time.time()
+    for ratio in args.ratio or sorted(GAINS):
+        results = {}
+        for offset in OFFSETS:
+            results[offset] = []
+            for seed in range(args.seeds):
+                for phase_step in range(PHASES):
+                    results[offset].append(run(ratio, offset, phase_step, seed, args.bits, args.noise, args.jitter,
+                                               args.analog))
+                done = results[offset][-PHASES:]
+                worst = max(np.abs(e[0][e[1]:LAST_BIT + 1]).max() for e in done)
+                log(f"ratio {ratio} offset {offset * 100:+.1f} % seed {seed}: worst phase error from block J to bit "
+                    f"{LAST_BIT} {worst:.4f} bit, {time.time() - started:.0f} s")
+        report(ratio, results)
+
+
+if __name__ == "__main__":
+    main()
