@@ -30,6 +30,7 @@ THRESHOLD = 0.05
 LAST_BIT = 100
 RMS_FROM = 400
 RUN_BITS = 1100
+RMS_LIMIT = 0.02
 FIRST_CORRECTION_BLOCKS = 8
 
 # Loop shifts of the unit test as (kp, ki, kp_pre, ki_pre)
@@ -148,8 +149,9 @@ def report(ratio, results):
                 f"{corrections}, {inside} of {len(entries)} runs within {THRESHOLD} bit from block J to bit "
                 f"{LAST_BIT}, worst {worst:.4f} bit")
         if len(entries[0][0]) >= RUN_BITS:
-            rms = max(np.sqrt(np.mean(error[RMS_FROM:RUN_BITS] ** 2)) for error, _, _, _ in entries)
-            line += f", worst RMS of bits {RMS_FROM} to {RUN_BITS - 1} {rms:.4f} bit"
+            rms = [np.sqrt(np.mean(error[RMS_FROM:RUN_BITS] ** 2)) for error, _, _, _ in entries]
+            line += (f", worst RMS of bits {RMS_FROM} to {RUN_BITS - 1} {max(rms):.4f} bit "
+                     f"({sum(1 for value in rms if value >= RMS_LIMIT)} runs at {RMS_LIMIT} bit or more)")
         dropped = sum(1 for e in entries if e[3])
         if dropped:
             line += f", {dropped} runs without an estimate"
