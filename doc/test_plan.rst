@@ -158,6 +158,11 @@ Test                    Where                           What it drives
                                                         survivors forced one bit late
 ``make test-model``     ``dv/model``                    self-tests of the bit-exact and
                                                         double-precision models
+``make acq-budget``     ``dv/run_acq_budget.py``        phase error of the double-precision timing
+                                                        recovery from block J to bit 100 at rates
+                                                        0.5 and 0.94, offsets of ±0.5% and 16 start
+                                                        phases with the unit test's noise and
+                                                        jitter, outside CI
 ``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
                                                         90%, always, or stalled, latency per sector,
                                                         three-pass rounds inside the absorbed-stall
