@@ -12,7 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, ROOT)
 
 from dv.model.float_path import FloatTimingRecovery  # noqa: E402
-from dv.model.itr import ITR_LOOKAHEAD  # noqa: E402
+from dv.model.itr import ITR_LOOKAHEAD, TimingRecovery  # noqa: E402
 
 PHASES = 16
 PULSE_CLOCK = 40
@@ -95,7 +95,7 @@ def stimulus(ratio, offset, phase_step, clocks, rng, noise, jitter, analog):
     return ADC_SCALE * codes, period, first_centre
 
 
-def run(ratio, offset, phase_step, seed, bits, noise, jitter, analog):
+def run(ratio, offset, phase_step, seed, bits, noise, jitter, analog, fixed=False):
     """Phase error of every bit from the acquisition's bit 0, and the bits of blocks J and J + 8."""
     rng = np.random.default_rng([seed, int(ratio * 100), int(offset * 1000) + 10, phase_step])
     clocks = PULSE_CLOCK + ITR_LOOKAHEAD + int(bits / ratio / 4.0) + 16
@@ -106,7 +106,10 @@ def run(ratio, offset, phase_step, seed, bits, noise, jitter, analog):
     sector = dict(idle, loop_freeze=0, acq_enable=1)
     flat = np.concatenate([[0.0], x])
 
-    timer = FloatTimingRecovery()
+    # Run the bit-exact model instead where asked, on the same front-end samples
+    if fixed:
+        flat = np.round(flat).astype(np.int64)
+    timer = TimingRecovery() if fixed else FloatTimingRecovery()
     instants = []
     for c in range(clocks):
         settings = sector if c >= PULSE_CLOCK else idle
@@ -166,8 +169,12 @@ def main():
     parser.add_argument("--jitter", type=float, default=JITTER, help="symbol jitter in bits RMS")
     parser.add_argument("--analog", action="store_true", help="leave out the ADC quantization")
     parser.add_argument("--ratio", type=float, action="append", choices=sorted(GAINS))
+    parser.add_argument("--fixed", action="store_true", help="run the bit-exact model instead, for comparison")
     args = parser.parse_args()
-    log(f"ADC noise {args.noise} LSB, jitter {args.jitter} bit, {'no quantization' if args.analog else '6-bit ADC'}, "
+    if args.fixed and args.analog:
+        parser.error("the bit-exact model takes the quantized samples only")
+    log(f"{'bit-exact' if args.fixed else 'double-precision'} model, ADC noise {args.noise} LSB, jitter "
+        f"{args.jitter} bit, {'no quantization' if args.analog else '6-bit ADC'}, "
         f"{args.seeds} seeds of {PHASES} start phases, {args.bits} bits a run")
 
     started = time.time()
@@ -178,7 +185,7 @@ def main():
             for seed in range(args.seeds):
                 for phase_step in range(PHASES):
                     results[offset].append(run(ratio, offset, phase_step, seed, args.bits, args.noise, args.jitter,
-                                               args.analog))
+                                               args.analog, args.fixed))
                 done = results[offset][-PHASES:]
                 worst = max(np.abs(e[0][e[1]:LAST_BIT + 1]).max() for e in done)
                 log(f"ratio {ratio} offset {offset * 100:+.1f} % seed {seed}: worst phase error from block J to bit "
