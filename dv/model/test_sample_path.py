@@ -1778,6 +1778,27 @@ def test_float_angle_and_interpolator():
     assert abs(float_path.lagrange([-1.0, 0.0, 1.0, 8.0], 0.5) - 0.125) < 1e-12
 
 
+def test_float_acquisition_places_block_j():
+    # The double-precision look-ahead must place block J on a clean tone as the bit-exact one does
+    step = 0x11111
+    for scale in (0.996, 1.004):
+        period = 4.0 * step / 65536.0 * scale
+        timer = float_path.FloatTimingRecovery()
+        timer.decisions = "slicer"
+        errors = []
+        for c in range(90):
+            times = np.arange(4 * c - 1, 4 * c + 6)
+            window = list(40.0 * np.cos(2.0 * np.pi * (times - 10.3) / period))
+            bits, _ = timer.block(c, window, [False] * 7, c == 2, False, dict(ACQ_SET, step=step))
+            acq = timer.ahead.last
+            if acq is not None and c >= acq["due"]:
+                assert acq["J"] == acq["b89"] + 12 - ITR_LOOKAHEAD and timer.aiding
+                for bit in bits:
+                    x = (bit["nco_instant"] / 65536.0 - 10.3 - period / 8.0) / (period / 4.0)
+                    errors.append(x - round(x))
+        assert len(errors) > 100 and max(abs(e) for e in errors) < 0.01, scale
+
+
 def test_float_path_records():
     stimulus, cfg, settings = path_stimulus(snr=40.0)
     records = float_path.run_float_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
