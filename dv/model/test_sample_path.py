@@ -431,15 +431,19 @@ def test_acquisition_restart_in_the_clock_of_block_j():
     # A start marker that reaches the look-ahead in the clock of block J drops the estimate, and the NCO
     # runs on at step alone until the marker leaves the delay line and restarts it
     first = preamble_run(ACQ_SET, {2})
-    j, _ = block_j(first)
+    j, acq = block_j(first)
     assert first[j]["tracking"] and any(b["valid"] for b in first[j]["bits"])
-    trace = preamble_run(ACQ_SET, {2, j})
-    for entry in trace[j:j + ITR_LOOKAHEAD + 1]:
-        assert not entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
-        assert not any(b["valid"] or b["slipped"] for b in entry["bits"])
-    assert trace[j + ITR_LOOKAHEAD]["acq"]["c0"] == j + ITR_LOOKAHEAD
-    instants = [b["nco_instant"] for entry in trace[j - 2:j + ITR_LOOKAHEAD] for b in entry["bits"]]
-    assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
+
+    # The same holds for a marker after bit 89, while the estimate is still in the pipeline
+    for marker in (j, j - 5):
+        assert marker > acq["c0"] - ITR_LOOKAHEAD + acq["b89"]
+        trace = preamble_run(ACQ_SET, {2, marker})
+        for entry in trace[j:marker + ITR_LOOKAHEAD + 1]:
+            assert not entry["tracking"] and not entry["aiding"] and entry["freq"] == 0
+            assert not any(b["valid"] or b["slipped"] for b in entry["bits"])
+        assert trace[marker + ITR_LOOKAHEAD]["acq"]["c0"] == marker + ITR_LOOKAHEAD
+        instants = [b["nco_instant"] for entry in trace[j - 2:marker + ITR_LOOKAHEAD] for b in entry["bits"]]
+        assert all(later - earlier == 0x11111 for earlier, later in zip(instants, instants[1:]))
 
     # A marker one clock after the estimate acted leaves it in place
     trace = preamble_run(ACQ_SET, {2, j + 1})
