@@ -24,7 +24,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock acq-budget clean
+.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock clean
 
 all: lint elab test
 
@@ -78,6 +78,11 @@ accuracy:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_accuracy.py --jobs 3 --build $(BUILD)/accuracy $(ACCURACY_ARGS)
 
+# Phase error of the double-precision acquisition from block J to bit 100, outside CI
+.PHONY: acq-budget
+acq-budget:
+	$(PYTHON) dv/run_acq_budget.py $(ACQ_BUDGET_ARGS)
+
 # Studies of the accuracy run's sectors, outside CI: each stage from either model, and the
 # timing lock at other loop gains (arguments in STAGES_ARGS and LOCK_ARGS)
 stages:
@@ -85,10 +90,6 @@ stages:
 
 lock:
 	$(PYTHON) dv/run_lock.py $(LOCK_ARGS)
-
-# Phase error of the double-precision acquisition from block J to bit 100, outside CI
-acq-budget:
-	$(PYTHON) dv/run_acq_budget.py $(ACQ_BUDGET_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:
