@@ -98,6 +98,11 @@ accuracy:
 	SIM="$(SIM)" SIM_FLAGS="$(SIM_FLAGS)" SIM_RANDOM_FLAGS="$(SIM_RANDOM)" \
 	  $(PYTHON) dv/run_accuracy.py --jobs 3 --build $(BUILD)/accuracy $(ACCURACY_ARGS)
 
+# Phase error of the double-precision acquisition from block J to bit 100, outside CI
+.PHONY: acq-budget
+acq-budget:
+	$(PYTHON) dv/run_acq_budget.py $(ACQ_BUDGET_ARGS)
+
 # Studies of the accuracy run's sectors, outside CI: each stage from either model, and the
 # timing lock at other loop gains (arguments in STAGES_ARGS and LOCK_ARGS)
 stages:

@@ -114,6 +114,8 @@ the double-precision model, both outside CI, as do `make stages` and
 `make lock`, the studies of `doc/performance.rst`. `make synth`, `make pnr`,
 `make equiv` and `make gate-sim` run synthesis, layout, equivalence and the
 gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
+`make acq-budget`, also outside CI, is the double-precision study behind the
+acquisition budget of the timing recovery specification.
 
 ## Measured results
 
