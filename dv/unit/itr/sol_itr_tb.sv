@@ -63,6 +63,7 @@ module sol_itr_tb;
   real                                  jitter_sigma;
   real                                  preset_ratio;
   bit                                   skip_upset;
+  bit                                   period_six;
   int                                   cycle;
   bit                                   zero_input;
   int                                   asperity_from;
@@ -75,6 +76,8 @@ module sol_itr_tb;
   logic signed [19:0]                   late_loaded;
   real                                  late_error;
   int                                   follow_source;
+  int                                   first_za_clock;
+  logic signed [18:0]                   first_za;
   logic signed [16:0]                   offered_kick;
   bit                                   peer_drive;
   int                                   follow_clocks;
@@ -88,6 +91,8 @@ module sol_itr_tb;
   real                                  worst_error  [2][ACQ_LIMIT + 1];
   int                                   wide_runs    [2][ACQ_LIMIT + 1];
   int                                   earliest_jump[2];
+  int                                   kp_shifts    [2] = '{4, 5};
+  int                                   ki_shifts    [2] = '{3, 4};
   int                                   kp_pre_shifts[2] = '{3, 4};
   int                                   ki_pre_shifts[2] = '{1, 3};
 
@@ -172,6 +177,7 @@ module sol_itr_tb;
       int next;
       next = symbols.size();
       if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
+      else if (period_six) symbols.push_back(((next - data_from) % 6) < 3 ? 1 : -1);
       else symbols.push_back(draw(rng_state, 0, 1) ? 1 : -1);
       jitters.push_back(jitter_sigma * gauss(rng_state));
     end
@@ -575,7 +581,7 @@ module sol_itr_tb;
                          output logic signed [23:0] freq_after, output logic signed [19:0] kick_after,
                          output bit acquiring_after, output int preset_held);
     bit epoch_at_solve;
-    configure(0.94, 5, 4, kp_pre_shifts[1], ki_pre_shifts[1]);
+    configure(0.94, kp_shifts[1], ki_shifts[1], kp_pre_shifts[1], ki_pre_shifts[1]);
     if (asperity_from > 0) begin
       fe_set[0].ta_threshold = 10'd150;
       fe_set[1].ta_threshold = 10'd150;
@@ -593,6 +599,8 @@ module sol_itr_tb;
     solve_at = -1;
     solve_restarted = 1'b0;
     preset_held = 0;
+    first_za_clock = -1;
+    first_za = '0;
     aided_clocks = 0;
     aided_early = 0;
     late_seen = 1'b0;
@@ -620,6 +628,10 @@ module sol_itr_tb;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
         preset_held++;
+      if (solve_at >= 0 && first_za_clock < 0 && cycle > solve_at && u_itr.z_preamble) begin
+        first_za_clock = cycle - solve_at;
+        first_za = u_itr.z_sum;
+      end
 
       // Follow a kick from window 1 alone: frequency of block J + 2, kick and phase of block J + 4
       if (u_itr.late_step == 3'd3) late_freq = u_itr.freq;
@@ -676,8 +688,10 @@ module sol_itr_tb;
     check(offered_kick == '0 && u_itr.corr.estimate, $sformatf(
           "collisions: acquisition kick offered as %0d, estimate %0b", offered_kick,
           u_itr.corr.estimate));
-    check(held == PRESET_CLOCKS, $sformatf("collisions: preset held for %0d of %0d clocks", held,
-          PRESET_CLOCKS));
+    // A zero sum from block J leaves the preset one clock longer
+    check(first_za_clock == PRESET_CLOCKS && held == PRESET_CLOCKS + (first_za == '0 ? 1 : 0),
+          $sformatf("collisions: preset held for %0d of %0d clocks, first aided sum %0d in clock %0d",
+                    held, PRESET_CLOCKS, first_za, first_za_clock));
     check(aided_clocks > 0 && !u_itr.u_acq.window_erased[0] && !u_itr.u_acq.window_erased[1],
           "collisions: reference run not aided");
 
@@ -818,12 +832,11 @@ module sol_itr_tb;
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
-    automatic int kp_shifts[2] = '{4, 5};
-    automatic int ki_shifts[2] = '{3, 4};
     int worst_acquired;
     real worst_rms;
     int acquired_runs;
     int restart_at;
+    int unsigned stimulus_seed;
 
     passed = 0;
     failed = 0;
@@ -842,11 +855,26 @@ module sol_itr_tb;
     if (rms_limit != RMS_LIMIT) $display("rms phase-error bound %0.4f bit", rms_limit);
     skip_upset = $test$plusargs("no_upset");
     if (skip_upset) $display("no trellis state upset");
+    // Send data of period six (111000), which gives the detector its largest gain, where asked
+    period_six = $test$plusargs("period_six");
+    if (period_six) $display("data 111000 repeated");
     // Take other preamble gains at a ratio of 0.5 or 0.94 where asked
     void'($value$plusargs("kp_pre_low=%d", kp_pre_shifts[0]));
     void'($value$plusargs("ki_pre_low=%d", ki_pre_shifts[0]));
     void'($value$plusargs("kp_pre_high=%d", kp_pre_shifts[1]));
     void'($value$plusargs("ki_pre_high=%d", ki_pre_shifts[1]));
+    // Take other tracking gains, or another stimulus seed, where asked
+    void'($value$plusargs("kp_low=%d", kp_shifts[0]));
+    void'($value$plusargs("ki_low=%d", ki_shifts[0]));
+    void'($value$plusargs("kp_high=%d", kp_shifts[1]));
+    void'($value$plusargs("ki_high=%d", ki_shifts[1]));
+    if (kp_shifts[0] != 4 || ki_shifts[0] != 3 || kp_shifts[1] != 5 || ki_shifts[1] != 4)
+      $display("tracking shifts %0d/%0d at 0.5 and %0d/%0d at 0.94", kp_shifts[0], ki_shifts[0],
+               kp_shifts[1], ki_shifts[1]);
+    if ($value$plusargs("stimulus_seed=%d", stimulus_seed)) begin
+      rng_state = 64'h9e37_79b9_7f4a_7c15 ^ (64'(stimulus_seed) * 64'h0000_0100_0000_01b3);
+      $display("stimulus seed %0d", stimulus_seed);
+    end
     worst_acquired = 0;
     acquired_runs = 0;
     worst_error = '{default: '{default: 0.0}};
