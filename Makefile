@@ -24,7 +24,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock clean
+.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock itr-seeds clean
 
 all: lint elab test
 
@@ -85,6 +85,14 @@ stages:
 
 lock:
 	$(PYTHON) dv/run_lock.py $(LOCK_ARGS)
+
+# The timing recovery unit test over many stimulus seeds under Verilator, outside CI (arguments in
+# ITR_SEEDS_ARGS, for example --high 5,4 --high 5,5 --seeds 256)
+itr-seeds:
+	@mkdir -p $(BUILD)/vunit-itr
+	verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style $(CFG_DEFINES) \
+	  -f dv/unit/itr/tb.f --top-module sol_itr_tb -Mdir $(BUILD)/vunit-itr -o sim >/dev/null
+	$(PYTHON) dv/run_itr_seeds.py --sim $(BUILD)/vunit-itr/sim --jobs 2 $(ITR_SEEDS_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:

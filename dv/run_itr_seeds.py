@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Timing recovery unit test over many stimulus seeds"""
+
+import argparse
+import concurrent.futures
+import re
+import subprocess
+import time
+
+RUN = re.compile(r"^ratio ([\d.]+) offset ([-\d.]+) phase\s+(\d+)/16: acquired at bit (\d+), "
+                 r".*rms ([\d.]+) bit, (\d+) wrong")
+RESTART = re.compile(r"^restart: acquired at bit (\d+), rms ([\d.]+) bit, (\d+) wrong", re.MULTILINE)
+RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
+RMS_LIMIT = 0.02
+ACQ_LIMIT = 100
+
+
+def log(message):
+    print(f"run_itr_seeds: {message}", flush=True)
+
+
+def gains(text):
+    kp, ki = (int(value) for value in text.split(","))
+    return kp, ki
+
+
+def simulate(sim, seed, low, high, extra):
+    """Every run of one seed as (ratio, kind, rms, acquired, wrong), and the failed checks of other kinds."""
+    plusargs = [f"+stimulus_seed={seed}", f"+kp_low={low[0]}", f"+ki_low={low[1]}", f"+kp_high={high[0]}",
+                f"+ki_high={high[1]}"] + extra
+    output = subprocess.run([sim] + plusargs, capture_output=True, text=True).stdout
+    runs = []
+    for line in output.splitlines():
+        found = RUN.match(line)
+        if found:
+            ratio, _, phase, acquired, rms, wrong = found.groups()
+            runs.append((ratio, "upset" if phase == "0" else "plain", float(rms), int(acquired), int(wrong)))
+    restart = RESTART.search(output)
+    if restart:
+        runs.append(("0.94", "restart", float(restart.group(2)), int(restart.group(1)), int(restart.group(3))))
+    others = [line for line in output.splitlines() if line.startswith("ERROR")
+              and "steady-state rms" not in line and "acquisition took" not in line]
+    if not RESULT.search(output):
+        others.append("no result line")
+    return runs, others
+
+
+def summary(runs, ratio, kind):
+    chosen = sorted((r for r in runs if r[0] == ratio and r[1] == kind), key=lambda r: r[2])
+    if not chosen:
+        return None
+    rms = [r[2] for r in chosen]
+    count = len(rms)
+    return (f"{kind:7s} {count:5d} runs, RMS worst {rms[-1]:.4f} p99 {rms[max(0, int(0.99 * count) - 1)]:.4f} "
+            f"median {rms[count // 2]:.4f}, {sum(v >= RMS_LIMIT for v in rms)} at {RMS_LIMIT} or more, "
+            f"{sum(r[3] > ACQ_LIMIT for r in chosen)} acquired after bit {ACQ_LIMIT} "
+            f"(worst {max(r[3] for r in chosen)}), {sum(r[4] > 0 for r in chosen)} with wrong decisions")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="RMS phase error and acquisition of unit-itr over stimulus seeds")
+    parser.add_argument("--sim", required=True, help="Verilator build of the unit testbench")
+    parser.add_argument("--first", type=int, default=1, help="first stimulus seed")
+    parser.add_argument("--seeds", type=int, default=64, help="number of stimulus seeds, 64 runs and a restart each")
+    parser.add_argument("--high", type=gains, action="append", help="kp_shift,ki_shift at 0.94 (repeatable)")
+    parser.add_argument("--low", type=gains, default=(4, 4), help="kp_shift,ki_shift at 0.5")
+    parser.add_argument("--period-six", action="store_true", help="send 111000 data after the preamble")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    extra = ["+period_six"] if args.period_six else []
+    settings = args.high or [(5, 5)]
+    seeds = range(args.first, args.first + args.seeds)
+    started = time.time()
+
+    for high in settings:
+        log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94, seeds {seeds.start} to "
+            f"{seeds.stop - 1}{', 111000 data' if extra else ''}")
+        runs = []
+        others = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            jobs = {seed: pool.submit(simulate, args.sim, seed, args.low, high, extra) for seed in seeds}
+            for done, seed in enumerate(seeds, 1):
+                seed_runs, seed_others = jobs[seed].result()
+                runs += seed_runs
+                for line in seed_others:
+                    others.setdefault(line, []).append(seed)
+                if done % 16 == 0 or done == len(seeds):
+                    log(f"{done} of {len(seeds)} seeds, {time.time() - started:.0f} s")
+
+        # Give the upset runs and the restart apart, since the upset adds to their RMS
+        for ratio in ("0.50", "0.94"):
+            for kind in ("plain", "upset", "restart"):
+                line = summary(runs, ratio, kind)
+                if line:
+                    log(f"ratio {ratio} {line}")
+        for line, failed in sorted(others.items()):
+            log(f"other check failed with {len(failed)} seeds (first {failed[0]}): {line}")
+
+
+if __name__ == "__main__":
+    main()
