@@ -92,7 +92,7 @@ module sol_itr_tb;
   int                                   wide_runs    [2][ACQ_LIMIT + 1];
   int                                   earliest_jump[2];
   int                                   kp_shifts    [2] = '{4, 5};
-  int                                   ki_shifts    [2] = '{3, 4};
+  int                                   ki_shifts    [2] = '{4, 5};
   int                                   kp_pre_shifts[2] = '{3, 4};
   int                                   ki_pre_shifts[2] = '{1, 3};
 
@@ -868,7 +868,7 @@ module sol_itr_tb;
     void'($value$plusargs("ki_low=%d", ki_shifts[0]));
     void'($value$plusargs("kp_high=%d", kp_shifts[1]));
     void'($value$plusargs("ki_high=%d", ki_shifts[1]));
-    if (kp_shifts[0] != 4 || ki_shifts[0] != 3 || kp_shifts[1] != 5 || ki_shifts[1] != 4)
+    if (kp_shifts[0] != 4 || ki_shifts[0] != 4 || kp_shifts[1] != 5 || ki_shifts[1] != 5)
       $display("tracking shifts %0d/%0d at 0.5 and %0d/%0d at 0.94", kp_shifts[0], ki_shifts[0],
                kp_shifts[1], ki_shifts[1]);
     if ($value$plusargs("stimulus_seed=%d", stimulus_seed)) begin
