@@ -42,6 +42,8 @@ module sol_itr_tb;
   localparam int unsigned WINDOW_2_HIT = 19;
   localparam int unsigned WINDOW_1_HIT = 2;
   localparam real LATE_LIMIT = 0.1;
+  localparam int LEND_FREQ = 200000;
+  localparam int unsigned LEND_CLOCKS = 16;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -78,6 +80,11 @@ module sol_itr_tb;
   int                                   follow_source;
   int                                   first_za_clock;
   logic signed [18:0]                   first_za;
+  bit                                   lend_late;
+  int                                   lend_clocks;
+  int                                   lend_changed;
+  int                                   lend_moved;
+  logic signed [23:0]                   lend_held;
   logic signed [16:0]                   offered_kick;
   bit                                   peer_drive;
   int                                   follow_clocks;
@@ -229,6 +236,27 @@ module sol_itr_tb;
       peer[1].tracking <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
       peer[1].kick <= 17'(int'(draw(rng_state, 0, 600)) - 300);
       peer[1].freq <= peer[1].freq + 24'(int'(draw(rng_state, 0, 40)) - 20);
+    end
+  end
+
+  // Offer reader 1's estimate only from the clock after block J + 2, and watch the borrowed frequency
+  // The offer lands after the edge that loaded the substitute, so the unit first sees it in J + 3.
+  always @(negedge clk) begin
+    if (lend_late && lend_clocks > 0) begin
+      logic signed [23:0] moved;
+      moved = u_itr.freq - lend_held;
+      if (moved < 0) moved = -moved;
+      if (u_itr.late_step != '0 && moved != 0) lend_changed++;
+      if (int'(moved) > lend_moved) lend_moved = int'(moved);
+      lend_clocks--;
+    end
+    if (lend_late && u_itr.late_step == 3'd3 && !peer[1].estimate) begin
+      peer[1].estimate <= 1'b1;
+      peer[1].freq <= 24'(LEND_FREQ);
+      lend_held = u_itr.freq;
+      lend_clocks = LEND_CLOCKS;
+      lend_changed = 0;
+      lend_moved = 0;
     end
   end
 
@@ -825,6 +853,37 @@ module sol_itr_tb;
             && missed_pulses == 1 && !u_itr.corr.estimate, $sformatf(
             "no estimate: frequency %0d then %0d against %0d, kick %0d, %0d flags", freq_after,
             late_freq, expected, kick_after, missed_pulses));
+    end
+
+    // A lender that offers its estimate only after block J + 2 is not taken
+    begin
+      int expected;
+      peer = '{default: '0};
+      if (NREADERS > 2) begin
+        peer[2].estimate = 1'b1;
+        peer[2].freq = 24'(-3000);
+      end
+      expected = NREADERS > 2 ? -3000 : 0;
+      follow_source = 0;
+      missed_pulses = 0;
+      lend_late = 1'b1;
+      lend_clocks = 0;
+      lend_held = '0;
+      lend_changed = -1;
+      asperity_from = PULSE_CLOCK + WINDOW_1_HIT;
+      collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after,
+              kick_after, acquiring_after, held);
+      asperity_from = 0;
+      lend_late = 1'b0;
+      follow_source = -1;
+      $display(
+          "late lender: F %0d from J + 2, %0d offered later, %0d changes, moved %0d in %0d clocks",
+          late_freq, LEND_FREQ, lend_changed, lend_moved, LEND_CLOCKS);
+      check(late_freq == 24'(expected) && lend_held == late_freq && lend_changed == 0
+            && lend_moved < (LEND_FREQ - expected) / 4 && missed_pulses == 1
+            && !u_itr.corr.estimate, $sformatf(
+            "late lender: frequency %0d against %0d, %0d clocks changed before J + 5, moved by %0d",
+            late_freq, expected, lend_changed, lend_moved));
     end
     peer = '{default: '0};
   endtask
