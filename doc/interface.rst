@@ -321,7 +321,7 @@ Offset       Register             Reset        Fields
 ``0x120``    ``ITR_STEP``         0x00011111   ``[17:0]`` STEP
 ``0x124``    ``ITR_NOMINAL``      0x00102010   ``[7:0]`` NOMINAL0, ``[15:8]`` NOMINAL1,
                                                ``[23:16]`` NOMINAL2
-``0x128``    ``ITR_LOOP``         0x01000405   ``[3:0]`` KP_SHIFT, ``[11:8]`` KI_SHIFT,
+``0x128``    ``ITR_LOOP``         0x01000505   ``[3:0]`` KP_SHIFT, ``[11:8]`` KI_SHIFT,
                                                ``[16]`` LOOP_FREEZE, ``[24]`` ACQ_ENABLE
 ``0x12C``    ``ITR_PREAMBLE``     0x00000304   ``[3:0]`` KP_PRE_SHIFT, ``[11:8]`` KI_PRE_SHIFT
 ``0x130``    ``ITR_SOURCE``       layout       ``[2r+1:2r]`` SOURCE of reader ``r``
