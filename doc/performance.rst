@@ -137,8 +137,8 @@ either, and a point counts toward the gap only if each model delivered at
 least two million bits there. The gap is interpolated on log10 BER between
 the two points around 1e-3.
 
-The run below is ``make accuracy`` on revision 6568468, with the loop gains
-of the timing-recovery specification (``kp_shift`` 5, ``ki_shift`` 4) and the
+The run below is ``make accuracy`` on revision 6568468, with ``kp_shift`` 5
+and ``ki_shift`` 4 (the reset values before ``ki_shift`` became 5) and the
 tracking kick limited to 1/64 of a sample in both models. The models took 13.2
 minutes on three processes, and the three replays matched. The same run on
 revision 40c7299, with the preamble-phase window of the sync unit nearer the
