@@ -38,8 +38,9 @@ def simulate(sim, seed, low, high, extra):
     restart = RESTART.search(output)
     if restart:
         runs.append(("0.94", "restart", float(restart.group(2)), int(restart.group(1)), int(restart.group(3))))
-    others = [line for line in output.splitlines() if line.startswith("ERROR")
-              and "steady-state rms" not in line and "acquisition took" not in line]
+    counted = ("steady-state rms", "acquisition took", "wrong decision")
+    others = [line for line in output.splitlines()
+              if line.startswith("ERROR") and not any(text in line for text in counted)]
     if not RESULT.search(output):
         others.append("no result line")
     return runs, others
