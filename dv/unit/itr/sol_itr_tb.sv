@@ -95,6 +95,7 @@ module sol_itr_tb;
   int                                   jump_first_bit;
   int                                   main_restart_at;
   real                                  jump_error;
+  real                                  jump_worst;
   real                                  worst_error  [2][ACQ_LIMIT + 1];
   int                                   wide_runs    [2][ACQ_LIMIT + 1];
   int                                   earliest_jump[2];
@@ -570,6 +571,12 @@ module sol_itr_tb;
     jump_error = jump_first_bit >= 0 && jump_first_bit < errors.size() ? errors[jump_first_bit] : 1.0;
 
     // Keep the worst phase error of every bit from block J to the acquisition bound
+    jump_worst = 0.0;
+    for (int b = jump_first_bit < 0 ? ACQ_LIMIT + 1 : jump_first_bit; b <= ACQ_LIMIT
+         && b < errors.size(); b++) begin
+      if (errors[b] > jump_worst) jump_worst = errors[b];
+      if (-errors[b] > jump_worst) jump_worst = -errors[b];
+    end
     if (restart_at == 0) begin
       int side;
       side = ratio > 0.7 ? 1 : 0;
@@ -958,9 +965,9 @@ module sol_itr_tb;
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
-              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, block J at bit %0d with phase error %0.4f bit, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
-              ratios[r], offsets[o], p, acquired, jump_first_bit, jump_error, rms, wrong,
-              preset_ratio);
+              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, block J at bit %0d with phase error %0.4f bit, worst %0.4f bit to bit %0d, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
+              ratios[r], offsets[o], p, acquired, jump_first_bit, jump_error, jump_worst,
+              ACQ_LIMIT, rms, wrong, preset_ratio);
           check(acquired <= acq_limit, $sformatf("acquisition took %0d bits", acquired));
           check(rms < rms_limit, $sformatf("steady-state rms %0.4f bit", rms));
           if (acquired <= acq_limit) acquired_runs++;
