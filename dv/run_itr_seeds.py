@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import re
 import subprocess
+import sys
 import time
 
 RUN = re.compile(r"^ratio ([\d.]+) offset ([-\d.]+) phase\s+(\d+)/16: acquired at bit (\d+), "
@@ -72,6 +73,8 @@ def main():
     settings = args.high or [(5, 5)]
     seeds = range(args.first, args.first + args.seeds)
     started = time.time()
+    missed = 0
+    total = 0
 
     for high in settings:
         log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94, seeds {seeds.start} to "
@@ -96,6 +99,13 @@ def main():
                     log(f"ratio {ratio} {line}")
         for line, failed in sorted(others.items()):
             log(f"other check failed with {len(failed)} seeds (first {failed[0]}): {line}")
+
+        # Count a run as missed when it misses the RMS or acquisition target or decides a bit wrong
+        total += len(runs) + len(others)
+        missed += sum(r[2] >= RMS_LIMIT or r[3] > ACQ_LIMIT or r[4] > 0 for r in runs) + len(others)
+
+    print(f"{total - missed} passed, {missed} failed", flush=True)
+    sys.exit(1 if missed else 0)
 
 
 if __name__ == "__main__":
