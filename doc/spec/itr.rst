@@ -211,14 +211,19 @@ The gain of the detector depends on the data. With the (16, 32, 16) target and
 a pulse of PW50 2 bits, data of period six (111000) gives the detector more
 than twice the gain of random data, the most of any short periodic pattern.
 You must choose ``kp_shift`` and ``ki_shift`` so that the loop stays stable at
-that gain with its latency of nine clocks. At a rate of 0.94 bits per sample
-this takes ``kp_shift`` 5 and ``ki_shift`` 4, the reset values. The aided
-preamble has a fixed pattern and one clock less latency, so it takes larger
-gains, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 (the reset values) hold
-it at 0.94. With ``kp_shift`` 4 and
+that gain with its latency of nine clocks, and so that the phase wanders
+little on random data. At a rate of 0.94 bits per sample this takes
+``kp_shift`` 5 and ``ki_shift`` 5, the reset values. With ``kp_shift`` 4 and
 ``ki_shift`` 3 the phase on 111000 data swings with a growing amplitude until
 the NCO slips bits, and every tentative decision from then on is unreliable.
-At a rate of 0.5, ``kp_shift`` 4 with ``ki_shift`` 3 or 4 holds such data.
+A ``ki_shift`` of 4 holds 111000 data but is less damped, and on random data
+its phase error reaches the RMS limit of the unit test in about one run in
+60. A ``kp_shift`` of 6 follows the slow phase wander of random data too
+weakly, whatever ``ki_shift`` is. At a rate of 0.5, ``kp_shift`` 4 with
+``ki_shift`` 3 or 4 holds such data, and 4 wanders less. The figures are
+given under Performance. The aided preamble has a fixed pattern and one clock
+less latency, so it takes larger gains, and ``kp_pre_shift`` 4 with
+``ki_pre_shift`` 3 (the reset values) hold it at 0.94.
 
 Acquisition
 -----------
@@ -565,7 +570,9 @@ RMS phase error and decisions must meet the limits above.
 The test ends with seven short runs at 0.94 and +0.5 % that check the rules at
 the end of acquisition. A reference run finds block ``J`` and requires the
 preset and the kick in its clock, the preset unchanged for the eight clocks
-after it, ``corr.estimate`` set and ``corr.kick`` 0 in the clock after it.
+after it (nine when the ``Za`` of block ``J``, which must arrive in the
+eighth, is zero), ``corr.estimate`` set and ``corr.kick`` 0 in the clock
+after it.
 A second sector pulse then brings a start marker into the look-ahead in the
 clock of block ``J``, which must drop the estimate, leave ``F`` and ``K`` at
 0 until the marker leaves the delay line and restart acquisition there. A
@@ -590,7 +597,13 @@ bank's ``loop_freeze`` is set, and in the ten clocks the unit runs its own
 loop. Three runs with window 1 flagged then check the substitute frequency of
 block ``J + 2``: the lowest-numbered reader's, the source's over a lower-numbered
 reader's, and the next reader's when reader 1 has no estimate. Each must
-raise ``out.no_estimate`` once and leave ``corr.estimate`` clear.
+raise ``out.no_estimate`` once and leave ``corr.estimate`` clear. A fourth
+such run, with the unit as its own leader, has reader 2 offer an estimate
+throughout and reader 1 only from the clock after block ``J + 2``. Block
+``J + 2`` must take reader 2's frequency, ``F`` must not change again up to
+block ``J + 4``, and in the 16 clocks after block ``J + 2`` the unit's own
+loop must keep ``F`` within a quarter of the distance to reader 1's
+frequency, which lies 0.012 sample per bit away.
 
 Before these runs the test drives zero samples from power-up, with a reset
 pulse that spans no clock edge and a sector pulse 40 clocks later. For 1,500
@@ -598,8 +611,8 @@ clocks the NCO phase must stay known and below ``4 * 2^16``, and every output
 and loop state must stay known. The windows of this run are below the floor,
 so ``out.no_estimate`` must be raised once.
 
-The test uses ``kp_shift`` 4 with ``ki_shift`` 3 at a ratio of 0.5, and
-``kp_shift`` 5 with ``ki_shift`` 4 at 0.94, with a nominal target of
+The test uses ``kp_shift`` 4 with ``ki_shift`` 4 at a ratio of 0.5, and
+``kp_shift`` 5 with ``ki_shift`` 5 at 0.94, with a nominal target of
 (16, 32, 16). On the aided preamble it uses ``kp_pre_shift`` 3 with
 ``ki_pre_shift`` 1 at 0.5, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 at
 0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several
@@ -607,23 +620,70 @@ hundred bits after a disturbance, and a ``kp_shift`` of 3 is unstable with the
 loop latency of nine clocks.
 
 The results of ``make unit-itr`` over the 16 start phases are given below.
-The phase error at block ``J`` is the worst over the runs of the first bit of
-block ``J``.
+The error at block ``J`` is the worst over the runs of the phase error of
+the first bit of block ``J``, and the next column is the worst phase error
+over the runs at any bit from block ``J`` to bit 100.
 
-=====  =======  =============  =================  ==============  ==========
-Ratio  Offset   Runs acquired  Worst acquisition  Error at ``J``  Worst RMS
-=====  =======  =============  =================  ==============  ==========
-0.5    -0.5 %   16 of 16       72 bits            0.0175 bit      0.0134 bit
-0.5    +0.5 %   16 of 16       72 bits            0.0158 bit      0.0120 bit
-0.94   -0.5 %   16 of 16       57 bits            0.0168 bit      0.0200 bit
-0.94   +0.5 %   16 of 16       57 bits            0.0106 bit      0.0205 bit
-=====  =======  =============  =================  ==============  ==========
+=====  =======  ========  ===========  ==============  ==============  ==========
+Ratio  Offset   Acquired  Worst        Error at ``J``  ``J`` to 100    Worst RMS
+                          acquisition
+=====  =======  ========  ===========  ==============  ==============  ==========
+0.5    -0.5 %   16 of 16  72 bits      0.0175 bit      0.0321 bit      0.0101 bit
+0.5    +0.5 %   16 of 16  72 bits      0.0158 bit      0.0259 bit      0.0104 bit
+0.94   -0.5 %   16 of 16  57 bits      0.0168 bit      0.0342 bit      0.0127 bit
+0.94   +0.5 %   16 of 16  57 bits      0.0106 bit      0.0235 bit      0.0172 bit
+=====  =======  ========  ===========  ==============  ==============  ==========
 
 Every run is acquired at the first bit of block ``J`` (bit 72 at 0.5 and bit
-57 at 0.94) or earlier, and the worst phase error over the runs from block
-``J`` to bit 100 is 0.032 bit at 0.5 and 0.034 bit at 0.94. The frequency
-preset lies between 0.92 and 1.11 times the true offset. No decision from bit
-128 on is wrong outside the 24 bits after the upset. The RMS target is missed
-in two runs at 0.94 (0.0200 and 0.0205 bit). That error comes from tracking
-the random data from bit 400 on, which the look-ahead does not change, and at
-0.94 the RMS of the 32 runs spreads from 0.007 to 0.021 bit.
+57 at 0.94) or earlier. The frequency preset lies between 0.92 and 1.11 times
+the true offset. No decision from bit 128 on is wrong outside the 24 bits
+after the upset. The RMS phase error from bit 400 on spreads from 0.003 to
+0.010 bit at 0.5 and from 0.006 to 0.017 bit at 0.94.
+
+Spread over stimulus seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit test draws its data, jitter and noise from one fixed seed.
+``make itr-seeds`` runs its Verilator build once for every seed of a range
+(``+stimulus_seed``), each time with the 64 runs and the restart above. It
+can set the tracking shifts (``+kp_high``, ``+ki_high``, ``+kp_low`` and
+``+ki_low``) and send 111000 data after the preamble (``+period_six``), and
+it fails when any run misses a target. The table comes from
+``make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --high 5,4 --high 5,5 --high 5,6
+--high 6,5 --high 6,6"``, with 4 and 4 at 0.5. It gives the RMS phase error
+from bit 400 on of the 8,448 runs at 0.94 (7,680 without an upset, 512 with
+one and 256 restarts) and the runs that are not acquired by bit 100 or leave
+0.05 bit later. The figures at 0.5 with 4 and 3 come from ``--low 4,3``, and
+those on 111000 data from ``--seeds 16 --period-six``.
+
+==============  ==============  =============  =============  ============  ============
+Shifts at 0.94  99th            Worst RMS,     Worst RMS,     RMS of 0.02   Acquired
+                percentile,     no upset       all runs       bit or more   after bit 100
+                no upset
+==============  ==============  =============  =============  ============  ============
+5 and 4         0.0196 bit      0.0285 bit     0.0325 bit     134           130
+5 and 5         0.0140 bit      0.0197 bit     0.0228 bit     5             88
+5 and 6         0.0145 bit      0.0208 bit     0.0208 bit     2             87
+6 and 5         0.0180 bit      0.0253 bit     0.0290 bit     60            110
+6 and 6         0.0169 bit      0.0289 bit     0.0289 bit     22            129
+==============  ==============  =============  =============  ============  ============
+
+The shifts 5 and 5 and 5 and 6 are alike within the spread of the seeds, and
+the test takes 5 and 5, whose integral path follows a frequency error twice
+as fast. At 0.5 the shifts 4 and 4 keep every one of the 8,192 runs under
+0.02 bit (worst 0.0185 bit, in a run with an upset), where 4 and 3 reach
+0.02 bit in 9 runs with an upset (worst 0.0249 bit). No setting at 0.94
+meets the RMS target in every run. Of the five runs with 5 and 5 at 0.02 bit
+or more, four have an upset, and in three of these the upset also carries
+the phase more than 0.05 bit off. The fifth is a restart.
+
+The acquisition target is not met in every run either. Of the runs without
+an upset, about 1 % at 0.94 and 0.5 % at 0.5 leave 0.05 bit after bit 100,
+at every tracking shift tried, and are back within it for good by bit 330.
+The phase drifts off slowly around the end of the aided bits at bit 128 and
+after it, nearly alike with ``ki_shift`` 4, 5 and 6, which points at the
+aided loop's pull-in and the frequency it hands over rather than at the
+tracking gains. On 111000 data (16 seeds) the shifts 5 and 5 decide
+every bit right, with a worst RMS of 0.034 bit against 0.054 bit with 5 and
+4 and 0.028 bit with 5 and 6, and 4 and 3 decide bits wrong in nearly every
+run.
