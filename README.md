@@ -98,7 +98,8 @@ counts each track's wrong hard decisions against the written bits, within a
 limit that its case file states (zero unless given). `make test-long` runs a
 full 36,864-bit sector, and `make accuracy` compares the bit error rate with
 the double-precision model, both outside CI, as do `make stages` and
-`make lock`, the studies of `doc/performance.rst`. `make synth`, `make pnr`,
+`make lock`, the studies of `doc/performance.rst`, and `make itr-seeds`,
+which runs the timing recovery's unit test over many stimulus seeds. `make synth`, `make pnr`,
 `make equiv` and `make gate-sim` run synthesis, layout, equivalence and the
 gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
@@ -114,7 +115,7 @@ integration run, and `syn/README.rst` gives them in full.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 620 passed and 2 failed on the RMS target at rate 0.94 (known issue) |
+| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 623, passing in both, after its tracking shifts changed (`make unit-itr`, `make vunit-itr`) |
 | `make test-model` | 13 detection and 96 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
 | `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `readers_2` fails as a listed known issue, on the bit-error check; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
@@ -122,8 +123,9 @@ integration run, and `syn/README.rst` gives them in full.
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 40c7299: every layout decodes without a wrong bit except two readers over three tracks (976, 4,190 and 923 wrong bits), a known issue |
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
-| `make unit-itr` (the timing target) | acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.032 bit (0.5) and 0.034 bit (0.94); RMS phase error under 2% of a bit in 62 of 64 runs (0.0200 and 0.0205 bit in two runs at 0.94), not met; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
-| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with the 100-bit acquisition bound and the RMS bound raised to 0.021 bit, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
+| `make unit-itr` (the timing target) | met on the test's own seed, with the tracking shifts 4 and 4 at rate 0.5 and 5 and 5 at 0.94: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.032 bit (0.5) and 0.034 bit (0.94); worst RMS phase error from bit 400 on 0.0104 bit at 0.5 and 0.0172 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
+| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other seeds: 134 of 16,640 runs miss a timing target, 5 at 0.94 on the RMS limit (worst 0.0228 bit, four of them with an upset) and 132 on acquisition by bit 100 (about 1% of the runs at 0.94 and 0.5% at 0.5), a known issue |
+| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with its own bounds, and m09, m17, m19, m22, m26 and m33 gave the same verdicts again after the tracking shifts changed (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue, and proved by induction only on the condition of five parts of the tag invariant that have no proof (the order properties and the other ten parts are proved by induction, each part assuming the others); the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-398 ps before it, from the canceller's output register into a row lane's warm-up branch metrics), with the smallest-area macro mapping |
@@ -148,10 +150,14 @@ Failing tests:
   pass still leaves about 1.3% in the double-precision chain. A joint
   detector over all three tracks and both readers decodes this layout in a
   double-precision check, but it is not designed.
-- RMS phase error of the unit test (`unit-itr`). Two of the 32 runs at rate
-  0.94 track the random data after bit 400 with 0.0200 and 0.0205 bit RMS,
-  against a limit under 0.02 bit (`make unit-itr`). Acquisition with the
-  look-ahead is met in all 64 runs, by bit 72 at 0.5 and bit 57 at 0.94.
+- Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
+  timing recovery meets its targets on its own seed, but over 256 seeds
+  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 5 of the 8,448 runs at rate
+  0.94 reach the 0.02-bit RMS limit (worst 0.0228 bit, four of them with a
+  trellis upset), and about 1% of the runs at 0.94 and 0.5% at 0.5 leave
+  0.05 bit after bit 100, around and after the end of the aided preamble,
+  and are acquired again by bit 330. No other tracking shift does better by
+  more than the spread of the seeds.
 - Timing targets of the model (`test_path_timing_targets`). 15 of 48 model
   runs miss acquisition within 100 bits or the 2% RMS phase error on the
   revision before the look-ahead (`make test-model`). A late acquisition
