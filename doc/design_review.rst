@@ -540,5 +540,7 @@ and RTL, and their rows are given here. A3 concerns the front end's loops.
        substitute in block J + 2, in the order source, lowest-numbered
        reader, last sector, and keeps it. Its loop pulls in what is left.
      - The three no-estimate runs of ``unit itr`` (``F = 0`` in block J and
-       each substitute in block J + 2). No test offers an estimate after
-       block J + 2.
+       each substitute in block J + 2), and a fourth in which another reader
+       offers its estimate only from the clock after block J + 2, which the
+       reader must not take. A copy of the RTL that loads the substitute again
+       in block J + 3 or J + 4 fails it.

@@ -569,7 +569,8 @@ COVER_A1     the look-ahead's kick in block J at rates 0.5 and     ``unit itr`` 
              0.94, and a start marker on the look-ahead in block
              J's clock and one clock later
 COVER_A2     a reader without an estimate takes ``F = 0`` in       ``unit itr``                         covered
-             block J and the substitute in block J + 2
+             block J and the substitute in block J + 2, and keeps
+             it when another reader offers an estimate later
 ===========  ====================================================  ===================================  =======
 
 Every scenario now runs in at least one top-level test. The gaps that remain
