@@ -115,7 +115,7 @@ integration run, and `syn/README.rst` gives them in full.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone) clean in Verilator `-Wall` and slang |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 623, passing in both, after its tracking shifts changed (`make unit-itr`, `make vunit-itr`) |
+| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 623, passing in both after its tracking shifts changed (`make unit-itr` and the same testbench under Verilator) |
 | `make test-model` | 13 detection and 96 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
 | `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `readers_2` fails as a listed known issue, on the bit-error check; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
