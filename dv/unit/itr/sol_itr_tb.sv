@@ -42,6 +42,8 @@ module sol_itr_tb;
   localparam int unsigned WINDOW_2_HIT = 19;
   localparam int unsigned WINDOW_1_HIT = 2;
   localparam real LATE_LIMIT = 0.1;
+  localparam int LEND_FREQ = 200000;
+  localparam int unsigned LEND_CLOCKS = 16;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -63,6 +65,7 @@ module sol_itr_tb;
   real                                  jitter_sigma;
   real                                  preset_ratio;
   bit                                   skip_upset;
+  bit                                   period_six;
   int                                   cycle;
   bit                                   zero_input;
   int                                   asperity_from;
@@ -75,6 +78,13 @@ module sol_itr_tb;
   logic signed [19:0]                   late_loaded;
   real                                  late_error;
   int                                   follow_source;
+  int                                   first_za_clock;
+  logic signed [18:0]                   first_za;
+  bit                                   lend_late;
+  int                                   lend_clocks;
+  int                                   lend_changed;
+  int                                   lend_moved;
+  logic signed [23:0]                   lend_held;
   logic signed [16:0]                   offered_kick;
   bit                                   peer_drive;
   int                                   follow_clocks;
@@ -85,9 +95,12 @@ module sol_itr_tb;
   int                                   jump_first_bit;
   int                                   main_restart_at;
   real                                  jump_error;
+  real                                  jump_worst;
   real                                  worst_error  [2][ACQ_LIMIT + 1];
   int                                   wide_runs    [2][ACQ_LIMIT + 1];
   int                                   earliest_jump[2];
+  int                                   kp_shifts    [2] = '{4, 5};
+  int                                   ki_shifts    [2] = '{4, 5};
   int                                   kp_pre_shifts[2] = '{3, 4};
   int                                   ki_pre_shifts[2] = '{1, 3};
 
@@ -172,6 +185,7 @@ module sol_itr_tb;
       int next;
       next = symbols.size();
       if (next < data_from) symbols.push_back((next % 4) < 2 ? 1 : -1);
+      else if (period_six) symbols.push_back(((next - data_from) % 6) < 3 ? 1 : -1);
       else symbols.push_back(draw(rng_state, 0, 1) ? 1 : -1);
       jitters.push_back(jitter_sigma * gauss(rng_state));
     end
@@ -223,6 +237,27 @@ module sol_itr_tb;
       peer[1].tracking <= !(cycle >= PULSE_CLOCK + 120 && cycle < PULSE_CLOCK + 130);
       peer[1].kick <= 17'(int'(draw(rng_state, 0, 600)) - 300);
       peer[1].freq <= peer[1].freq + 24'(int'(draw(rng_state, 0, 40)) - 20);
+    end
+  end
+
+  // Offer reader 1's estimate only from the clock after block J + 2, and watch the borrowed frequency
+  // The offer lands after the edge that loaded the substitute, so the unit first sees it in J + 3.
+  always @(negedge clk) begin
+    if (lend_late && lend_clocks > 0) begin
+      logic signed [23:0] moved;
+      moved = u_itr.freq - lend_held;
+      if (moved < 0) moved = -moved;
+      if (u_itr.late_step != '0 && moved != 0) lend_changed++;
+      if (int'(moved) > lend_moved) lend_moved = int'(moved);
+      lend_clocks--;
+    end
+    if (lend_late && u_itr.late_step == 3'd3 && !peer[1].estimate) begin
+      peer[1].estimate <= 1'b1;
+      peer[1].freq <= 24'(LEND_FREQ);
+      lend_held = u_itr.freq;
+      lend_clocks = LEND_CLOCKS;
+      lend_changed = 0;
+      lend_moved = 0;
     end
   end
 
@@ -536,6 +571,12 @@ module sol_itr_tb;
     jump_error = jump_first_bit >= 0 && jump_first_bit < errors.size() ? errors[jump_first_bit] : 1.0;
 
     // Keep the worst phase error of every bit from block J to the acquisition bound
+    jump_worst = 0.0;
+    for (int b = jump_first_bit < 0 ? ACQ_LIMIT + 1 : jump_first_bit; b <= ACQ_LIMIT
+         && b < errors.size(); b++) begin
+      if (errors[b] > jump_worst) jump_worst = errors[b];
+      if (-errors[b] > jump_worst) jump_worst = -errors[b];
+    end
     if (restart_at == 0) begin
       int side;
       side = ratio > 0.7 ? 1 : 0;
@@ -575,7 +616,7 @@ module sol_itr_tb;
                          output logic signed [23:0] freq_after, output logic signed [19:0] kick_after,
                          output bit acquiring_after, output int preset_held);
     bit epoch_at_solve;
-    configure(0.94, 5, 4, kp_pre_shifts[1], ki_pre_shifts[1]);
+    configure(0.94, kp_shifts[1], ki_shifts[1], kp_pre_shifts[1], ki_pre_shifts[1]);
     if (asperity_from > 0) begin
       fe_set[0].ta_threshold = 10'd150;
       fe_set[1].ta_threshold = 10'd150;
@@ -593,6 +634,8 @@ module sol_itr_tb;
     solve_at = -1;
     solve_restarted = 1'b0;
     preset_held = 0;
+    first_za_clock = -1;
+    first_za = '0;
     aided_clocks = 0;
     aided_early = 0;
     late_seen = 1'b0;
@@ -620,6 +663,10 @@ module sol_itr_tb;
       end
       if (solve_at >= 0 && cycle > solve_at && cycle <= solve_at + 9 && u_itr.freq == preset)
         preset_held++;
+      if (solve_at >= 0 && first_za_clock < 0 && cycle > solve_at && u_itr.z_preamble) begin
+        first_za_clock = cycle - solve_at;
+        first_za = u_itr.z_sum;
+      end
 
       // Follow a kick from window 1 alone: frequency of block J + 2, kick and phase of block J + 4
       if (u_itr.late_step == 3'd3) late_freq = u_itr.freq;
@@ -676,8 +723,10 @@ module sol_itr_tb;
     check(offered_kick == '0 && u_itr.corr.estimate, $sformatf(
           "collisions: acquisition kick offered as %0d, estimate %0b", offered_kick,
           u_itr.corr.estimate));
-    check(held == PRESET_CLOCKS, $sformatf("collisions: preset held for %0d of %0d clocks", held,
-          PRESET_CLOCKS));
+    // A zero sum from block J leaves the preset one clock longer
+    check(first_za_clock == PRESET_CLOCKS && held == PRESET_CLOCKS + (first_za == '0 ? 1 : 0),
+          $sformatf("collisions: preset held for %0d of %0d clocks, first aided sum %0d in clock %0d",
+                    held, PRESET_CLOCKS, first_za, first_za_clock));
     check(aided_clocks > 0 && !u_itr.u_acq.window_erased[0] && !u_itr.u_acq.window_erased[1],
           "collisions: reference run not aided");
 
@@ -812,18 +861,48 @@ module sol_itr_tb;
             "no estimate: frequency %0d then %0d against %0d, kick %0d, %0d flags", freq_after,
             late_freq, expected, kick_after, missed_pulses));
     end
+
+    // A lender that offers its estimate only after block J + 2 is not taken
+    begin
+      int expected;
+      peer = '{default: '0};
+      if (NREADERS > 2) begin
+        peer[2].estimate = 1'b1;
+        peer[2].freq = 24'(-3000);
+      end
+      expected = NREADERS > 2 ? -3000 : 0;
+      follow_source = 0;
+      missed_pulses = 0;
+      lend_late = 1'b1;
+      lend_clocks = 0;
+      lend_held = '0;
+      lend_changed = -1;
+      asperity_from = PULSE_CLOCK + WINDOW_1_HIT;
+      collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after,
+              kick_after, acquiring_after, held);
+      asperity_from = 0;
+      lend_late = 1'b0;
+      follow_source = -1;
+      $display(
+          "late lender: F %0d from J + 2, %0d offered later, %0d changes, moved %0d in %0d clocks",
+          late_freq, LEND_FREQ, lend_changed, lend_moved, LEND_CLOCKS);
+      check(late_freq == 24'(expected) && lend_held == late_freq && lend_changed == 0
+            && lend_moved < (LEND_FREQ - expected) / 4 && missed_pulses == 1
+            && !u_itr.corr.estimate, $sformatf(
+            "late lender: frequency %0d against %0d, %0d clocks changed before J + 5, moved by %0d",
+            late_freq, expected, lend_changed, lend_moved));
+    end
     peer = '{default: '0};
   endtask
 
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
-    automatic int kp_shifts[2] = '{4, 5};
-    automatic int ki_shifts[2] = '{3, 4};
     int worst_acquired;
     real worst_rms;
     int acquired_runs;
     int restart_at;
+    int unsigned stimulus_seed;
 
     passed = 0;
     failed = 0;
@@ -842,11 +921,26 @@ module sol_itr_tb;
     if (rms_limit != RMS_LIMIT) $display("rms phase-error bound %0.4f bit", rms_limit);
     skip_upset = $test$plusargs("no_upset");
     if (skip_upset) $display("no trellis state upset");
+    // Send data of period six (111000), which gives the detector its largest gain, where asked
+    period_six = $test$plusargs("period_six");
+    if (period_six) $display("data 111000 repeated");
     // Take other preamble gains at a ratio of 0.5 or 0.94 where asked
     void'($value$plusargs("kp_pre_low=%d", kp_pre_shifts[0]));
     void'($value$plusargs("ki_pre_low=%d", ki_pre_shifts[0]));
     void'($value$plusargs("kp_pre_high=%d", kp_pre_shifts[1]));
     void'($value$plusargs("ki_pre_high=%d", ki_pre_shifts[1]));
+    // Take other tracking gains, or another stimulus seed, where asked
+    void'($value$plusargs("kp_low=%d", kp_shifts[0]));
+    void'($value$plusargs("ki_low=%d", ki_shifts[0]));
+    void'($value$plusargs("kp_high=%d", kp_shifts[1]));
+    void'($value$plusargs("ki_high=%d", ki_shifts[1]));
+    if (kp_shifts[0] != 4 || ki_shifts[0] != 4 || kp_shifts[1] != 5 || ki_shifts[1] != 5)
+      $display("tracking shifts %0d/%0d at 0.5 and %0d/%0d at 0.94", kp_shifts[0], ki_shifts[0],
+               kp_shifts[1], ki_shifts[1]);
+    if ($value$plusargs("stimulus_seed=%d", stimulus_seed)) begin
+      rng_state = 64'h9e37_79b9_7f4a_7c15 ^ (64'(stimulus_seed) * 64'h0000_0100_0000_01b3);
+      $display("stimulus seed %0d", stimulus_seed);
+    end
     worst_acquired = 0;
     acquired_runs = 0;
     worst_error = '{default: '{default: 0.0}};
@@ -871,9 +965,9 @@ module sol_itr_tb;
               window_end, begin_delay);
           if (r == 1 && o == 1 && p == RESTART_PHASE) restart_at = window_end - begin_delay;
           $display(
-              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, block J at bit %0d with phase error %0.4f bit, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
-              ratios[r], offsets[o], p, acquired, jump_first_bit, jump_error, rms, wrong,
-              preset_ratio);
+              "ratio %0.2f offset %0.3f phase %2d/16: acquired at bit %0d, block J at bit %0d with phase error %0.4f bit, worst %0.4f bit to bit %0d, rms %0.4f bit, %0d wrong decisions, preset %0.2f of the offset",
+              ratios[r], offsets[o], p, acquired, jump_first_bit, jump_error, jump_worst,
+              ACQ_LIMIT, rms, wrong, preset_ratio);
           check(acquired <= acq_limit, $sformatf("acquisition took %0d bits", acquired));
           check(rms < rms_limit, $sformatf("steady-state rms %0.4f bit", rms));
           if (acquired <= acq_limit) acquired_runs++;
