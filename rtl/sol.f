@@ -8,6 +8,7 @@ rtl/sol_itr_acq.sv
 rtl/sol_itr_trellis.sv
 rtl/sol_itr.sv
 rtl/sol_sync_ring.sv
+rtl/sol_sync_reader.sv
 rtl/sol_sync.sv
 rtl/sol_eq2d.sv
 rtl/sol_sbuf_stream.sv

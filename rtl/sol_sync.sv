@@ -1,4 +1,4 @@
-// Sync mark search and deskew
+// Sync mark resolution and deskew
 
 module sol_sync #(
     parameter sol_pkg::sol_cfg_t CFG = sol_pkg::SOL_CFG,
@@ -20,23 +20,11 @@ module sol_sync #(
   import sol_pkg::*;
 
   localparam int unsigned READERS = CFG.READERS;
-  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
-  localparam int unsigned ENTRY_W = Y_W + 1;
   // Hold a placed start 66 bits before the reference, the deadline of 64 + BEST_WINDOW bits, the
   // resolution latency and two bits of count disagreement
   localparam int unsigned RING_BITS = 168;
-  localparam int unsigned RING_W = $clog2(RING_BITS);
-  localparam int unsigned OCC_W = RING_W + 2;
-  // Read a found reader's phase from 8 decisions that end 2 bits before its first candidate
-  localparam int unsigned TAIL_BITS = 8;
-  localparam int unsigned TAIL_GAP = 1;
-  localparam int unsigned TAIL_ERRORS = 1;
-  localparam int unsigned TAIL_SPAN = SYNC_W + TAIL_GAP + TAIL_BITS;
-  localparam int unsigned HIST_W = TAIL_SPAN - 1;
-  localparam int unsigned EHIST_W = SYNC_W - 1;
   localparam int unsigned DIST_W = $clog2(SYNC_W + 1);
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
-  localparam int unsigned THRESHOLD_MAX = 2;
   localparam int unsigned APOS_W = 12;
   localparam int unsigned OWED_W = POS_W + 1;
   localparam int unsigned CALC_W = OWED_W + 1;
@@ -48,7 +36,6 @@ module sol_sync #(
   localparam int unsigned JUDGE_SLACK = 2;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
-  localparam int unsigned PHASE_BITS = 8;
   localparam int unsigned PERIOD = 4;
   localparam int unsigned PHASE_W = $clog2(PERIOD);
   localparam int unsigned EXTRA_WORDS = (PRE_BITS + POST_BITS) / LANES;
@@ -58,55 +45,13 @@ module sol_sync #(
   localparam int unsigned GAP_CLOCKS = 16;
   localparam int unsigned GAP_W = $clog2(GAP_CLOCKS + 1);
   localparam int unsigned WORD_W = POS_W;
-  localparam logic [APOS_W-1:0] APOS_MAX = '1;
 
   typedef logic [APOS_W-1:0] apos_t;
-  typedef logic [LANE_COUNT_W-1:0] lane_t;
   typedef logic signed [CALC_W-1:0] calc_t;
 
-  // Search state of one reader after one clock
-  typedef struct packed {
-    logic [SETTING_W-1:0] skip;
-    apos_t                pos;
-    logic [HIST_W-1:0]    hist;
-    logic [EHIST_W-1:0]   ehist;
-    logic                 seen;
-    logic                 found;
-    apos_t                mark;
-    logic [DIST_W-1:0]    distance;
-    apos_t                window_end;
-    logic [OWED_W-1:0]    owed;
-    lane_t                first_lane;
-    lane_t                length;
-    logic [PHASE_W-1:0]   phase;
-    logic                 phased;
-    logic [PHASE_W-1:0]   tail_phase;
-    logic                 tail_phased;
-  } scan_t;
-
-  // Input register
-  bits_t bits_q[READERS];
-
-  // Search context
+  // Sector context
   logic a_active;
   logic a_bank;
-  logic [READERS-1:0] a_started;
-  logic [SETTING_W-1:0] a_skip[READERS];
-  apos_t a_pos[READERS];
-  logic [HIST_W-1:0] a_hist[READERS];
-  logic [EHIST_W-1:0] a_ehist[READERS];
-  logic [PHASE_W-1:0] a_phase[READERS];
-  logic [READERS-1:0] a_phased;
-  logic [PHASE_W-1:0] a_tail_phase[READERS];
-  logic [READERS-1:0] a_tail_phased;
-  logic [READERS-1:0] a_seen;
-  logic [READERS-1:0] a_found;
-  apos_t a_mark[READERS];
-  logic [DIST_W-1:0] a_dist[READERS];
-  apos_t a_window_end[READERS];
-  logic [READERS-1:0] a_no_estimate;
-  logic [OWED_W-1:0] a_owed[READERS];
-  apos_t a_first[READERS];
   logic a_stage1;
   logic a_stage2;
   logic a_stage3;
@@ -144,9 +89,6 @@ module sol_sync #(
   logic d_reported;
   logic [WORD_W-1:0] d_word;
   logic [WORD_W-1:0] d_quarter;
-  logic [RING_W-1:0] d_rd[READERS];
-  logic [OCC_W-1:0] d_occ[READERS];
-  logic [OWED_W-1:0] d_owed[READERS];
   logic [READERS-1:0] d_missing;
   logic [READERS-1:0] d_fix;
   logic [READERS-1:0] d_no_estimate;
@@ -161,38 +103,35 @@ module sol_sync #(
   logic pend_valid;
   evt_t pend;
 
-  // Per-reader marker view
-  lane_t count[READERS];
+  // Reader outputs
   logic [READERS-1:0] has_start;
-  logic [READERS-1:0] has_fall;
-  lane_t start_lane[READERS];
-  lane_t fall_lane[READERS];
-  logic [READERS-1:0] a_fall_kill;
-  logic [READERS-1:0] a_restart_kill;
-  logic [READERS-1:0] d_fall_kill;
-  logic [READERS-1:0] d_start_kill;
-  lane_t d_writes[READERS];
-
-  // Per-reader scan and ring
-  scan_t scan[READERS];
-  lane_t wr_count[READERS];
-  logic [LANES-1:0][ENTRY_W-1:0] wr_data[READERS];
-  logic [LANES-1:0][ENTRY_W-1:0] rd_data[READERS];
-  logic [RING_W-1:0] wr_idx_next[READERS];
-  logic [OCC_W-1:0] d_occ_next[READERS];
-  logic [READERS-1:0] d_overflow;
+  logic [READERS-1:0] marker_bank;
+  logic [READERS-1:0] search_kill;
+  logic [READERS-1:0] delivery_kill;
   logic [READERS-1:0] a_overflow;
-  logic [READERS-1:0] mark_kept;
   logic [READERS-1:0] reached;
-  logic [OCC_W-1:0] handover_occ[READERS];
-  logic [RING_W-1:0] handover_rd[READERS];
+  logic [READERS-1:0] a_started;
+  logic [READERS-1:0] a_found;
+  apos_t a_mark[READERS];
+  logic [DIST_W-1:0] a_dist[READERS];
+  apos_t a_pos[READERS];
+  logic [PHASE_W-1:0] a_phase[READERS];
+  logic [READERS-1:0] a_phased;
+  logic [PHASE_W-1:0] a_tail_phase[READERS];
+  logic [READERS-1:0] a_tail_phased;
+  logic [READERS-1:0] found_next;
+  logic [READERS-1:0] found_kept;
+  calc_t bit_count[READERS];
+  logic [READERS-1:0] a_no_estimate;
+  logic [READERS-1:0] word_ready;
+  logic [LANES-1:0][Y_W:0] rd_data[READERS];
 
   // Global decisions
-  logic a_marker_kill;
   logic a_kill;
   logic d_kill;
   logic start_bank;
-  logic [SETTING_W-1:0] open_new;
+  logic hold;
+  logic place;
   apos_t limit_now[READERS];
   apos_t deadline_now[READERS];
   calc_t implied_now[READERS];
@@ -215,10 +154,7 @@ module sol_sync #(
   logic pop;
   logic final_pop;
   logic [READERS-1:0] derived_found;
-  logic [READERS-1:0] a_keep;
-  logic [READERS-1:0] found_next;
   logic first_mark;
-  calc_t bit_count[READERS];
   logic signed [SKEW_W-1:0] count_offset[READERS];
   apos_t stage2_mark[READERS];
   logic [READERS-1:0] stage2_fix;
@@ -226,268 +162,13 @@ module sol_sync #(
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
   calc_t measured[READERS];
-  logic [OWED_W-1:0] stage3_owed[READERS];
   logic d_evt_valid;
   logic a_evt_valid;
   evt_t d_evt;
   evt_t a_evt;
 
   logic [SETTING_W-1:0] window;
-  logic [SYNC_W-1:0] pattern;
-  logic [1:0] threshold;
   assign window = set_bank[a_bank].window;
-  assign pattern = set_bank[a_bank].pattern;
-  assign threshold = (set_bank[a_bank].threshold > 2'(THRESHOLD_MAX)) ? 2'(THRESHOLD_MAX) :
-      set_bank[a_bank].threshold;
-
-  // Pop when every ring holds the next word
-  always_comb begin
-    pop_ready = d_active;
-    for (int r = 0; r < READERS; r++) begin
-      if (d_occ[r] < OCC_W'(LANES)) pop_ready = 1'b0;
-    end
-  end
-
-  function automatic lane_t lane_min(input lane_t a, input logic [OWED_W-1:0] b);
-    if (OWED_W'(a) < b) return a;
-    return lane_t'(b);
-  endfunction
-
-  function automatic logic [RING_W-1:0] ring_back(input logic [RING_W-1:0] index,
-                                                  input logic [OCC_W-1:0] distance);
-    logic [OCC_W:0] wide;
-    wide = (OCC_W + 1)'(index) + (OCC_W + 1)'(RING_BITS) - (OCC_W + 1)'(distance);
-    if (wide >= (OCC_W + 1)'(RING_BITS)) wide = wide - (OCC_W + 1)'(RING_BITS);
-    return RING_W'(wide);
-  endfunction
-
-  function automatic logic [RING_W-1:0] ring_step(input logic [RING_W-1:0] index);
-    logic [RING_W:0] wide;
-    wide = (RING_W + 1)'(index) + (RING_W + 1)'(LANES);
-    if (wide >= (RING_W + 1)'(RING_BITS)) wide = wide - (RING_W + 1)'(RING_BITS);
-    return RING_W'(wide);
-  endfunction
-
-  // Read the 2T phase from the decisions at positions 0 to 7, the newest in bit 0
-  function automatic logic [PHASE_W:0] preamble_phase(input logic [PHASE_BITS-1:0] recent);
-    logic [PHASE_W:0] result;
-    result = '0;
-    for (int phase = 0; phase < PERIOD; phase++) begin
-      logic [PHASE_BITS-1:0] expected;
-      for (int k = 0; k < PHASE_BITS; k++) begin
-        expected[k] = ((PHASE_BITS - 1 - k + phase) % PERIOD) < PERIOD / 2;
-      end
-      if (recent == expected) result = {1'b1, PHASE_W'(phase)};
-    end
-    return result;
-  endfunction
-
-  // Read the 2T phase from the decisions before a first candidate, the newest in bit 0
-  function automatic logic [PHASE_W:0] tail_phase(input logic [TAIL_BITS-1:0] recent,
-                                                  input apos_t first);
-    logic [PHASE_W:0] result;
-    result = '0;
-    for (int phase = 0; phase < PERIOD; phase++) begin
-      logic [TAIL_BITS-1:0] expected;
-      for (int k = 0; k < TAIL_BITS; k++) begin
-        expected[k] = ((int'(first[PHASE_W-1:0]) + phase + PERIOD * TAIL_SPAN -
-                        (SYNC_W + TAIL_GAP + 1 + k)) % PERIOD) < PERIOD / 2;
-      end
-      if ($countones(recent ^ expected) <= TAIL_ERRORS) result = {1'b1, PHASE_W'(phase)};
-    end
-    if (first < apos_t'(TAIL_SPAN)) result = '0;
-    return result;
-  endfunction
-
-  // Skip the open region, write and search the rest of one reader's lanes
-  function automatic scan_t scan_lanes(
-      input lane_t lanes, input lane_t low, input scan_t init, input logic resolved,
-      input logic frozen, input logic [LANES-1:0] dec, input logic [LANES-1:0] erase,
-      input logic [SETTING_W-1:0] close,
-      input logic [SYNC_W-1:0] mark_pattern, input logic [1:0] limit);
-    scan_t result;
-    lane_t avail;
-    lane_t skipped;
-    lane_t rest;
-    logic [HIST_W+LANES-1:0] history;
-    logic [EHIST_W+LANES-1:0] erased;
-    logic [SYNC_W-1:0] candidate;
-    logic clean;
-    apos_t mark;
-    logic [DIST_W-1:0] distance;
-    int lane;
-    result = init;
-    avail = lanes - low;
-    skipped = (init.skip < SETTING_W'(avail)) ? lane_t'(init.skip) : avail;
-    result.skip = init.skip - SETTING_W'(skipped);
-    result.first_lane = low + skipped;
-    rest = lanes - result.first_lane;
-    result.length = resolved ? lane_min(rest, init.owed) : rest;
-    if (resolved) result.owed = init.owed - OWED_W'(result.length);
-    history = {init.hist, LANES'(0)};
-    erased = {init.ehist, LANES'(0)};
-    // The scanned lanes end at or below the clock's bit count, which is at most LANES, so neither
-    // the guard on dec nor the shift below ever drops a bit. They keep every read inside its vector.
-    for (int j = 0; j < LANES; j++) begin
-      if (j < int'(result.length)) begin
-        lane = int'(result.first_lane) + j;
-        history[LANES-1-j] = (lane < LANES) ? dec[lane] : 1'b0;
-        erased[LANES-1-j] = (lane < LANES) ? erase[lane] : 1'b0;
-        candidate = history[LANES-1-j+SYNC_W-1-:SYNC_W];
-        clean = erased[LANES-1-j+SYNC_W-1-:SYNC_W] == '0;
-        distance = DIST_W'($countones(candidate ^ mark_pattern));
-        mark = init.pos + apos_t'(j + 1);
-        if (!result.found && !frozen && !resolved && mark >= apos_t'(SYNC_W) &&
-            mark <= apos_t'(close)) begin
-          // Open the best-match window at the first acceptable candidate, passing over flagged bits
-          if (!result.seen && clean && distance <= DIST_W'(limit)) begin
-            result.seen  = 1'b1;
-            result.mark  = mark;
-            result.distance = distance;
-            result.window_end = mark + apos_t'(BEST_WINDOW);
-            {result.tail_phased, result.tail_phase} =
-                tail_phase(history[LANES-1-j+TAIL_SPAN-1-:TAIL_BITS], mark);
-          end else if (result.seen && clean && distance < result.distance) begin
-            result.mark = mark;
-            result.distance = distance;
-          end
-          if (result.seen && (mark >= result.window_end || mark >= apos_t'(close))) begin
-            result.found = 1'b1;
-          end
-        end
-        if (mark == apos_t'(PHASE_BITS)) begin
-          {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
-        end
-      end
-    end
-    result.hist = HIST_W'(history >> (lane_t'(LANES) - result.length));
-    result.ehist = EHIST_W'(erased >> (lane_t'(LANES) - result.length));
-    if (APOS_MAX - init.pos < apos_t'(result.length)) result.pos = APOS_MAX;
-    else result.pos = init.pos + apos_t'(result.length);
-    return result;
-  endfunction
-
-  // Find markers and the sectors they end
-  always_comb begin
-    for (int r = 0; r < READERS; r++) begin
-      count[r] = (bits_q[r].count > 3'(LANES)) ? lane_t'(LANES) : lane_t'(bits_q[r].count);
-      has_start[r] = 1'b0;
-      has_fall[r] = 1'b0;
-      start_lane[r] = count[r];
-      fall_lane[r] = count[r];
-      for (int i = LANES - 1; i >= 0; i--) begin
-        if (i < int'(count[r]) && bits_q[r].start[i]) begin
-          has_start[r]  = 1'b1;
-          start_lane[r] = lane_t'(i);
-        end
-        if (i < int'(count[r]) && bits_q[r].fall[i]) begin
-          has_fall[r]  = 1'b1;
-          fall_lane[r] = lane_t'(i);
-        end
-      end
-      // A fall is taken no later than the start lane because it ends the older sector.
-      if (fall_lane[r] > start_lane[r]) fall_lane[r] = start_lane[r];
-      a_fall_kill[r] = has_fall[r] && a_started[r] &&
-          (!a_resolved || a_owed[r] > OWED_W'(fall_lane[r]));
-      a_restart_kill[r] = has_start[r] && a_started[r];
-      d_fall_kill[r] = has_fall[r] && !a_started[r] && d_active &&
-          d_owed[r] > OWED_W'(fall_lane[r]);
-      d_start_kill[r] = has_start[r] && !a_started[r] && d_active &&
-          d_owed[r] > OWED_W'(start_lane[r]);
-      d_writes[r] = (!a_started[r] && d_active) ? lane_min(start_lane[r], d_owed[r]) : '0;
-    end
-  end
-
-  // Pick the bank of a new sector
-  always_comb begin
-    a_marker_kill = |{a_fall_kill, a_restart_kill};
-    start_bank = a_bank;
-    for (int r = READERS - 1; r >= 0; r--) begin
-      if (has_start[r]) start_bank = bits_q[r].bank;
-    end
-    if (a_active && !a_marker_kill) start_bank = a_bank;
-    open_new = set_bank[start_bank].open;
-  end
-
-  // Scan each reader's lanes
-  always_comb begin
-    for (int r = 0; r < READERS; r++) begin
-      scan_t init;
-      if (has_start[r]) begin
-        init = '0;
-        init.skip = open_new;
-        scan[r] = scan_lanes(
-          count[r],
-          start_lane[r],
-          init,
-          1'b0,
-          1'b0,
-          bits_q[r].dec,
-          bits_q[r].erase,
-          set_bank[start_bank].window,
-          set_bank[start_bank].pattern,
-          (set_bank[start_bank].threshold > 2'(THRESHOLD_MAX)) ?
-                                 2'(THRESHOLD_MAX) : set_bank[start_bank].threshold
-        );
-      end else begin
-        init.skip = a_skip[r];
-        init.pos = a_pos[r];
-        init.hist = a_hist[r];
-        init.ehist = a_ehist[r];
-        init.seen = a_seen[r];
-        init.found = a_found[r];
-        init.mark = a_mark[r];
-        init.distance = a_dist[r];
-        init.window_end = a_window_end[r];
-        init.owed = a_owed[r];
-        init.phase = a_phase[r];
-        init.phased = a_phased[r];
-        init.tail_phase = a_tail_phase[r];
-        init.tail_phased = a_tail_phased[r];
-        init.first_lane = '0;
-        init.length = '0;
-        scan[r] = scan_lanes(
-          count[r],
-          '0,
-          init,
-          a_resolved,
-          a_stage1 || a_stage2 || a_stage3,
-          bits_q[r].dec,
-          bits_q[r].erase,
-          window,
-          pattern,
-          threshold
-        );
-        if (!a_started[r]) scan[r].length = '0;
-      end
-
-      // Compact the written lanes, older sector first
-      wr_count[r] = d_writes[r] + scan[r].length;
-      for (int k = 0; k < LANES; k++) begin
-        int lane;
-        lane = (k < int'(d_writes[r])) ? k : int'(scan[r].first_lane) + k - int'(d_writes[r]);
-        if (lane >= LANES) lane = LANES - 1;
-        wr_data[r][k] = {bits_q[r].erase[lane], bits_q[r].y[lane]};
-      end
-
-      // Check ring occupancy of both contexts
-      d_occ_next[r]   = d_occ[r] + OCC_W'(wr_count[r]) - (pop_ready ? OCC_W'(LANES) : '0);
-      d_overflow[r]   = d_active && d_occ_next[r] > OCC_W'(RING_BITS);
-      handover_occ[r] = OCC_W'(scan[r].pos - a_first[r]);
-      reached[r] = scan[r].pos >= a_first[r];
-      a_overflow[r] = a_resolved && reached[r] && (scan[r].pos - a_first[r]) > apos_t'(RING_BITS);
-    end
-  end
-
-  // Check that no write passes the first bit still to be delivered
-  always_comb begin
-    for (int r = 0; r < READERS; r++) begin
-      logic searching;
-      searching = a_started[r] && a_found[r] && !a_resolved && !a_kill && !fail;
-      mark_kept[r] = !a_overflow[r] && !d_overflow[r] && !(searching &&
-          calc_t'(scan[r].pos) - calc_t'(a_mark[r]) + calc_t'(PRE_BITS) > calc_t'(RING_BITS));
-    end
-  end
 
   function automatic logic signed [SKEW_W-1:0] sat_skew(input calc_t value);
     if (value > calc_t'((1 << (SKEW_W - 1)) - 1)) return SKEW_W'((1 << (SKEW_W - 1)) - 1);
@@ -495,21 +176,70 @@ module sol_sync #(
     return SKEW_W'(value);
   endfunction
 
-  // Count every reader's bits in the clock of the sector's first mark
-  always_comb begin
-    for (int r = 0; r < READERS; r++) begin
-      a_keep[r] = a_started[r] && !a_kill && !fail && !handover;
-      found_next[r] = (has_start[r] || a_keep[r]) && scan[r].found;
-      bit_count[r] = (has_start[r] || a_keep[r]) ?
-          calc_t'(open_new) + calc_t'(scan[r].pos) - calc_t'(scan[r].skip) : '0;
-    end
-    first_mark = |found_next && !(|(a_found & a_keep));
-    for (int r = 0; r < READERS; r++) count_offset[r] = sat_skew(bit_count[r] - bit_count[0]);
+  // Search every reader and fill its ring
+  for (genvar r = 0; r < READERS; r++) begin : g_reader
+    sol_sync_reader #(
+        .bits_t   (bits_t),
+        .set_t    (set_t),
+        .RING_BITS(RING_BITS),
+        .APOS_W   (APOS_W),
+        .PRE_BITS (PRE_BITS),
+        .POST_BITS(POST_BITS)
+    ) u_reader (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .bits         (bits[r]),
+        .start_set    (set_bank[start_bank]),
+        .window       (set_bank[a_bank].window),
+        .pattern      (set_bank[a_bank].pattern),
+        .threshold    (set_bank[a_bank].threshold),
+        .resolved     (a_resolved),
+        .frozen       (a_stage1 || a_stage2 || a_stage3),
+        .hold         (hold),
+        .place        (place),
+        .start        (res_mark[r]),
+        .sector_bits  (sector_bits_bank[a_bank]),
+        .d_active     (d_active),
+        .handover     (handover),
+        .pop_ready    (pop_ready),
+        .pop          (pop),
+        .has_start    (has_start[r]),
+        .start_bank   (marker_bank[r]),
+        .search_kill  (search_kill[r]),
+        .delivery_kill(delivery_kill[r]),
+        .overflow     (a_overflow[r]),
+        .reached      (reached[r]),
+        .started      (a_started[r]),
+        .found        (a_found[r]),
+        .mark         (a_mark[r]),
+        .distance     (a_dist[r]),
+        .pos          (a_pos[r]),
+        .early_phase  (a_phase[r]),
+        .early_phased (a_phased[r]),
+        .tail_phase   (a_tail_phase[r]),
+        .tail_phased  (a_tail_phased[r]),
+        .found_next   (found_next[r]),
+        .found_kept   (found_kept[r]),
+        .bit_count    (bit_count[r]),
+        .no_estimate  (a_no_estimate[r]),
+        .word_ready   (word_ready[r]),
+        .rd_data      (rd_data[r])
+    );
   end
 
-  // Find where delivery starts in each ring
+  // Pick the bank of a new sector
   always_comb begin
-    for (int r = 0; r < READERS; r++) handover_rd[r] = ring_back(wr_idx_next[r], handover_occ[r]);
+    start_bank = a_bank;
+    for (int r = READERS - 1; r >= 0; r--) begin
+      if (has_start[r]) start_bank = marker_bank[r];
+    end
+    if (a_active && !(|search_kill)) start_bank = a_bank;
+  end
+
+  // Count every reader's bits in the clock of the sector's first mark
+  always_comb begin
+    first_mark = |found_next && !(|found_kept);
+    for (int r = 0; r < READERS; r++) count_offset[r] = sat_skew(bit_count[r] - bit_count[0]);
   end
 
   // Find the earliest mark and the search limit
@@ -621,14 +351,14 @@ module sol_sync #(
   // Predict every start from the reference and judge the marks
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t place;
+      calc_t predicted;
       calc_t error;
       logic [PHASE_W-1:0] residue;
       logic [PHASE_W-1:0] agreement;
-      place = calc_t'(reference_mark) + res_lead[r];
+      predicted = calc_t'(reference_mark) + res_lead[r];
 
       // Correct a judged reader off its prediction or off the reference's phase
-      error = calc_t'(res_mark[r]) - place;
+      error = calc_t'(res_mark[r]) - predicted;
       agreement = PHASE_W'(res_mark[r]) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
       stage2_far[r] = res_check && res_judged[r] &&
           (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK));
@@ -636,32 +366,28 @@ module sol_sync #(
           (res_check && res_judged[r] && res_phased[r] && reference_phased && agreement != '0);
 
       // Move the prediction by one bit to the reference reader's preamble phase
-      residue = PHASE_W'(place) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
+      residue = PHASE_W'(predicted) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
       if (res_phased[r] && reference_phased) begin
-        if (residue == PHASE_W'(1)) place = place - calc_t'(1);
-        else if (residue == PHASE_W'(PERIOD - 1)) place = place + calc_t'(1);
+        if (residue == PHASE_W'(1)) predicted = predicted - calc_t'(1);
+        else if (residue == PHASE_W'(PERIOD - 1)) predicted = predicted + calc_t'(1);
       end
 
       // Limit the derived start
-      if (place > calc_t'(res_limit[r])) place = calc_t'(res_limit[r]);
-      if (place < calc_t'(PRE_BITS)) place = calc_t'(PRE_BITS);
-      stage2_mark[r] = (res_found[r] && !stage2_fix[r]) ? res_mark[r] : apos_t'(place);
+      if (predicted > calc_t'(res_limit[r])) predicted = calc_t'(res_limit[r]);
+      if (predicted < calc_t'(PRE_BITS)) predicted = calc_t'(PRE_BITS);
+      stage2_mark[r] = (res_found[r] && !stage2_fix[r]) ? res_mark[r] : apos_t'(predicted);
     end
   end
 
-  // Measure skews and the bits still owed
+  // Measure skews
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t owed;
       stage3_skew[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]));
       if (res_found[r] && !res_fix[r]) begin
         measured[r] = calc_t'(res_mark[r]) - calc_t'(a_offset[r]) - reference_origin;
       end else begin
         measured[r] = calc_t'(stored_skew[r]);
       end
-      owed = calc_t'(res_mark[r]) + calc_t'(sector_bits_bank[a_bank]) + calc_t'(POST_BITS) -
-          calc_t'(scan[r].pos);
-      stage3_owed[r] = (owed < 0) ? '0 : OWED_W'(owed);
     end
 
     // Bring reader 0 back to zero, keeping every difference
@@ -670,13 +396,16 @@ module sol_sync #(
 
   // Decide kills, handover and pop
   always_comb begin
-    a_kill = a_marker_kill || |a_overflow;
+    pop_ready = d_active && &word_ready;
+    a_kill = |search_kill || |a_overflow;
     fail = a_stage3 && !res_any && !a_kill;
     handover = a_resolved && !a_kill && !d_active && gap == '0;
 
     // Wait until every ring reaches its start, since a corrected start can lie ahead of the writes
     if (!(&reached)) handover = 1'b0;
-    d_kill = d_active && |{d_fall_kill, d_start_kill, d_overflow};
+    hold = !a_kill && !fail && !handover;
+    place = a_stage3 && !a_kill;
+    d_kill = |delivery_kill;
     pop = pop_ready && !d_kill;
     final_pop = pop && d_word == d_quarter + WORD_W'(EXTRA_WORDS - 1);
 
@@ -702,24 +431,11 @@ module sol_sync #(
     end
   end
 
-  // Register the inputs
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int r = 0; r < READERS; r++) bits_q[r] <= '0;
-    end else begin
-      for (int r = 0; r < READERS; r++) bits_q[r] <= bits[r];
-    end
-  end
-
-  // Update the search context
+  // Update the sector context
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_active <= 1'b0;
       a_bank <= 1'b0;
-      a_started <= '0;
-      a_seen <= '0;
-      a_found <= '0;
-      a_no_estimate <= '0;
       a_stage1 <= 1'b0;
       a_stage2 <= 1'b0;
       a_stage3 <= 1'b0;
@@ -740,63 +456,18 @@ module sol_sync #(
       res_fix <= '0;
       res_far <= '0;
       res_phased <= '0;
-      a_phased <= '0;
-      a_tail_phased <= '0;
       stored_valid <= '0;
       for (int r = 0; r < READERS; r++) begin
-        a_skip[r] <= '0;
-        a_phase[r] <= '0;
-        a_tail_phase[r] <= '0;
         res_phase[r] <= '0;
-        a_pos[r] <= '0;
-        a_hist[r] <= '0;
-        a_ehist[r] <= '0;
-        a_mark[r] <= '0;
-        a_dist[r] <= '0;
-        a_window_end[r] <= '0;
         res_dist[r] <= '0;
         res_implied[r] <= '0;
         res_lead[r] <= '0;
-        a_owed[r] <= '0;
-        a_first[r] <= '0;
         res_mark[r] <= '0;
         res_limit[r] <= '0;
         a_offset[r] <= '0;
         stored_skew[r] <= '0;
       end
     end else begin
-      // Advance each reader
-      for (int r = 0; r < READERS; r++) begin
-        if (has_start[r] || (a_started[r] && !a_kill && !fail && !handover)) begin
-          a_started[r] <= 1'b1;
-          a_skip[r] <= scan[r].skip;
-          a_pos[r] <= scan[r].pos;
-          a_hist[r] <= scan[r].hist;
-          a_ehist[r] <= scan[r].ehist;
-          a_seen[r] <= scan[r].seen;
-          a_found[r] <= scan[r].found;
-          a_mark[r] <= scan[r].mark;
-          a_dist[r] <= scan[r].distance;
-          a_window_end[r] <= scan[r].window_end;
-          a_owed[r] <= scan[r].owed;
-          a_phase[r] <= scan[r].phase;
-          a_phased[r] <= scan[r].phased;
-          a_tail_phase[r] <= scan[r].tail_phase;
-          a_tail_phased[r] <= scan[r].tail_phased;
-        end else begin
-          a_started[r] <= 1'b0;
-          a_seen[r]    <= 1'b0;
-          a_found[r]   <= 1'b0;
-          a_phased[r]  <= 1'b0;
-          a_tail_phased[r] <= 1'b0;
-        end
-
-        // Collect the reader's missing frequency estimates for its newest sector
-        if (has_start[r]) a_no_estimate[r] <= bits_q[r].no_estimate;
-        else if (a_keep[r]) a_no_estimate[r] <= a_no_estimate[r] | bits_q[r].no_estimate;
-        else a_no_estimate[r] <= 1'b0;
-      end
-
       if (first_mark) begin
         for (int r = 0; r < READERS; r++) a_offset[r] <= count_offset[r];
       end
@@ -843,22 +514,18 @@ module sol_sync #(
         res_far <= stage2_far;
         for (int r = 0; r < READERS; r++) res_mark[r] <= stage2_mark[r];
       end
-      if (a_stage3 && !a_kill) begin
+      if (place) begin
         a_missing <= ~res_found;
         a_fix <= res_fix;
         a_skew <= stage3_skew;
-        for (int r = 0; r < READERS; r++) begin
-          a_owed[r]  <= stage3_owed[r];
-          a_first[r] <= res_mark[r] - apos_t'(PRE_BITS);
-          stored_skew[r] <= stage3_net[r];
-        end
+        for (int r = 0; r < READERS; r++) stored_skew[r] <= stage3_net[r];
       end
 
       // Mark measured skews valid, unless firmware clears them in the same clock
       // A reader corrected for distance loses its valid bit, because its stored skew may come from a false
       // mark, and the next sector measures it again at the reader's own mark.
       if (skew_clear) stored_valid <= '0;
-      else if (a_stage3 && !a_kill) stored_valid <= (stored_valid | (res_found & ~res_fix)) & ~res_far;
+      else if (place) stored_valid <= (stored_valid | (res_found & ~res_fix)) & ~res_far;
     end
   end
 
@@ -876,11 +543,6 @@ module sol_sync #(
       d_no_estimate <= '0;
       d_skew <= '0;
       gap <= '0;
-      for (int r = 0; r < READERS; r++) begin
-        d_rd[r]   <= '0;
-        d_occ[r]  <= '0;
-        d_owed[r] <= '0;
-      end
     end else begin
       if (handover) begin
         d_active <= 1'b1;
@@ -893,22 +555,12 @@ module sol_sync #(
         d_fix <= a_fix;
         d_no_estimate <= a_no_estimate;
         d_skew <= a_skew;
-        for (int r = 0; r < READERS; r++) begin
-          d_rd[r]   <= handover_rd[r];
-          d_occ[r]  <= handover_occ[r];
-          d_owed[r] <= scan[r].owed;
-        end
       end else begin
         if (final_pop || d_kill) d_active <= 1'b0;
         if (pop) begin
           d_popped <= 1'b1;
           d_word   <= d_word + 1'b1;
           if (d_word == WORD_W'(REPORT_WORD)) d_reported <= 1'b1;
-        end
-        for (int r = 0; r < READERS; r++) begin
-          if (pop) d_rd[r] <= ring_step(d_rd[r]);
-          d_occ[r]  <= d_active ? d_occ_next[r] : '0;
-          d_owed[r] <= d_owed[r] - OWED_W'(d_writes[r]);
         end
       end
       if (final_pop || d_kill) gap <= GAP_W'(GAP_CLOCKS);
@@ -963,34 +615,7 @@ module sol_sync #(
     end
   end
 
-  // Instantiate the rings
-  for (genvar r = 0; r < READERS; r++) begin : g_ring
-    sol_sync_ring #(
-        .DEPTH(RING_BITS),
-        .WIDTH(ENTRY_W),
-        .PORTS(LANES)
-    ) u_ring (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .wr_count   (wr_count[r]),
-        .wr_data    (wr_data[r]),
-        .rd_idx     (d_rd[r]),
-        .rd_data    (rd_data[r]),
-        .wr_idx_next(wr_idx_next[r])
-    );
-  end
-
 `ifndef SYNTHESIS
-  for (genvar r = 0; r < READERS; r++) begin : g_check
-    a_bit_count :
-    assert property (@(posedge clk) disable iff (!rst_n) bits[r].count <= 3'(LANES));
-    a_occupancy :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      d_active |-> d_occ[r] <= OCC_W'(RING_BITS));
-    a_owes_one :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      a_started[r] && d_active |-> d_owed[r] == '0);
-  end
   a_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pend_valid && d_evt_valid |-> !a_evt_valid);
   a_outcome :
@@ -1005,8 +630,6 @@ module sol_sync #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_earliest) < READERS);
   a_reference :
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_ref) < READERS);
-  a_mark_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) &mark_kept);
 `endif
 
 endmodule

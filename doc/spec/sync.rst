@@ -10,6 +10,12 @@ stored skews are valid, each reader's mark is also checked against the
 others, and a reader whose mark disagrees is read from the position that the
 others and its stored skew give.
 
+Each reader has one ``sol_sync_reader``, which registers the reader's bits,
+finds its markers, searches its mark and keeps its ring (``sol_sync_ring``)
+with the ring's delivery pointer. The choice of the sector's bank, the
+resolution, the stored skews, the delivery of words and the events stay in
+``sol_sync``.
+
 Ports
 -----
 
