@@ -255,13 +255,16 @@ follows.
   phase when ``f >= 25`` and some value of ``P_r`` disagrees with at most 1
   of the 8 decisions. The 2T patterns of two phases differ in at least 4 of 8
   bits, so that value is unique.
-* A missing reader reads it from the decisions at positions 0 to 7, which lie
-  in every reader's preamble under the formatter timing. The reader has a
-  phase when they are exactly the 2T pattern of one value of ``P_r``.
+* A missing reader reads it from the 8 decisions at positions ``p_r - 24`` to
+  ``p_r - 17``, where ``p_r`` is its predicted start (see Resolution). They
+  are the last 8 preamble bits before the place where its mark should begin.
+  The reader has a phase when ``p_r >= 24`` and some value of ``P_r``
+  disagrees with at most 1 of the 8 decisions.
 
-Otherwise the reader has no phase. The decisions just before the mark are
-used where they exist, because timing recovery has settled there, while the
-first 8 decisions after the search opens can still be wrong at low SNR.
+Otherwise the reader has no phase. Both windows lie just before the mark,
+because timing recovery has settled there. At rate 0.94 the first decisions
+after the search opens still lie inside the timing acquisition, and a phase
+read from them can be one bit off the phase at the mark.
 
 The window of a found reader is kept as close to the mark as a late
 candidate allows. At rate 0.94 and low SNR the timing loop can still skip a
@@ -312,30 +315,44 @@ quiet gap of at least 16 clocks between sectors.
 Ring
 ----
 
-Each reader's ring holds 168 bit times (``RING_BITS``). A reader's bit is
-written into the ring when its current sector is past the open region and
-still needs the bit (position below ``m_r + N + 8``, or any position before
-resolution). Other bits are dropped.
+Each reader's ring holds 172 bit times (``RING_BITS``), each with its sample,
+its ``erase`` flag and its tentative decision. A reader's bit is written into
+the ring when its current sector is past the open region and still needs the
+bit (position below ``m_r + N + 8``, or any position before resolution). Other
+bits are dropped.
 
-Before resolution a ring keeps the most recent 168 bits. After resolution,
-while the sector waits for delivery, a start position that falls more than 168
+Before resolution a ring keeps the most recent 172 bits. After resolution,
+while the sector waits for delivery, a start position that falls more than 172
 bits behind a reader's write position aborts the sector. During delivery, a
 bit that would overwrite a bit that has not been popped aborts the sector.
 Neither case happens when the skews stay within 64 bits.
 
-The depth follows from the deadline and the resolution latency. The search
-runs up to ``D_r``, which is 64 + ``W`` bits after the earliest mark plus one
-bit of count disagreement, and up to 23 bits past ``D_r`` arrive before the
-first pop (3 bits of the last search clock and four clocks at four bits). The
-worst case is a missing or corrected reader placed 66 bits before
-``m_k + a_r - a_k`` (the clamp plus one bit of phase correction), with the
-reference mark one bit of count disagreement before the earliest mark. That
-reader's ring then holds the 8 bits before its start, 67 bits up to the
-earliest mark, 68 bits up to ``D_r`` and 23 bits past it, 166 bits in all at
-four bits per clock. The remaining 2 bits cover the difference in bit count
-between readers at the same moment. Because every limit falls at the same bit
-time, that difference is at most one bit when the readers run at the same bit
-rate.
+The depth follows from the deadline, the resolution latency and the phase
+window of a missing reader. The search runs up to ``D_r``, which is 64 + ``W``
+bits after the earliest mark plus one bit of count disagreement, and up to 23
+bits past ``D_r`` arrive before the first pop (3 bits of the last search clock
+and five clocks at four bits). The worst case is a missing or corrected reader
+placed 66 bits before ``m_k + a_r - a_k`` (the clamp plus one bit of phase
+correction), with the reference mark one bit of count disagreement before the
+earliest mark. That reader's ring then holds the 8 bits before its start, 67
+bits up to the earliest mark, 68 bits up to ``D_r`` and 23 bits past it, 166
+bits in all at four bits per clock.
+
+A missing reader's phase window is read from its ring in the clock in which
+the starts are derived, when up to 11 bits past ``D_r`` have arrived. In the
+same worst case ``p_r`` lies 66 bits before the earliest mark, so the window
+begins 90 bits before it, and the ring must hold 90 bits up to the earliest
+mark, 68 bits up to ``D_r`` and 11 bits past it, 169 bits in all. Two more
+bits cover the difference in bit count between readers at the same moment.
+Because every limit falls at the same bit time, that difference is at most one
+bit when the readers run at the same bit rate. The ring therefore needs 171
+bits, and 172 leaves one to spare.
+
+The window can move the start only when ``p_r <= L_r + 1``, because a higher
+start is limited to ``L_r``. The reader has then written the whole window,
+since it has written ``D_r`` bits or found a mark past ``L_r``. An assertion
+in the RTL checks that the window is in the ring whenever it can move the
+start.
 
 A write must never pass the first bit still to be delivered from a ring (the
 bit at ``m_r - 8`` of a known mark before delivery, the oldest unpopped bit
@@ -407,13 +424,14 @@ Timing
 ------
 
 Bits presented on ``bits`` in clock ``c`` are registered at its end and
-written into the ring at the end of ``c + 1``. A mark whose search window
-ends among them is known at the end of ``c + 1``. The bit counts of the count
+written into the ring at the end of ``c + 1``. A mark whose search window ends
+among them is known at the end of ``c + 1``. The bit counts of the count
 offsets include every bit presented in the clock that completes the sector's
 first mark, and no later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
 clock ``t``, the reference reader is chosen in ``t + 1``, the starts are
-derived and judged in ``t + 2``, and the outcome is registered at the end of
+derived and judged in ``t + 2``, where the phase windows of missing readers
+are read from the rings, and the outcome is registered at the end of
 ``t + 3``, which is the moment of resolution. The first pop is in ``t + 5`` at
 the earliest, and each popped word is on ``out`` one clock after its pop. A
 fall that is handled in clock ``t + 3`` or earlier counts as before
