@@ -20,9 +20,9 @@ module sol_sync #(
   import sol_pkg::*;
 
   localparam int unsigned READERS = CFG.READERS;
-  // Hold a placed start 66 bits before the reference, the deadline of 64 + BEST_WINDOW bits, the
-  // resolution latency and two bits of count disagreement
-  localparam int unsigned RING_BITS = 168;
+  // Hold a missing reader's phase window from 90 bits before the earliest mark to 11 bits past the
+  // deadline, and two bits of count disagreement
+  localparam int unsigned RING_BITS = 172;
   localparam int unsigned DIST_W = $clog2(SYNC_W + 1);
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned APOS_W = 12;
@@ -36,6 +36,7 @@ module sol_sync #(
   localparam int unsigned JUDGE_SLACK = 2;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
+  localparam int unsigned WINDOW_BACK = SYNC_W + 8;
   localparam int unsigned PERIOD = 4;
   localparam int unsigned PHASE_W = $clog2(PERIOD);
   localparam int unsigned EXTRA_WORDS = (PRE_BITS + POST_BITS) / LANES;
@@ -71,11 +72,10 @@ module sol_sync #(
   logic [READERS-1:0] res_far;
   logic [READER_W-1:0] res_ref;
   logic res_check;
-  apos_t reference_mark;
-  logic [PHASE_W-1:0] reference_phase;
+  logic [PHASE_W-1:0] reference_anchor;
   logic reference_phased;
   calc_t reference_origin;
-  calc_t res_lead[READERS];
+  calc_t res_predicted[READERS];
   logic [DIST_W-1:0] res_dist[READERS];
   calc_t res_implied[READERS];
   apos_t res_mark[READERS];
@@ -115,10 +115,11 @@ module sol_sync #(
   apos_t a_mark[READERS];
   logic [DIST_W-1:0] a_dist[READERS];
   apos_t a_pos[READERS];
-  logic [PHASE_W-1:0] a_phase[READERS];
-  logic [READERS-1:0] a_phased;
   logic [PHASE_W-1:0] a_tail_phase[READERS];
   logic [READERS-1:0] a_tail_phased;
+  logic [PHASE_W-1:0] window_phase[READERS];
+  logic [READERS-1:0] window_phased;
+  logic [READERS-1:0] window_held;
   logic [READERS-1:0] found_next;
   logic [READERS-1:0] found_kept;
   calc_t bit_count[READERS];
@@ -137,11 +138,10 @@ module sol_sync #(
   calc_t implied_now[READERS];
   logic [READER_W-1:0] ref_now;
   logic check_now;
-  apos_t lead_mark;
-  logic [PHASE_W-1:0] lead_phase;
+  logic [PHASE_W-1:0] lead_anchor;
   logic lead_phased;
   calc_t lead_origin;
-  calc_t lead_now[READERS];
+  calc_t predict_now[READERS];
   calc_t pair_lead[READERS][READERS];
   calc_t net_min;
   apos_t min_now;
@@ -199,6 +199,7 @@ module sol_sync #(
         .place        (place),
         .start        (res_mark[r]),
         .sector_bits  (sector_bits_bank[a_bank]),
+        .predicted    (res_predicted[r]),
         .d_active     (d_active),
         .handover     (handover),
         .pop_ready    (pop_ready),
@@ -214,10 +215,11 @@ module sol_sync #(
         .mark         (a_mark[r]),
         .distance     (a_dist[r]),
         .pos          (a_pos[r]),
-        .early_phase  (a_phase[r]),
-        .early_phased (a_phased[r]),
         .tail_phase   (a_tail_phase[r]),
         .tail_phased  (a_tail_phased[r]),
+        .window_phase (window_phase[r]),
+        .window_phased(window_phased[r]),
+        .window_held  (window_held[r]),
         .found_next   (found_next[r]),
         .found_kept   (found_kept[r]),
         .bit_count    (bit_count[r]),
@@ -335,17 +337,21 @@ module sol_sync #(
     end
   end
 
-  // Gather the reference reader's values and each reader's lead over it
+  // Gather the reference reader's values and every start predicted from it
   // ref_now always names a reader (a_reference), and the guard keeps the read inside the array for
-  // reader counts that are not a power of two.
+  // reader counts that are not a power of two. Every reader's prediction from every possible
+  // reference is added before the choice, so the clock ends with a selection.
   always_comb begin
     logic chosen;
+    calc_t candidate[READERS][READERS];
     chosen = int'(ref_now) < READERS;
-    lead_mark = chosen ? res_mark[ref_now] : '0;
-    lead_phase = chosen ? res_phase[ref_now] : '0;
+    for (int k = 0; k < READERS; k++) begin
+      for (int r = 0; r < READERS; r++) candidate[k][r] = calc_t'(res_mark[k]) + pair_lead[k][r];
+    end
+    lead_anchor = chosen ? PHASE_W'(res_mark[ref_now]) + res_phase[ref_now] : '0;
     lead_phased = chosen ? res_phased[ref_now] : 1'b0;
     lead_origin = chosen ? res_implied[ref_now] : '0;
-    for (int r = 0; r < READERS; r++) lead_now[r] = chosen ? pair_lead[ref_now][r] : '0;
+    for (int r = 0; r < READERS; r++) predict_now[r] = chosen ? candidate[ref_now][r] : '0;
   end
 
   // Predict every start from the reference and judge the marks
@@ -353,21 +359,25 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) begin
       calc_t predicted;
       calc_t error;
+      logic [PHASE_W-1:0] phase;
+      logic phased;
       logic [PHASE_W-1:0] residue;
       logic [PHASE_W-1:0] agreement;
-      predicted = calc_t'(reference_mark) + res_lead[r];
+      predicted = res_predicted[r];
 
       // Correct a judged reader off its prediction or off the reference's phase
       error = calc_t'(res_mark[r]) - predicted;
-      agreement = PHASE_W'(res_mark[r]) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
+      agreement = PHASE_W'(res_mark[r]) + res_phase[r] - reference_anchor;
       stage2_far[r] = res_check && res_judged[r] &&
           (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK));
       stage2_fix[r] = stage2_far[r] ||
           (res_check && res_judged[r] && res_phased[r] && reference_phased && agreement != '0);
 
       // Move the prediction by one bit to the reference reader's preamble phase
-      residue = PHASE_W'(predicted) + res_phase[r] - PHASE_W'(reference_mark) - reference_phase;
-      if (res_phased[r] && reference_phased) begin
+      phase = res_found[r] ? res_phase[r] : window_phase[r];
+      phased = res_found[r] ? res_phased[r] : window_phased[r];
+      residue = PHASE_W'(predicted) + phase - reference_anchor;
+      if (phased && reference_phased) begin
         if (residue == PHASE_W'(1)) predicted = predicted - calc_t'(1);
         else if (residue == PHASE_W'(PERIOD - 1)) predicted = predicted + calc_t'(1);
       end
@@ -446,8 +456,7 @@ module sol_sync #(
       res_earliest <= '0;
       res_ref <= '0;
       res_check <= 1'b0;
-      reference_mark <= '0;
-      reference_phase <= '0;
+      reference_anchor <= '0;
       reference_phased <= 1'b0;
       reference_origin <= '0;
       res_any <= 1'b0;
@@ -461,7 +470,7 @@ module sol_sync #(
         res_phase[r] <= '0;
         res_dist[r] <= '0;
         res_implied[r] <= '0;
-        res_lead[r] <= '0;
+        res_predicted[r] <= '0;
         res_mark[r] <= '0;
         res_limit[r] <= '0;
         a_offset[r] <= '0;
@@ -491,23 +500,22 @@ module sol_sync #(
         res_any <= any_now;
         res_found <= derived_found;
         res_judged <= derived_found & stored_valid;
-        res_phased <= (derived_found & a_tail_phased) | (~derived_found & a_phased);
+        res_phased <= derived_found & a_tail_phased;
         for (int r = 0; r < READERS; r++) begin
           res_mark[r]  <= a_mark[r];
           res_dist[r] <= a_dist[r];
           res_implied[r] <= implied_now[r];
-          res_phase[r] <= derived_found[r] ? a_tail_phase[r] : a_phase[r];
+          res_phase[r] <= a_tail_phase[r];
           res_limit[r] <= limit_now[r];
         end
       end
       if (a_stage1) begin
         res_ref <= ref_now;
         res_check <= check_now;
-        reference_mark <= lead_mark;
-        reference_phase <= lead_phase;
+        reference_anchor <= lead_anchor;
         reference_phased <= lead_phased;
         reference_origin <= lead_origin;
-        for (int r = 0; r < READERS; r++) res_lead[r] <= lead_now[r];
+        for (int r = 0; r < READERS; r++) res_predicted[r] <= predict_now[r];
       end
       if (a_stage2) begin
         res_fix <= stage2_fix;
@@ -630,6 +638,12 @@ module sol_sync #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_earliest) < READERS);
   a_reference :
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_ref) < READERS);
+  for (genvar r = 0; r < READERS; r++) begin : g_check
+    a_window_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      a_stage2 && res_any && !res_found[r] && res_predicted[r] >= calc_t'(WINDOW_BACK) &&
+      res_predicted[r] <= calc_t'(res_limit[r]) + calc_t'(1) |-> window_held[r]);
+  end
 `endif
 
 endmodule

@@ -3,7 +3,7 @@
 module sol_sync_reader #(
     parameter type bits_t = sol_pkg::sol_bits_t,
     parameter type set_t = sol_pkg::sol_sync_set_t,
-    parameter int unsigned RING_BITS = 168,
+    parameter int unsigned RING_BITS = 172,
     parameter int unsigned APOS_W = 12,
     parameter int unsigned PRE_BITS = 8,
     parameter int unsigned POST_BITS = 8,
@@ -27,6 +27,7 @@ module sol_sync_reader #(
     input  logic                                              place,
     input  logic        [         APOS_W-1:0]                 start,
     input  logic        [ sol_pkg::POS_W-1:0]                 sector_bits,
+    input  logic signed [         CALC_W-1:0]                 predicted,
     input  logic                                              d_active,
     input  logic                                              handover,
     input  logic                                              pop_ready,
@@ -42,10 +43,11 @@ module sol_sync_reader #(
     output logic        [         APOS_W-1:0]                 mark,
     output logic        [         DIST_W-1:0]                 distance,
     output logic        [         APOS_W-1:0]                 pos,
-    output logic        [        PHASE_W-1:0]                 early_phase,
-    output logic                                              early_phased,
     output logic        [        PHASE_W-1:0]                 tail_phase,
     output logic                                              tail_phased,
+    output logic        [        PHASE_W-1:0]                 window_phase,
+    output logic                                              window_phased,
+    output logic                                              window_held,
     output logic                                              found_next,
     output logic                                              found_kept,
     output logic signed [         CALC_W-1:0]                 bit_count,
@@ -67,7 +69,7 @@ module sol_sync_reader #(
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned THRESHOLD_MAX = 2;
   localparam int unsigned BEST_WINDOW = 3;
-  localparam int unsigned PHASE_BITS = 8;
+  localparam int unsigned WINDOW_BACK = SYNC_W + TAIL_BITS;
   localparam int unsigned PERIOD = 4;
   localparam logic [APOS_W-1:0] APOS_MAX = '1;
 
@@ -89,8 +91,6 @@ module sol_sync_reader #(
     logic [OWED_W-1:0]    owed;
     lane_t                first_lane;
     lane_t                length;
-    logic [PHASE_W-1:0]   phase;
-    logic                 phased;
     logic [PHASE_W-1:0]   tail_phase;
     logic                 tail_phased;
   } scan_t;
@@ -104,8 +104,6 @@ module sol_sync_reader #(
   apos_t a_pos;
   logic [HIST_W-1:0] a_hist;
   logic [EHIST_W-1:0] a_ehist;
-  logic [PHASE_W-1:0] a_phase;
-  logic a_phased;
   logic [PHASE_W-1:0] a_tail_phase;
   logic a_tail_phased;
   logic a_seen;
@@ -138,7 +136,11 @@ module sol_sync_reader #(
   logic keep;
   lane_t wr_count;
   logic [LANES-1:0][ENTRY_W-1:0] wr_data;
+  logic [LANES-1:0] wr_dec;
+  logic [RING_W-1:0] wr_idx;
   logic [RING_W-1:0] wr_idx_next;
+  logic [RING_W-1:0] tap_idx;
+  logic [TAIL_BITS-1:0] tap_dec;
   logic [OCC_W-1:0] d_occ_next;
   logic d_overflow;
   logic mark_kept;
@@ -166,16 +168,17 @@ module sol_sync_reader #(
     return RING_W'(wide);
   endfunction
 
-  // Read the 2T phase from the decisions at positions 0 to 7, the newest in bit 0
-  function automatic logic [PHASE_W:0] preamble_phase(input logic [PHASE_BITS-1:0] recent);
+  // Read the 2T phase from consecutive decisions, the oldest in bit 0
+  function automatic logic [PHASE_W:0] phase_from(input logic [TAIL_BITS-1:0] taps,
+                                                  input logic [PHASE_W-1:0] oldest_position);
     logic [PHASE_W:0] result;
     result = '0;
     for (int phase = 0; phase < PERIOD; phase++) begin
-      logic [PHASE_BITS-1:0] expected;
-      for (int k = 0; k < PHASE_BITS; k++) begin
-        expected[k] = ((PHASE_BITS - 1 - k + phase) % PERIOD) < PERIOD / 2;
+      logic [TAIL_BITS-1:0] expected;
+      for (int k = 0; k < TAIL_BITS; k++) begin
+        expected[k] = ((int'(oldest_position) + k + phase) % PERIOD) < PERIOD / 2;
       end
-      if (recent == expected) result = {1'b1, PHASE_W'(phase)};
+      if ($countones(taps ^ expected) <= TAIL_ERRORS) result = {1'b1, PHASE_W'(phase)};
     end
     return result;
   endfunction
@@ -253,9 +256,6 @@ module sol_sync_reader #(
             result.found = 1'b1;
           end
         end
-        if (here == apos_t'(PHASE_BITS)) begin
-          {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
-        end
       end
     end
     result.hist  = HIST_W'(history >> (lane_t'(LANES) - result.length));
@@ -322,8 +322,6 @@ module sol_sync_reader #(
       init.distance = a_dist;
       init.window_end = a_window_end;
       init.owed = a_owed;
-      init.phase = a_phase;
-      init.phased = a_phased;
       init.tail_phase = a_tail_phase;
       init.tail_phased = a_tail_phased;
       init.first_lane = '0;
@@ -350,6 +348,7 @@ module sol_sync_reader #(
       lane = (k < int'(d_writes)) ? k : int'(scan.first_lane) + k - int'(d_writes);
       if (lane >= LANES) lane = LANES - 1;
       wr_data[k] = {bits_q.erase[lane], bits_q.y[lane]};
+      wr_dec[k] = bits_q.dec[lane];
     end
 
     // Check ring occupancy of both contexts
@@ -359,6 +358,21 @@ module sol_sync_reader #(
     reached = scan.pos >= a_first;
     overflow = resolved && reached && (scan.pos - a_first) > apos_t'(RING_BITS);
     delivery_kill = d_active && (d_fall_kill || d_start_kill || d_overflow);
+  end
+
+  // Read the phase window before the predicted start
+  // The window is taken only while the ring holds all of it. Where it can move the start it always
+  // does (a_window_held), and the fallback index keeps the read inside the ring.
+  always_comb begin
+    calc_t back;
+    back = calc_t'(a_pos) + calc_t'(WINDOW_BACK) - predicted;
+    window_held = back >= calc_t'(TAIL_BITS) && back <= calc_t'(RING_BITS);
+    tap_idx = ring_back(wr_idx, window_held ? OCC_W'(back) : OCC_W'(TAIL_BITS));
+  end
+
+  always_comb begin
+    {window_phased, window_phase} = phase_from(tap_dec, PHASE_W'(predicted));
+    if (!window_held || predicted < calc_t'(WINDOW_BACK)) window_phased = 1'b0;
   end
 
   // Find where delivery starts in the ring
@@ -378,8 +392,6 @@ module sol_sync_reader #(
     mark = a_mark;
     distance = a_dist;
     pos = a_pos;
-    early_phase = a_phase;
-    early_phased = a_phased;
     tail_phase = a_tail_phase;
     tail_phased = a_tail_phased;
     no_estimate = a_no_estimate;
@@ -410,10 +422,8 @@ module sol_sync_reader #(
       a_seen <= 1'b0;
       a_found <= 1'b0;
       a_no_estimate <= 1'b0;
-      a_phased <= 1'b0;
       a_tail_phased <= 1'b0;
       a_skip <= '0;
-      a_phase <= '0;
       a_tail_phase <= '0;
       a_pos <= '0;
       a_hist <= '0;
@@ -437,15 +447,12 @@ module sol_sync_reader #(
         a_dist <= scan.distance;
         a_window_end <= scan.window_end;
         a_owed <= scan.owed;
-        a_phase <= scan.phase;
-        a_phased <= scan.phased;
         a_tail_phase <= scan.tail_phase;
         a_tail_phased <= scan.tail_phased;
       end else begin
         a_started <= 1'b0;
         a_seen <= 1'b0;
         a_found <= 1'b0;
-        a_phased <= 1'b0;
         a_tail_phased <= 1'b0;
       end
 
@@ -488,8 +495,12 @@ module sol_sync_reader #(
       .rst_n      (rst_n),
       .wr_count   (wr_count),
       .wr_data    (wr_data),
+      .wr_dec     (wr_dec),
       .rd_idx     (d_rd),
       .rd_data    (rd_data),
+      .tap_idx    (tap_idx),
+      .tap_dec    (tap_dec),
+      .wr_idx     (wr_idx),
       .wr_idx_next(wr_idx_next)
   );
 

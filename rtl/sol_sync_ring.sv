@@ -1,9 +1,10 @@
 // Deskew ring of one reader
 
 module sol_sync_ring #(
-    parameter  int unsigned DEPTH   = 160,
+    parameter  int unsigned DEPTH   = 172,
     parameter  int unsigned WIDTH   = 9,
     parameter  int unsigned PORTS   = 4,
+    parameter  int unsigned TAPS    = 8,
     localparam int unsigned IDX_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(PORTS + 1)
 ) (
@@ -11,21 +12,24 @@ module sol_sync_ring #(
     input  logic                          rst_n,
     input  logic [COUNT_W-1:0]            wr_count,
     input  logic [  PORTS-1:0][WIDTH-1:0] wr_data,
+    input  logic [  PORTS-1:0]            wr_dec,
     input  logic [  IDX_W-1:0]            rd_idx,
     output logic [  PORTS-1:0][WIDTH-1:0] rd_data,
+    input  logic [  IDX_W-1:0]            tap_idx,
+    output logic [   TAPS-1:0]            tap_dec,
+    output logic [  IDX_W-1:0]            wr_idx,
     output logic [  IDX_W-1:0]            wr_idx_next
 );
 
   // The ring takes four writes and four reads per clock, which no one-port
   // macro offers, so it is kept in flops (under 4,096 bits for every build).
   logic [WIDTH-1:0] mem[DEPTH];
+  logic [DEPTH-1:0] dec_mem;
 
   function automatic logic [IDX_W-1:0] wrap(input logic [IDX_W:0] index);
     if (index >= (IDX_W + 1)'(DEPTH)) return IDX_W'(index - (IDX_W + 1)'(DEPTH));
     return IDX_W'(index);
   endfunction
-
-  logic [IDX_W-1:0] wr_idx;
 
   // Advance write pointer
   assign wr_idx_next = wrap({1'b0, wr_idx} + (IDX_W + 1)'(wr_count));
@@ -38,7 +42,10 @@ module sol_sync_ring #(
   // Store written bits
   always_ff @(posedge clk) begin
     for (int i = 0; i < PORTS; i++) begin
-      if (i < int'(wr_count)) mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= wr_data[i];
+      if (i < int'(wr_count)) begin
+        mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= wr_data[i];
+        dec_mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= wr_dec[i];
+      end
     end
   end
 
@@ -53,12 +60,21 @@ module sol_sync_ring #(
     end
   end
 
+  // Read the decisions of consecutive bits
+  always_comb begin
+    for (int i = 0; i < TAPS; i++) begin
+      logic [IDX_W-1:0] index;
+      index = wrap({1'b0, tap_idx} + (IDX_W + 1)'(i));
+      tap_dec[i] = (index < IDX_W'(DEPTH)) ? dec_mem[index] : 1'b0;
+    end
+  end
+
 `ifndef SYNTHESIS
   a_count :
   assert property (@(posedge clk) disable iff (!rst_n) wr_count <= COUNT_W'(PORTS));
   a_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_idx < IDX_W'(DEPTH) && rd_idx < IDX_W'(DEPTH));
+    wr_idx < IDX_W'(DEPTH) && rd_idx < IDX_W'(DEPTH) && tap_idx < IDX_W'(DEPTH));
 `endif
 
 endmodule
