@@ -320,14 +320,15 @@ module sol_sync_tb;
     end
   endtask
 
-  // 2T phase of a reader's decisions at positions 0 to 7, or -1 without one
-  function automatic int preamble_phase(input int r, input int base);
+  // 2T phase of a missing reader from the 8 decisions before its predicted start
+  function automatic int window_phase(input int r, input int base, input int predicted);
+    if (predicted < 24) return -1;
     for (int phase = 0; phase < 4; phase++) begin
-      bit match = 1'b1;
-      for (int q = 0; q < 8; q++) begin
-        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) match = 1'b0;
+      int errors = 0;
+      for (int q = predicted - 24; q < predicted - 16; q++) begin
+        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
       end
-      if (match) return phase;
+      if (errors <= 1) return phase;
     end
     return -1;
   endfunction
@@ -466,10 +467,9 @@ module sol_sync_tb;
         intact_min = spec.skew[r];
     end
 
-    // Read found readers' phases before their marks, and missing readers' after the opening
+    // Read found readers' phases before their first candidates
     for (int r = 0; r < READERS; r++) begin
-      if (found[r]) phase[r] = tail_phase(r, base[r], first_candidate[r]);
-      else phase[r] = preamble_phase(r, base[r]);
+      phase[r] = found[r] ? tail_phase(r, base[r], first_candidate[r]) : -1;
     end
 
     // Choose the reference reader among the found readers with valid stored skews
@@ -517,10 +517,13 @@ module sol_sync_tb;
       int reference_mark = mark[reference];
       int phase_k = phase[reference];
       for (int r = 0; r < READERS; r++) begin
-        int phase_r = phase[r];
+        int phase_r;
         bit off_phase;
         predicted[r] = reference_mark + offset[r] - offset[reference] +
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
+
+        // Read a missing reader's phase before its predicted start
+        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r]);
         off_phase = phase_r >= 0 && phase_k >= 0 &&
             ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
         far[r] = judged_count >= 2 && judged[r] && (mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
@@ -988,6 +991,40 @@ module sol_sync_tb;
     specs.push_back(spec);  // leading reader misses its mark
     check_place = 1'b1;
     run_phase("missing readers after bit slips in acquisition", DRIVE_PACED);
+
+    // Missing readers that slip after their first 8 decisions, before or after the first mark
+    apply_reset();
+    specs.delete();
+    for (int repeated = 0; repeated < 2; repeated++) begin
+      spec = plain(repeated);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.errors[1] = 16;
+      if (repeated) spec.repeat_before[1] = 40;
+      else spec.skip_before[1] = 40;
+      specs.push_back(spec);  // reader 1 slips 40 bits before its mark, which it misses
+      spec = plain(repeated);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      spec.skew[READERS-1] = 50;
+      specs.push_back(spec);  // measure one reader 50 bits late
+      spec.clear = 1'b0;
+      spec.errors[READERS-1] = 16;
+      if (repeated) spec.repeat_before[READERS-1] = 30;
+      else spec.skip_before[READERS-1] = 30;
+      specs.push_back(spec);  // it slips after the first mark and misses its own
+      spec.errors[READERS-1] = 0;
+      spec.skip_before[READERS-1] = 0;
+      spec.repeat_before[READERS-1] = 0;
+      spec.errors[0] = 16;
+      if (repeated) spec.repeat_before[0] = 20;
+      else spec.skip_before[0] = 20;
+      specs.push_back(spec);  // reader 0 slips and misses its mark
+    end
+    run_phase("missing readers that slip after their first decisions", DRIVE_PACED);
     check_place = 1'b0;
 
     // Gate falls
