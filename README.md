@@ -37,7 +37,7 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
   reader's frequency and flags the sector, and takes its phase from window 1
   when only window 2 is lost.
 - Sync-mark search that tolerates up to two bit errors with a 3-bit
-  best-match window, per-reader skew measurement and deskew rings of 168
+  best-match window, per-reader skew measurement and deskew rings of 172
   bits. A mark candidate that covers an erased bit is refused. Stored skews
   carry valid bits, a register write clears them, and each mark is judged
   against a reference reader, so a reader off its stored skew or missing is
@@ -160,11 +160,14 @@ Failing tests:
 
 Limitations:
 
-- A missing reader reads its preamble phase from its first 8 decisions,
-  which at rate 0.94 lie inside acquisition. A study in the bit-exact model
-  placed a missing reader one bit off in 4 of 512 sectors of the 0.94 sweep
-  channel at 19 dB (5 at 18.5 dB), so that track is delivered one bit off.
-  No top-level case shows it.
+- A missing reader used to read its preamble phase from its first 8
+  decisions, which at rate 0.94 lie inside acquisition, and a study in the
+  bit-exact model placed a missing reader one bit off in 4 of 512 sectors of
+  the 0.94 sweep channel at 19 dB (5 at 18.5 dB). It now reads the phase from
+  the 8 decisions before its predicted start, and `unit sync` checks that a
+  reader which slips between the two places is placed exactly. The sweep
+  study has not been repeated with the new rule, and no top-level case shows
+  the effect either way.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff (a full one-beat queue first appears
   after step 17). Its induction proof rests on five parts of the tag
