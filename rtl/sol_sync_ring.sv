@@ -23,8 +23,8 @@ module sol_sync_ring #(
 
   // The ring takes four writes and four reads per clock, which no one-port
   // macro offers, so it is kept in flops (under 4,096 bits for every build).
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [DEPTH-1:0] dec_mem;
+  logic [WIDTH:0] mem[DEPTH];
+  logic [DEPTH-1:0] decisions;
 
   function automatic logic [IDX_W-1:0] wrap(input logic [IDX_W:0] index);
     if (index >= (IDX_W + 1)'(DEPTH)) return IDX_W'(index - (IDX_W + 1)'(DEPTH));
@@ -42,10 +42,7 @@ module sol_sync_ring #(
   // Store written bits
   always_ff @(posedge clk) begin
     for (int i = 0; i < PORTS; i++) begin
-      if (i < int'(wr_count)) begin
-        mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= wr_data[i];
-        dec_mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= wr_dec[i];
-      end
+      if (i < int'(wr_count)) mem[wrap({1'b0, wr_idx}+(IDX_W+1)'(i))] <= {wr_dec[i], wr_data[i]};
     end
   end
 
@@ -56,18 +53,19 @@ module sol_sync_ring #(
     for (int i = 0; i < PORTS; i++) begin
       logic [IDX_W-1:0] index;
       index = wrap({1'b0, rd_idx} + (IDX_W + 1)'(i));
-      rd_data[i] = (index < IDX_W'(DEPTH)) ? mem[index] : '0;
+      rd_data[i] = (index < IDX_W'(DEPTH)) ? mem[index][WIDTH-1:0] : '0;
     end
   end
 
-  // Read the decisions of consecutive bits
+  // Gather the decisions
   always_comb begin
-    for (int i = 0; i < TAPS; i++) begin
-      logic [IDX_W-1:0] index;
-      index = wrap({1'b0, tap_idx} + (IDX_W + 1)'(i));
-      tap_dec[i] = (index < IDX_W'(DEPTH)) ? dec_mem[index] : 1'b0;
-    end
+    for (int j = 0; j < DEPTH; j++) decisions[j] = mem[j][WIDTH];
   end
+
+  // Read the decisions of consecutive bits
+  // A shift of the ring extended by its first bits costs far less than one full selection per tap,
+  // because each shift stage keeps only the bits that reach a tap.
+  assign tap_dec = TAPS'({decisions[TAPS-1:0], decisions} >> tap_idx);
 
 `ifndef SYNTHESIS
   a_count :
