@@ -256,15 +256,23 @@ follows.
   of the 8 decisions. The 2T patterns of two phases differ in at least 4 of 8
   bits, so that value is unique.
 * A missing reader reads it from the 8 decisions at positions ``p_r - 24`` to
-  ``p_r - 17``, where ``p_r`` is its predicted start (see Resolution). They
-  are the last 8 preamble bits before the place where its mark should begin.
-  The reader has a phase when ``p_r >= 24`` and some value of ``P_r``
-  disagrees with at most 1 of the 8 decisions.
+  ``p_r - 17`` when ``p_r >= 24`` and none of these bits carries ``erase``.
+  ``p_r`` is its predicted start (see Resolution), so these are the last 8
+  preamble bits before the place where its mark should begin. The reader has
+  a phase when some value of ``P_r`` disagrees with at most 1 of the 8
+  decisions.
+* Any other missing reader reads it from the decisions at positions 0 to 7.
+  The reader has a phase when they are exactly the 2T pattern of one value of
+  ``P_r``.
 
-Otherwise the reader has no phase. Both windows lie just before the mark,
-because timing recovery has settled there. At rate 0.94 the first decisions
-after the search opens still lie inside the timing acquisition, and a phase
-read from them can be one bit off the phase at the mark.
+Otherwise the reader has no phase. The windows lie just before the mark where
+they can, because timing recovery has settled there. At rate 0.94 the first
+decisions after the search opens still lie inside the timing acquisition, and
+a phase read from them can be one bit off the phase at the mark. A reader is
+most often missing because an asperity hides its mark, and the asperity's
+flags then often cover the bits just before the mark too. Their decisions
+come from replaced samples and say nothing about the phase, so the first 8
+decisions are the better choice there.
 
 The window of a found reader is kept as close to the mark as a late
 candidate allows. At rate 0.94 and low SNR the timing loop can still skip a
@@ -348,8 +356,8 @@ Because every limit falls at the same bit time, that difference is at most one
 bit when the readers run at the same bit rate. The ring therefore needs 171
 bits, and 172 leaves one to spare.
 
-The window can move the start only when ``p_r <= L_r + 1``, because a higher
-start is limited to ``L_r``. The reader has then written the whole window,
+The window before ``p_r`` can move the start only when ``p_r <= L_r + 1``,
+because a higher start is limited to ``L_r``. The reader has then written the whole window,
 since it has written ``D_r`` bits or found a mark past ``L_r``. An assertion
 in the RTL checks that the window is in the ring whenever it can move the
 start.
