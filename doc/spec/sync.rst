@@ -256,11 +256,12 @@ follows.
   of the 8 decisions. The 2T patterns of two phases differ in at least 4 of 8
   bits, so that value is unique.
 * A missing reader reads it from the 8 decisions at positions ``p_r - 24`` to
-  ``p_r - 17`` when ``p_r >= 24`` and none of these bits carries ``erase``.
-  ``p_r`` is its predicted start (see Resolution), so these are the last 8
-  preamble bits before the place where its mark should begin. The reader has
-  a phase when some value of ``P_r`` disagrees with at most 1 of the 8
-  decisions.
+  ``p_r - 17`` when ``p_r >= 24`` and at most one of these bits carries
+  ``erase``. ``p_r`` is its predicted start (see Resolution), so these are
+  the last 8 preamble bits before the place where its mark should begin. A
+  flagged bit is left out, and the reader has a phase when some value of
+  ``P_r`` disagrees with at most 1 of the other decisions. The patterns of two
+  phases still differ in at least 3 of 7 bits, so that value is unique.
 * Any other missing reader reads it from the decisions at positions 0 to 7.
   The reader has a phase when they are exactly the 2T pattern of one value of
   ``P_r``.
@@ -272,7 +273,9 @@ a phase read from them can be one bit off the phase at the mark. A reader is
 most often missing because an asperity hides its mark, and the asperity's
 flags then often cover the bits just before the mark too. Their decisions
 come from replaced samples and say nothing about the phase, so the first 8
-decisions are the better choice there.
+decisions are the better choice there. One flagged bit is allowed, because a
+prediction one bit late brings the first bit of a flagged mark into the
+window.
 
 The window of a found reader is kept as close to the mark as a late
 candidate allows. At rate 0.94 and low SNR the timing loop can still skip a
