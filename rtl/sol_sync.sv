@@ -117,8 +117,8 @@ module sol_sync #(
   apos_t a_pos[READERS];
   logic [PHASE_W-1:0] a_tail_phase[READERS];
   logic [READERS-1:0] a_tail_phased;
-  logic [PHASE_W-1:0] window_phase[READERS];
-  logic [READERS-1:0] window_phased;
+  logic [PHASE_W-1:0] missing_phase[READERS];
+  logic [READERS-1:0] missing_phased;
   logic [READERS-1:0] window_held;
   logic [READERS-1:0] found_next;
   logic [READERS-1:0] found_kept;
@@ -217,8 +217,8 @@ module sol_sync #(
         .pos          (a_pos[r]),
         .tail_phase   (a_tail_phase[r]),
         .tail_phased  (a_tail_phased[r]),
-        .window_phase (window_phase[r]),
-        .window_phased(window_phased[r]),
+        .missing_phase (missing_phase[r]),
+        .missing_phased(missing_phased[r]),
         .window_held  (window_held[r]),
         .found_next   (found_next[r]),
         .found_kept   (found_kept[r]),
@@ -374,8 +374,8 @@ module sol_sync #(
           (res_check && res_judged[r] && res_phased[r] && reference_phased && agreement != '0);
 
       // Move the prediction by one bit to the reference reader's preamble phase
-      phase = res_found[r] ? res_phase[r] : window_phase[r];
-      phased = res_found[r] ? res_phased[r] : window_phased[r];
+      phase = res_found[r] ? res_phase[r] : missing_phase[r];
+      phased = res_found[r] ? res_phased[r] : missing_phased[r];
       residue = PHASE_W'(predicted) + phase - reference_anchor;
       if (phased && reference_phased) begin
         if (residue == PHASE_W'(1)) predicted = predicted - calc_t'(1);

@@ -45,8 +45,8 @@ module sol_sync_reader #(
     output logic        [         APOS_W-1:0]                 pos,
     output logic        [        PHASE_W-1:0]                 tail_phase,
     output logic                                              tail_phased,
-    output logic        [        PHASE_W-1:0]                 window_phase,
-    output logic                                              window_phased,
+    output logic        [        PHASE_W-1:0]                 missing_phase,
+    output logic                                              missing_phased,
     output logic                                              window_held,
     output logic                                              found_next,
     output logic                                              found_kept,
@@ -70,6 +70,7 @@ module sol_sync_reader #(
   localparam int unsigned THRESHOLD_MAX = 2;
   localparam int unsigned BEST_WINDOW = 3;
   localparam int unsigned WINDOW_BACK = SYNC_W + TAIL_BITS;
+  localparam int unsigned PHASE_BITS = 8;
   localparam int unsigned PERIOD = 4;
   localparam logic [APOS_W-1:0] APOS_MAX = '1;
 
@@ -91,6 +92,8 @@ module sol_sync_reader #(
     logic [OWED_W-1:0]    owed;
     lane_t                first_lane;
     lane_t                length;
+    logic [PHASE_W-1:0]   phase;
+    logic                 phased;
     logic [PHASE_W-1:0]   tail_phase;
     logic                 tail_phased;
   } scan_t;
@@ -104,6 +107,8 @@ module sol_sync_reader #(
   apos_t a_pos;
   logic [HIST_W-1:0] a_hist;
   logic [EHIST_W-1:0] a_ehist;
+  logic [PHASE_W-1:0] a_phase;
+  logic a_phased;
   logic [PHASE_W-1:0] a_tail_phase;
   logic a_tail_phased;
   logic a_seen;
@@ -141,6 +146,9 @@ module sol_sync_reader #(
   logic [RING_W-1:0] wr_idx_next;
   logic [RING_W-1:0] tap_idx;
   logic [TAIL_BITS-1:0] tap_dec;
+  logic [TAIL_BITS-1:0] tap_erase;
+  logic [PHASE_W-1:0] window_phase;
+  logic window_phased;
   logic [OCC_W-1:0] d_occ_next;
   logic d_overflow;
   logic mark_kept;
@@ -168,8 +176,23 @@ module sol_sync_reader #(
     return RING_W'(wide);
   endfunction
 
-  // Read the 2T phase from consecutive decisions, the oldest in bit 0
+  // Read the 2T phase from the decisions at positions 0 to 7, the newest in bit 0
+  function automatic logic [PHASE_W:0] preamble_phase(input logic [PHASE_BITS-1:0] recent);
+    logic [PHASE_W:0] result;
+    result = '0;
+    for (int phase = 0; phase < PERIOD; phase++) begin
+      logic [PHASE_BITS-1:0] expected;
+      for (int k = 0; k < PHASE_BITS; k++) begin
+        expected[k] = ((PHASE_BITS - 1 - k + phase) % PERIOD) < PERIOD / 2;
+      end
+      if (recent == expected) result = {1'b1, PHASE_W'(phase)};
+    end
+    return result;
+  endfunction
+
+  // Read the 2T phase from consecutive decisions that are not flagged, the oldest in bit 0
   function automatic logic [PHASE_W:0] phase_from(input logic [TAIL_BITS-1:0] taps,
+                                                  input logic [TAIL_BITS-1:0] flags,
                                                   input logic [PHASE_W-1:0] oldest_position);
     logic [PHASE_W:0] result;
     result = '0;
@@ -178,7 +201,7 @@ module sol_sync_reader #(
       for (int k = 0; k < TAIL_BITS; k++) begin
         expected[k] = ((int'(oldest_position) + k + phase) % PERIOD) < PERIOD / 2;
       end
-      if ($countones(taps ^ expected) <= TAIL_ERRORS) result = {1'b1, PHASE_W'(phase)};
+      if ($countones((taps ^ expected) & ~flags) <= TAIL_ERRORS) result = {1'b1, PHASE_W'(phase)};
     end
     return result;
   endfunction
@@ -256,6 +279,9 @@ module sol_sync_reader #(
             result.found = 1'b1;
           end
         end
+        if (here == apos_t'(PHASE_BITS)) begin
+          {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
+        end
       end
     end
     result.hist  = HIST_W'(history >> (lane_t'(LANES) - result.length));
@@ -322,6 +348,8 @@ module sol_sync_reader #(
       init.distance = a_dist;
       init.window_end = a_window_end;
       init.owed = a_owed;
+      init.phase = a_phase;
+      init.phased = a_phased;
       init.tail_phase = a_tail_phase;
       init.tail_phased = a_tail_phased;
       init.first_lane = '0;
@@ -370,9 +398,17 @@ module sol_sync_reader #(
     tap_idx = ring_back(wr_idx, window_held ? OCC_W'(back) : OCC_W'(TAIL_BITS));
   end
 
+  // Fall back on the first 8 decisions where the window holds two flagged bits or starts before
+  // position 0
   always_comb begin
-    {window_phased, window_phase} = phase_from(tap_dec, PHASE_W'(predicted));
-    if (!window_held || predicted < calc_t'(WINDOW_BACK)) window_phased = 1'b0;
+    {window_phased, window_phase} = phase_from(tap_dec, tap_erase, PHASE_W'(predicted));
+    if (window_held && predicted >= calc_t'(WINDOW_BACK) && $countones(tap_erase) <= 1) begin
+      missing_phase  = window_phase;
+      missing_phased = window_phased;
+    end else begin
+      missing_phase  = a_phase;
+      missing_phased = a_phased;
+    end
   end
 
   // Find where delivery starts in the ring
@@ -422,8 +458,10 @@ module sol_sync_reader #(
       a_seen <= 1'b0;
       a_found <= 1'b0;
       a_no_estimate <= 1'b0;
+      a_phased <= 1'b0;
       a_tail_phased <= 1'b0;
       a_skip <= '0;
+      a_phase <= '0;
       a_tail_phase <= '0;
       a_pos <= '0;
       a_hist <= '0;
@@ -447,12 +485,15 @@ module sol_sync_reader #(
         a_dist <= scan.distance;
         a_window_end <= scan.window_end;
         a_owed <= scan.owed;
+        a_phase <= scan.phase;
+        a_phased <= scan.phased;
         a_tail_phase <= scan.tail_phase;
         a_tail_phased <= scan.tail_phased;
       end else begin
         a_started <= 1'b0;
         a_seen <= 1'b0;
         a_found <= 1'b0;
+        a_phased <= 1'b0;
         a_tail_phased <= 1'b0;
       end
 
@@ -500,6 +541,7 @@ module sol_sync_reader #(
       .rd_data    (rd_data),
       .tap_idx    (tap_idx),
       .tap_dec    (tap_dec),
+      .tap_top    (tap_erase),
       .wr_idx     (wr_idx),
       .wr_idx_next(wr_idx_next)
   );

@@ -17,6 +17,7 @@ module sol_sync_ring #(
     output logic [  PORTS-1:0][WIDTH-1:0] rd_data,
     input  logic [  IDX_W-1:0]            tap_idx,
     output logic [   TAPS-1:0]            tap_dec,
+    output logic [   TAPS-1:0]            tap_top,
     output logic [  IDX_W-1:0]            wr_idx,
     output logic [  IDX_W-1:0]            wr_idx_next
 );
@@ -25,6 +26,7 @@ module sol_sync_ring #(
   // macro offers, so it is kept in flops (under 4,096 bits for every build).
   logic [WIDTH:0] mem[DEPTH];
   logic [DEPTH-1:0] decisions;
+  logic [DEPTH-1:0] tops;
 
   function automatic logic [IDX_W-1:0] wrap(input logic [IDX_W:0] index);
     if (index >= (IDX_W + 1)'(DEPTH)) return IDX_W'(index - (IDX_W + 1)'(DEPTH));
@@ -57,15 +59,19 @@ module sol_sync_ring #(
     end
   end
 
-  // Gather the decisions
+  // Gather the decisions and the top data bits
   always_comb begin
-    for (int j = 0; j < DEPTH; j++) decisions[j] = mem[j][WIDTH];
+    for (int j = 0; j < DEPTH; j++) begin
+      decisions[j] = mem[j][WIDTH];
+      tops[j] = mem[j][WIDTH-1];
+    end
   end
 
   // Read the decisions of consecutive bits
   // A shift of the ring extended by its first bits costs far less than one full selection per tap,
   // because each shift stage keeps only the bits that reach a tap.
   assign tap_dec = TAPS'({decisions[TAPS-1:0], decisions} >> tap_idx);
+  assign tap_top = TAPS'({tops[TAPS-1:0], tops} >> tap_idx);
 
 `ifndef SYNTHESIS
   a_count :
