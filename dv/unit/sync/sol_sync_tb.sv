@@ -65,6 +65,7 @@ module sol_sync_tb;
     int    repeat_before[READERS];
     int    flip[READERS];
     int    decoy[READERS];
+    int    flag_before[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    flagged[READERS];
@@ -293,9 +294,15 @@ module sol_sync_tb;
         end
 
         // Keep the random erasure flags off the mark and its early and late shifts, so that the
-        // mark cases stay found
-        for (int i = -BEST_WINDOW - 1; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][mark_time+i].erase = 1'b0;
+        // mark cases stay found, and off the 8 bits before them, so that a missing reader reads
+        // its phase there
+        for (int i = -BEST_WINDOW - 9; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][mark_time+i].erase = 1'b0;
         if (specs[k].flagged[r]) stream[r][mark_time+SYNC_W/2].erase = 1'b1;
+        for (int i = 1; i <= specs[k].flag_before[r]; i++) begin
+          // Flag the bits before the mark and clear their decisions, as an asperity would
+          stream[r][mark_time-i].erase = 1'b1;
+          stream[r][mark_time-i].dec = 1'b0;
+        end
         if (specs[k].errors[r] >= SYNC_W) begin
           // Erase and flag the mark and the bits after it, as a thermal asperity would
           for (int i = 0; i < SYNC_W + ERASED; i++) begin
@@ -320,13 +327,32 @@ module sol_sync_tb;
     end
   endtask
 
-  // 2T phase of a missing reader from the 8 decisions before its predicted start
+  // 2T phase of a reader's decisions at positions 0 to 7, or -1 without one
+  function automatic int preamble_phase(input int r, input int base);
+    for (int phase = 0; phase < 4; phase++) begin
+      bit match = 1'b1;
+      for (int q = 0; q < 8; q++) begin
+        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) match = 1'b0;
+      end
+      if (match) return phase;
+    end
+    return -1;
+  endfunction
+
+  // 2T phase of a missing reader from the 8 decisions before its predicted start, leaving out one
+  // flagged bit, or from its first 8 decisions where that window holds more flagged bits or starts
+  // before position 0
   function automatic int window_phase(input int r, input int base, input int predicted);
-    if (predicted < 24) return -1;
+    int flagged = 0;
+    if (predicted < 24) return preamble_phase(r, base);
+    for (int q = predicted - 24; q < predicted - 16; q++) begin
+      if (stream[r][base+q].erase) flagged++;
+    end
+    if (flagged > 1) return preamble_phase(r, base);
     for (int phase = 0; phase < 4; phase++) begin
       int errors = 0;
       for (int q = predicted - 24; q < predicted - 16; q++) begin
-        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+        if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
       end
       if (errors <= 1) return phase;
     end
@@ -826,6 +852,7 @@ module sol_sync_tb;
       spec.repeat_before[r] = 0;
       spec.flip[r] = -1;
       spec.decoy[r] = 0;
+      spec.flag_before[r] = 0;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
       spec.flagged[r] = 1'b0;
@@ -1025,6 +1052,24 @@ module sol_sync_tb;
       specs.push_back(spec);  // reader 0 slips and misses its mark
     end
     run_phase("missing readers that slip after their first decisions", DRIVE_PACED);
+
+    // Missing readers one bit off their stored skew whose flags reach the bits before the mark
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.expect_exact = 1'b1;
+      spec.skew[1] = 10 + shift;
+      spec.errors[1] = 16;
+      spec.flag_before[1] = 12;
+      specs.push_back(spec);  // reader 1 moves by one bit and reads its phase from its first decisions
+    end
+    run_phase("missing readers with flags before their marks", DRIVE_PACED);
     check_place = 1'b0;
 
     // Gate falls
