@@ -67,7 +67,7 @@ module sol_sync_ring #(
     end
   end
 
-  // Read the decisions of consecutive bits
+  // Read the decisions and top bits of consecutive entries
   // A shift of the ring extended by its first bits costs far less than one full selection per tap,
   // because each shift stage keeps only the bits that reach a tap.
   assign tap_dec = TAPS'({decisions[TAPS-1:0], decisions} >> tap_idx);
