@@ -158,19 +158,30 @@ none               ``e``, the earliest reader
 one                the judged reader
 two                the one with the smaller ``dist_r``, the lower-numbered one
                    on a tie
-three or four      the judged readers are ordered by ``h_r`` (on equal
-                   ``h_r`` the smaller ``dist_r`` and then the lower number
-                   come first), and ``k`` is the one at place ``(J - 1) / 2``
-                   counted from 0 and rounded down, where ``J`` is their
-                   number
+three or four      the candidates are ordered by ``h_r`` (on equal ``h_r`` the
+                   smaller ``dist_r`` and then the lower number come first),
+                   and ``k`` is the one at place ``(C - 1) / 2`` counted from
+                   0 and rounded down, where ``C`` is their number
 =================  ============================================================
 
-With three judged readers ``k`` is the median. With four it is the lower of the
-two middle readers. The reference must be one reader's own mark, because that
-reader's preamble phase anchors every prediction, so the mean of the two
-middle values is not used, and the lower middle reader is taken so that the
-choice stays a plain selection. Two readers have no median, and the cleaner
-mark decides.
+The candidates are the judged readers that agree in phase with most of the
+others. Among the judged readers that have a preamble phase (see Preamble
+phase), a value of ``(m_r + P_r) mod 4`` that more than half of them share,
+and at least two, selects the readers with that value as the candidates. If
+no value does, every judged reader is a candidate.
+
+With three candidates ``k`` is the median. With four it is the lower of the
+two middle readers, and with two it is the first of the two. The reference
+must be one reader's own mark, because that reader's preamble phase anchors
+every prediction, so the mean of the two middle values is not used, and the
+lower middle reader is taken so that the choice stays a plain selection. Two
+judged readers have no median, and the cleaner mark decides.
+
+The order by ``h_r`` alone cannot tell two one-bit errors apart. A mark one bit
+late and a stored skew one bit off in the other direction (the count offsets
+allow one bit) put the late reader in the middle, and every other reader
+would then be corrected onto it. The preamble phase tells which marks agree to
+the bit, so the median is taken among the readers that agree.
 
 With two or more judged readers, judged reader ``r`` is corrected when
 ``|m_r - p_r| > 2``, or when reader ``r`` and reader ``k`` both have a
