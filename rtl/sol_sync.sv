@@ -136,6 +136,7 @@ module sol_sync #(
   apos_t limit_now[READERS];
   apos_t deadline_now[READERS];
   calc_t implied_now[READERS];
+  logic [READERS-1:0] candidates;
   logic [READER_W-1:0] ref_now;
   logic check_now;
   logic [PHASE_W-1:0] lead_anchor;
@@ -283,6 +284,24 @@ module sol_sync #(
     end
   end
 
+  // Keep the judged readers that agree in phase with most of the others
+  always_comb begin
+    logic [READERS-1:0] voters;
+    logic [READERS-1:0] majority;
+    logic [PHASE_W-1:0] anchor[READERS];
+    int votes;
+    voters = res_judged & res_phased;
+    for (int r = 0; r < READERS; r++) anchor[r] = PHASE_W'(res_mark[r]) + res_phase[r];
+    for (int r = 0; r < READERS; r++) begin
+      votes = 0;
+      for (int j = 0; j < READERS; j++) begin
+        if (voters[j] && anchor[j] == anchor[r]) votes++;
+      end
+      majority[r] = voters[r] && votes >= 2 && 2 * votes > $countones(voters);
+    end
+    candidates = (|majority) ? majority : res_judged;
+  end
+
   // Choose the reference reader
   always_comb begin
     int judged;
@@ -291,7 +310,7 @@ module sol_sync #(
     logic picked;
     logic [DIST_W-1:0] best;
     judged = $countones(res_judged);
-    middle = (judged - 1) / 2;
+    middle = ($countones(candidates) - 1) / 2;
     ref_now = res_earliest;
     picked = 1'b0;
     best = '0;
@@ -303,15 +322,15 @@ module sol_sync #(
         picked = 1'b1;
       end
 
-      // Three or four: the median, or the lower middle reader
+      // Three or four: the median of the candidates, or the lower middle one
       rank = 0;
       for (int j = 0; j < READERS; j++) begin
-        if (j != r && res_judged[j] && (res_implied[j] < res_implied[r] ||
+        if (j != r && candidates[j] && (res_implied[j] < res_implied[r] ||
             (res_implied[j] == res_implied[r] && (res_dist[j] < res_dist[r] ||
             (res_dist[j] == res_dist[r] && j < r)))))
           rank++;
       end
-      if (judged > 2 && res_judged[r] && rank == middle) ref_now = READER_W'(r);
+      if (judged > 2 && candidates[r] && rank == middle) ref_now = READER_W'(r);
     end
     check_now = judged >= 2;
   end
