@@ -511,14 +511,35 @@ module sol_sync_tb;
         if (judged[r] && (reference < 0 || distance[r] < distance[reference])) reference = r;
       end
     end else if (judged_count > 2) begin
+      bit candidate[READERS];
+      int voters = 0;
+      int candidates = 0;
+      bit agreed = 1'b0;
+
+      // Take the median among the judged readers that agree in phase with most of them
+      for (int r = 0; r < READERS; r++) if (judged[r] && phase[r] >= 0) voters++;
+      for (int r = 0; r < READERS; r++) begin
+        int votes = 0;
+        for (int j = 0; j < READERS; j++) begin
+          if (judged[j] && phase[j] >= 0 && judged[r] && phase[r] >= 0 &&
+              (mark[j] + phase[j]) % 4 == (mark[r] + phase[r]) % 4)
+            votes++;
+        end
+        candidate[r] = votes >= 2 && 2 * votes > voters;
+        if (candidate[r]) agreed = 1'b1;
+      end
+      for (int r = 0; r < READERS; r++) begin
+        if (!agreed) candidate[r] = judged[r];
+        if (candidate[r]) candidates++;
+      end
       for (int r = 0; r < READERS; r++) begin
         int rank = 0;
         for (int j = 0; j < READERS; j++) begin
-          if (j != r && judged[j] && (implied[j] < implied[r] || (implied[j] == implied[r] &&
+          if (j != r && candidate[j] && (implied[j] < implied[r] || (implied[j] == implied[r] &&
               (distance[j] < distance[r] || (distance[j] == distance[r] && j < r)))))
             rank++;
         end
-        if (judged[r] && rank == (judged_count - 1) / 2) reference = r;
+        if (candidate[r] && rank == (candidates - 1) / 2) reference = r;
       end
     end
 
@@ -1247,6 +1268,31 @@ module sol_sync_tb;
     specs.push_back(spec);  // and agrees with the others
     specs.push_back(spec);
     run_phase("a false mark stored after reset", DRIVE_FULL);
+
+    // A late mark whose implied position ties with a reader one bit off its stored skew
+    if (READERS > 2) begin
+      apply_reset();
+      specs.delete();
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      spec.expect_exact = 1'b1;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 12 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      specs.push_back(spec);  // and judge them
+      spec.skew[2] = 25;
+      if (READERS > 3) spec.skew[3] = 37;
+      spec.late[0] = 1'b1;
+      spec.expect_fix = 1;
+      specs.push_back(spec);  // readers 2 and up one bit later than stored, reader 0 one bit late
+      spec.skew[2] = 26;
+      spec.late[0] = 1'b0;
+      spec.skew[1] = 11;
+      spec.expect_fix = 0;
+      specs.push_back(spec);  // two readers off their stored skews in opposite directions
+      run_phase("a late mark against a stored skew one bit off", DRIVE_FULL);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
