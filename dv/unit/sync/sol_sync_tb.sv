@@ -65,6 +65,7 @@ module sol_sync_tb;
     int    repeat_before[READERS];
     int    flip[READERS];
     int    decoy[READERS];
+    int    flag_before[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    flagged[READERS];
@@ -293,9 +294,15 @@ module sol_sync_tb;
         end
 
         // Keep the random erasure flags off the mark and its early and late shifts, so that the
-        // mark cases stay found
-        for (int i = -BEST_WINDOW - 1; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][mark_time+i].erase = 1'b0;
+        // mark cases stay found, and off the 8 bits before them, so that a missing reader reads
+        // its phase there
+        for (int i = -BEST_WINDOW - 9; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][mark_time+i].erase = 1'b0;
         if (specs[k].flagged[r]) stream[r][mark_time+SYNC_W/2].erase = 1'b1;
+        for (int i = 1; i <= specs[k].flag_before[r]; i++) begin
+          // Flag the bits before the mark and clear their decisions, as an asperity would
+          stream[r][mark_time-i].erase = 1'b1;
+          stream[r][mark_time-i].dec = 1'b0;
+        end
         if (specs[k].errors[r] >= SYNC_W) begin
           // Erase and flag the mark and the bits after it, as a thermal asperity would
           for (int i = 0; i < SYNC_W + ERASED; i++) begin
@@ -328,6 +335,26 @@ module sol_sync_tb;
         if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) match = 1'b0;
       end
       if (match) return phase;
+    end
+    return -1;
+  endfunction
+
+  // 2T phase of a missing reader from the 8 decisions before its predicted start, leaving out one
+  // flagged bit, or from its first 8 decisions where that window holds more flagged bits or starts
+  // before position 0
+  function automatic int window_phase(input int r, input int base, input int predicted);
+    int flagged = 0;
+    if (predicted < 24) return preamble_phase(r, base);
+    for (int q = predicted - 24; q < predicted - 16; q++) begin
+      if (stream[r][base+q].erase) flagged++;
+    end
+    if (flagged > 1) return preamble_phase(r, base);
+    for (int phase = 0; phase < 4; phase++) begin
+      int errors = 0;
+      for (int q = predicted - 24; q < predicted - 16; q++) begin
+        if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+      end
+      if (errors <= 1) return phase;
     end
     return -1;
   endfunction
@@ -466,10 +493,9 @@ module sol_sync_tb;
         intact_min = spec.skew[r];
     end
 
-    // Read found readers' phases before their marks, and missing readers' after the opening
+    // Read found readers' phases before their first candidates
     for (int r = 0; r < READERS; r++) begin
-      if (found[r]) phase[r] = tail_phase(r, base[r], first_candidate[r]);
-      else phase[r] = preamble_phase(r, base[r]);
+      phase[r] = found[r] ? tail_phase(r, base[r], first_candidate[r]) : -1;
     end
 
     // Choose the reference reader among the found readers with valid stored skews
@@ -485,14 +511,35 @@ module sol_sync_tb;
         if (judged[r] && (reference < 0 || distance[r] < distance[reference])) reference = r;
       end
     end else if (judged_count > 2) begin
+      bit candidate[READERS];
+      int voters = 0;
+      int candidates = 0;
+      bit agreed = 1'b0;
+
+      // Take the median among the judged readers that agree in phase with most of them
+      for (int r = 0; r < READERS; r++) if (judged[r] && phase[r] >= 0) voters++;
+      for (int r = 0; r < READERS; r++) begin
+        int votes = 0;
+        for (int j = 0; j < READERS; j++) begin
+          if (judged[j] && phase[j] >= 0 && judged[r] && phase[r] >= 0 &&
+              (mark[j] + phase[j]) % 4 == (mark[r] + phase[r]) % 4)
+            votes++;
+        end
+        candidate[r] = votes >= 2 && 2 * votes > voters;
+        if (candidate[r]) agreed = 1'b1;
+      end
+      for (int r = 0; r < READERS; r++) begin
+        if (!agreed) candidate[r] = judged[r];
+        if (candidate[r]) candidates++;
+      end
       for (int r = 0; r < READERS; r++) begin
         int rank = 0;
         for (int j = 0; j < READERS; j++) begin
-          if (j != r && judged[j] && (implied[j] < implied[r] || (implied[j] == implied[r] &&
+          if (j != r && candidate[j] && (implied[j] < implied[r] || (implied[j] == implied[r] &&
               (distance[j] < distance[r] || (distance[j] == distance[r] && j < r)))))
             rank++;
         end
-        if (judged[r] && rank == (judged_count - 1) / 2) reference = r;
+        if (candidate[r] && rank == (candidates - 1) / 2) reference = r;
       end
     end
 
@@ -517,10 +564,13 @@ module sol_sync_tb;
       int reference_mark = mark[reference];
       int phase_k = phase[reference];
       for (int r = 0; r < READERS; r++) begin
-        int phase_r = phase[r];
+        int phase_r;
         bit off_phase;
         predicted[r] = reference_mark + offset[r] - offset[reference] +
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
+
+        // Read a missing reader's phase before its predicted start
+        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r]);
         off_phase = phase_r >= 0 && phase_k >= 0 &&
             ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
         far[r] = judged_count >= 2 && judged[r] && (mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
@@ -823,6 +873,7 @@ module sol_sync_tb;
       spec.repeat_before[r] = 0;
       spec.flip[r] = -1;
       spec.decoy[r] = 0;
+      spec.flag_before[r] = 0;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
       spec.flagged[r] = 1'b0;
@@ -988,6 +1039,58 @@ module sol_sync_tb;
     specs.push_back(spec);  // leading reader misses its mark
     check_place = 1'b1;
     run_phase("missing readers after bit slips in acquisition", DRIVE_PACED);
+
+    // Missing readers that slip after their first 8 decisions, before or after the first mark
+    apply_reset();
+    specs.delete();
+    for (int repeated = 0; repeated < 2; repeated++) begin
+      spec = plain(repeated);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.errors[1] = 16;
+      if (repeated) spec.repeat_before[1] = 40;
+      else spec.skip_before[1] = 40;
+      specs.push_back(spec);  // reader 1 slips 40 bits before its mark, which it misses
+      spec = plain(repeated);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      spec.skew[READERS-1] = 50;
+      specs.push_back(spec);  // measure one reader 50 bits late
+      spec.clear = 1'b0;
+      spec.errors[READERS-1] = 16;
+      if (repeated) spec.repeat_before[READERS-1] = 30;
+      else spec.skip_before[READERS-1] = 30;
+      specs.push_back(spec);  // it slips after the first mark and misses its own
+      spec.errors[READERS-1] = 0;
+      spec.skip_before[READERS-1] = 0;
+      spec.repeat_before[READERS-1] = 0;
+      spec.errors[0] = 16;
+      if (repeated) spec.repeat_before[0] = 20;
+      else spec.skip_before[0] = 20;
+      specs.push_back(spec);  // reader 0 slips and misses its mark
+    end
+    run_phase("missing readers that slip after their first decisions", DRIVE_PACED);
+
+    // Missing readers one bit off their stored skew whose flags reach the bits before the mark
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.expect_exact = 1'b1;
+      spec.skew[1] = 10 + shift;
+      spec.errors[1] = 16;
+      spec.flag_before[1] = 12;
+      specs.push_back(spec);  // reader 1 moves by one bit and reads its phase from its first decisions
+    end
+    run_phase("missing readers with flags before their marks", DRIVE_PACED);
     check_place = 1'b0;
 
     // Gate falls
@@ -1165,6 +1268,31 @@ module sol_sync_tb;
     specs.push_back(spec);  // and agrees with the others
     specs.push_back(spec);
     run_phase("a false mark stored after reset", DRIVE_FULL);
+
+    // A late mark whose implied position ties with a reader one bit off its stored skew
+    if (READERS > 2) begin
+      apply_reset();
+      specs.delete();
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      spec.expect_exact = 1'b1;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 12 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      specs.push_back(spec);  // and judge them
+      spec.skew[2] = 25;
+      if (READERS > 3) spec.skew[3] = 37;
+      spec.late[0] = 1'b1;
+      spec.expect_fix = 1;
+      specs.push_back(spec);  // readers 2 and up one bit later than stored, reader 0 one bit late
+      spec.skew[2] = 26;
+      spec.late[0] = 1'b0;
+      spec.skew[1] = 11;
+      spec.expect_fix = 0;
+      specs.push_back(spec);  // two readers off their stored skews in opposite directions
+      run_phase("a late mark against a stored skew one bit off", DRIVE_FULL);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
