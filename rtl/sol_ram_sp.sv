@@ -3,6 +3,7 @@
 module sol_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
+    parameter  bit          WRITE_STAGE = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -80,12 +81,36 @@ module sol_ram_sp #(
 
     logic [WIDTH-1:0] mem[DEPTH];
 
-    always_ff @(posedge clk) begin
-      if (en) begin
-        if (we) begin
-          mem[addr] <= wdata;
-        end else begin
+    if (WRITE_STAGE) begin : g_write_stage
+      logic write_q;
+      logic [ADDR_W-1:0] write_addr_q;
+      logic [WIDTH-1:0] write_data_q;
+
+      // Hold each write for one clock, as the macros do
+      always_ff @(posedge clk) begin
+        write_q <= en && we;
+        if (en && we) begin
+          write_addr_q <= addr;
+          write_data_q <= wdata;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (write_q) begin
+          mem[write_addr_q] <= write_data_q;
+        end
+        if (en && !we) begin
           rdata <= mem[addr];
+        end
+      end
+    end else begin : g_direct
+      always_ff @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata <= mem[addr];
+          end
         end
       end
     end
@@ -149,20 +174,57 @@ module sol_ram_sp #(
 
     assign rdata = rdata_wide[WIDTH-1:0];
 
+    // Drive the write port of each macro column
+    logic [COLS-1:0][ROWS-1:0] col_ce;
+    logic [COLS-1:0] col_we;
+    logic [COLS-1:0][MAW-1:0] col_addr;
+    logic [COLS-1:0][MW-1:0] col_data;
+
+    for (genvar c = 0; c < COLS; c++) begin : g_port
+      if (WRITE_STAGE) begin : g_write_stage
+        // Register the write once per column, beside its macros. Reads stay
+        // direct. The keep stops synthesis from joining the equal copies
+        // back into one register that drives the whole RAM.
+        (* keep *) logic write_q;
+        (* keep *) logic [ROWS-1:0] write_row_q;
+        (* keep *) logic [MAW-1:0] write_addr_q;
+        (* keep *) logic [MW-1:0] write_data_q;
+
+        always_ff @(posedge clk) begin
+          write_q <= en && we;
+          write_row_q <= row_enable & {ROWS{we}};
+          if (en && we) begin
+            write_addr_q <= macro_addr;
+            write_data_q <= wdata_wide[c*MW+:MW];
+          end
+        end
+
+        assign col_ce[c] = write_row_q | (row_enable & {ROWS{!we}});
+        assign col_we[c] = write_q;
+        assign col_addr[c] = write_q ? write_addr_q : macro_addr;
+        assign col_data[c] = write_data_q;
+      end else begin : g_direct
+        assign col_ce[c] = row_enable;
+        assign col_we[c] = we;
+        assign col_addr[c] = macro_addr;
+        assign col_data[c] = wdata_wide[c*MW+:MW];
+      end
+    end
+
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic ce;
-      assign ce = row_enable[r];
       for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic ce;
         logic [MW-1:0] wd;
         logic [MW-1:0] rd;
-        assign wd = wdata_wide[c*MW+:MW];
+        assign ce = col_ce[c][r];
+        assign wd = col_data[c];
         assign rdata_row[r][c*MW+:MW] = rd;
         if (CHOICE == 0) begin : g_m
           fakeram7_2048x39 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -170,8 +232,8 @@ module sol_ram_sp #(
           fakeram7_256x256 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -179,8 +241,8 @@ module sol_ram_sp #(
           fakeram_256x128 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -188,8 +250,8 @@ module sol_ram_sp #(
           fakeram_256x64 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -197,8 +259,8 @@ module sol_ram_sp #(
           fakeram7_64x256 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -206,8 +268,8 @@ module sol_ram_sp #(
           fakeram7_128x64 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -215,8 +277,8 @@ module sol_ram_sp #(
           fakeram7_256x32 u_macro (
               .clk    (clk),
               .ce_in  (ce),
-              .we_in  (we),
-              .addr_in(macro_addr),
+              .we_in  (col_we[c]),
+              .addr_in(col_addr[c]),
               .wd_in  (wd),
               .rd_out (rd)
           );
@@ -230,6 +292,12 @@ module sol_ram_sp #(
   // Address range
   assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
   else $error("sol_ram_sp: address %0d past depth %0d", addr, DEPTH);
+
+  // The registered write takes the macros in the next clock
+  if (WRITE_STAGE) begin : g_write_check
+    assert property (@(posedge clk) en && we |=> !en || we)
+    else $error("sol_ram_sp: read in the clock after a write");
+  end
 `endif
 
 endmodule
