@@ -179,6 +179,47 @@ module sol_row #(
     end
   end
 
+  // Register the lane inputs. The pass start and phase decode of the port
+  // entry would otherwise run on into the warm-up window's sample select and
+  // products in the same clock. The combine gives the clock back.
+  logic lane_valid_q;
+  logic lane_keep_q;
+  logic lane_pass_first_q;
+  logic lane_seg_first_q;
+  logic lane_par_q;
+  logic lane_bank_q;
+  logic [PHASE_W-1:0] lane_phase_q;
+  logic [sol_pkg::EQ_W-1:0] lane_z_q[CFG.WINDOWS];
+  logic lane_erase_q[CFG.WINDOWS];
+  logic lane_void_q[CFG.WINDOWS];
+  logic [CFG.LLR_W:0] lane_apriori_q[CFG.WINDOWS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= 1'b0;
+      lane_keep_q <= 1'b0;
+      lane_pass_first_q <= 1'b0;
+      lane_seg_first_q <= 1'b0;
+    end else begin
+      lane_valid_q <= in[0].valid;
+      lane_keep_q <= in[0].valid && !in[0].tail;
+      lane_pass_first_q <= pass_start;
+      lane_seg_first_q <= seg_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_par_q <= par_q;
+    lane_bank_q <= bank;
+    lane_phase_q <= phase;
+    for (int w = 0; w < CFG.WINDOWS; w++) begin
+      lane_z_q[w] <= in[w].z;
+      lane_erase_q[w] <= in[w].erase;
+      lane_void_q[w] <= in[w].void_pos;
+      lane_apriori_q[w] <= in[w].apriori;
+    end
+  end
+
   // Run one lane per segment
   for (genvar w = 0; w < CFG.WINDOWS; w++) begin : g_lane
     sol_row_lane #(
@@ -188,17 +229,17 @@ module sol_row #(
         .clk       (clk),
         .rst_n     (rst_n),
         .first_lane(w == 0),
-        .valid     (in[0].valid),
-        .keep      (in[0].valid && !in[0].tail),
-        .pass_first(pass_start),
-        .seg_first (seg_first),
-        .par       (par_q),
-        .bank      (bank),
-        .phase     (phase),
-        .z         (in[w].z),
-        .erase     (in[w].erase),
-        .void_pos  (in[w].void_pos),
-        .apriori   (in[w].apriori),
+        .valid     (lane_valid_q),
+        .keep      (lane_keep_q),
+        .pass_first(lane_pass_first_q),
+        .seg_first (lane_seg_first_q),
+        .par       (lane_par_q),
+        .bank      (lane_bank_q),
+        .phase     (lane_phase_q),
+        .z         (lane_z_q[w]),
+        .erase     (lane_erase_q[w]),
+        .void_pos  (lane_void_q[w]),
+        .apriori   (lane_apriori_q[w]),
         .lead_coef (lead_coef_q),
         .trail_coef(trail_coef_q),
         .scale     (scale_q),

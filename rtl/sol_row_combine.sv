@@ -20,8 +20,6 @@ module sol_row_combine #(
 );
 
   localparam int unsigned HALF = STATES / 2;
-  localparam int unsigned GROUP = (HALF >= 4) ? 4 : HALF;
-  localparam int unsigned MID = HALF / GROUP;
   localparam int unsigned LLR_MAX = 2 ** (CFG.LLR_W - 1) - 1;
   localparam int unsigned COMB_MAX = (3 * MEM - 1) * BM_MAX + AP_MAX;
 
@@ -32,9 +30,7 @@ module sol_row_combine #(
   endfunction
 
   sum_t [STATES-1:0] sum_q;
-  sum_t [1:0][MID-1:0] mid_q;
-  logic keep_a_q;
-  logic keep_b_q;
+  logic keep_q;
 
   // Add the relative backward metrics
   always_ff @(posedge clk) begin
@@ -45,42 +41,29 @@ module sol_row_combine #(
     end
   end
 
-  // Reduce each hypothesis by up to two levels
-  always_ff @(posedge clk) begin
-    for (int h = 0; h < 2; h++) begin
-      for (int g = 0; g < MID; g++) begin
-        sum_t low;
-        sum_t high;
-        low = min2(sum_q[2*(g*GROUP)+h], sum_q[2*(g*GROUP+1)+h]);
-        if (GROUP == 4) begin
-          high = min2(sum_q[(2*(g*GROUP+2)+h)%STATES], sum_q[(2*(g*GROUP+3)+h)%STATES]);
-          mid_q[h][g] <= min2(low, high);
-        end else begin
-          mid_q[h][g] <= low;
-        end
-      end
-    end
-  end
-
-  // Finish the minimum and saturate the difference
+  // Take the minimum of each hypothesis and saturate the difference
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      keep_a_q <= 1'b0;
-      keep_b_q <= 1'b0;
+      keep_q <= 1'b0;
       out <= '0;
     end else begin
       logic signed [SUM_W:0] llr;
-      sum_t best0;
-      sum_t best1;
-      keep_a_q <= keep;
-      keep_b_q <= keep_a_q;
-      best0 = (MID == 2) ? min2(mid_q[0][0], mid_q[0][MID-1]) : mid_q[0][0];
-      best1 = (MID == 2) ? min2(mid_q[1][0], mid_q[1][MID-1]) : mid_q[1][0];
-      llr   = (SUM_W + 1)'(best0) - (SUM_W + 1)'(best1);
+      sum_t [1:0][HALF-1:0] best;
+      keep_q <= keep;
+
+      // Reduce each hypothesis as a tree
+      for (int h = 0; h < 2; h++) begin
+        for (int p = 0; p < HALF; p++) best[h][p] = sum_q[2*p+h];
+        for (int width = HALF / 2; width >= 1; width /= 2) begin
+          for (int p = 0; p < width; p++) best[h][p] = min2(best[h][2*p], best[h][2*p+1]);
+        end
+      end
+
+      llr = (SUM_W + 1)'(best[0][0]) - (SUM_W + 1)'(best[1][0]);
       if (llr > $signed((SUM_W + 1)'(LLR_MAX))) llr = (SUM_W + 1)'(LLR_MAX);
       if (llr < -$signed((SUM_W + 1)'(LLR_MAX))) llr = -$signed((SUM_W + 1)'(LLR_MAX));
-      out.valid  <= keep_b_q;
-      out.le_row <= keep_b_q ? CFG.LLR_W'(llr) : '0;
+      out.valid  <= keep_q;
+      out.le_row <= keep_q ? CFG.LLR_W'(llr) : '0;
     end
   end
 
@@ -95,7 +78,7 @@ module sol_row_combine #(
   endfunction
 
   a_combine_spread :
-  assert property (@(posedge clk) disable iff (!rst_n) keep_a_q |-> sums_in_range(sum_q));
+  assert property (@(posedge clk) disable iff (!rst_n) keep_q |-> sums_in_range(sum_q));
 `endif
 
 endmodule

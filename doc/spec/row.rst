@@ -232,16 +232,23 @@ worked out a clock early from the entry that reaches the backward tap next,
 which is already in the line, so the flag's line read and the data read fall
 in different clocks. The recursion's clocks in the table below are unchanged.
 
+The lanes take their entries and the pass flags from a register in the row
+detector, one clock after ``in``. Without it the pass start and phase decode
+of the port entry would run on into the warm-up window's sample select and
+products in the same clock. The combine forms its sums in one stage and the
+minimum of each hypothesis and the difference in the next, so ``ROW_LAT``
+stays 132.
+
 Let ``c0`` be the clock in which the last entry of sub-block ``k`` is on
 ``in``. The recursions that use that sub-block run as follows.
 
 =========  ===========================  ==============================
 Recursion  ACS clocks                   Entries, in order
 =========  ===========================  ==============================
-warm-up    ``c0 + 3`` to ``c0 + 34``    ``32 k + 31`` down to ``32 k``
-backward   ``c0 + 67`` to ``c0 + 98``   ``32 k + 31`` down to ``32 k``
-forward    ``c0 + 96`` to ``c0 + 127``  ``32 k`` up to ``32 k + 31``
-combine    ``c0 + 98`` to ``c0 + 129``  three stages to ``out``
+warm-up    ``c0 + 4`` to ``c0 + 35``    ``32 k + 31`` down to ``32 k``
+backward   ``c0 + 68`` to ``c0 + 99``   ``32 k + 31`` down to ``32 k``
+forward    ``c0 + 97`` to ``c0 + 128``  ``32 k`` up to ``32 k + 31``
+combine    ``c0 + 99`` to ``c0 + 130``  two stages to ``out``
 =========  ===========================  ==============================
 
 The warm-up over sub-block ``k`` serves the backward recursion of sub-block
