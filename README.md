@@ -124,7 +124,7 @@ integration run, and `syn/README.rst` gives them in full.
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue, and proved by induction only on the condition of five parts of the tag invariant that have no proof (the order properties and the other ten parts are proved by induction, each part assuming the others); the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-398 ps before it, from the canceller's output register into a row lane's warm-up branch metrics), with the smallest-area macro mapping |
+| `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate, on the path from the canceller's output register into a row lane's warm-up branch metrics (-398 ps before it, in `sol_sync`), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed with the stock flow and one slew-repair step after the global route, no router DRC or antenna violation, setup and hold met at both corners (slow +1.3 and +90.2 ps, fast +709.9 and +7.5 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 42 pins over the 320 ps slew limit (worst 614.5 ps), where the layout of 6568468, whose RTL differs only in `sol_sync`, had 5 (worst 354.4 ps) |
 | `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 506 s, all 44,801 compare points; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
 | `make gate-sim` | the synthesized reduced build passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
