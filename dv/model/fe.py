@@ -17,6 +17,9 @@ LANES = 4
 PREAMBLE_BLOCKS = 16
 PREAMBLE_APPLY = 31
 PREAMBLE_GAIN_MAX = 4095
+# Loop errors of the update in which a block has its p computed belong to the block this many earlier
+# (20 blocks of delay line in the timing recovery, its output pipeline and the 14-bit decision delay)
+ERROR_AGE = 39
 
 
 def sat_int(value, width):
@@ -105,6 +108,18 @@ class FrontEnd:
         self.detector = AsperityDetector()
         self.blocks = 0
         self.preamble = None
+        self.history = []
+        self.restarts = []
+
+    def _source(self, index):
+        """Settings and erasure of the block that the errors of an update belong to."""
+        if index < 0:
+            return (self.history[0][0] if self.history else None), False
+        return self.history[index]
+
+    def _restarted(self, after, until):
+        """Whether a restart begins in blocks after + 1 to until."""
+        return any(after < block <= until for block in self.restarts[-2:])
 
     def detect(self, samples, settings):
         """Run the asperity detector on the next raw block, which it sees four blocks ahead of the samples."""
@@ -135,9 +150,13 @@ class FrontEnd:
             corrected.append(4 * a + rnd(asym * a * a, 10))
 
         # Take the flags, which reach back over the rest of every window over the threshold
-        erase = self.detector.flags(self.blocks)
+        index = self.blocks
+        erase = self.detector.flags(index)
         self.blocks += 1
         erased = any(erase)
+        self.history.append((settings, erased))
+        if start:
+            self.restarts.append(index)
 
         # Measure the preamble over the 16 blocks from the start marker
         if start:
@@ -160,6 +179,7 @@ class FrontEnd:
                     # Take the baseline at the gain that the next block uses
                     scale = int(settings["gain"]) if settings["gain_freeze"] else q
                     b = sat_int(rnd(preamble["total"] * scale, 16), FE_W)
+                    self.restarts.append(index + 1)
             else:
                 preamble["blocks"] += 1
 
@@ -171,9 +191,13 @@ class FrontEnd:
         elif apply:
             if not settings["gain_freeze"]:
                 self.gain_acc = q * 256
-        elif not settings["gain_freeze"] and not erased:
-            update = (gain_sums * 256) >> int(settings["gain_shift"])
-            self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
+        else:
+            source, flagged = self._source(index - ERROR_AGE)
+            source = source or settings
+            used = not flagged and not self._restarted(index - ERROR_AGE, index)
+            if used and not source["gain_freeze"]:
+                update = (gain_sums * 256) >> int(source["gain_shift"])
+                self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
 
         # Subtract baseline, then update the baseline loop
         base = to_signed(int(settings["baseline"]), 8) if start else self.base_acc >> 8
@@ -183,8 +207,13 @@ class FrontEnd:
         elif apply:
             if not settings["baseline_freeze"]:
                 self.base_acc = b * 256
-        elif not settings["baseline_freeze"] and not erased:
-            update = (base_sums * 256) >> int(settings["baseline_shift"])
-            self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
+        else:
+            # Count the next block as restarted too, because its p is computed in the clock of this update
+            source, flagged = self._source(index + 1 - ERROR_AGE)
+            source = source or settings
+            used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
+            if used and not source["baseline_freeze"]:
+                update = (base_sums * 256) >> int(source["baseline_shift"])
+                self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
 
         return x, erase
