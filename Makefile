@@ -24,7 +24,7 @@ sdefs = $(if $(filter default,$(1)),,-D SOL_$(1))
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock clean
+.PHONY: all check lint elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock placement clean
 
 all: lint elab test
 
@@ -85,6 +85,11 @@ stages:
 
 lock:
 	$(PYTHON) dv/run_lock.py $(LOCK_ARGS)
+
+# Tracks placed off their written bits over 32 sweeps of the rate-0.94 channel, in the bit-exact model
+PLACEMENT_ARGS ?= --snr 19 --snr 18.5
+placement:
+	$(PYTHON) dv/run_placement.py --out $(BUILD)/placement.json $(PLACEMENT_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:
