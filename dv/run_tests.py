@@ -85,6 +85,7 @@ DEFAULT_SUITE = [
     test("acq_094_sweep_minus", "acq_094_sweep_minus.yaml", seed=49),
     test("acq_094_sweep_low_plus", "acq_094_sweep_low_plus.yaml", seed=50),
     test("acq_094_sweep_low_minus", "acq_094_sweep_low_minus.yaml", seed=51),
+    test("acq_094_sweep_missing", "acq_094_sweep_missing.yaml", seed=5005),
     test("retry_verdicts", "retry_verdicts.yaml", seed=30),
     test("gate_retry", "gate_retry.yaml", seed=31),
     test("wait_release", "wait_release.yaml", seed=32),
