@@ -4,7 +4,7 @@ SYNC_W = 16
 SKEW_W = 8
 # Readers lie up to 64 bits apart, and positions stay one bit uncertain after the count offsets
 SKEW_LIMIT = 64 + 1
-RING_BITS = 168
+RING_BITS = 172
 LEAD = 8
 QUIET = 18
 RESOLVE_DELAY = 3
@@ -15,6 +15,8 @@ LANES = 4
 PHASE_BITS = 8
 PHASE_SPAN = 8
 PHASE_BEFORE = 25
+# A missing reader reads its phase from the 8 decisions ending 17 bits before its predicted start
+MISSING_PHASE_BEFORE = 24
 PHASE_MISMATCH = 1
 JUDGE_TOLERANCE = 2
 
@@ -34,16 +36,6 @@ def near_phase(decisions, low):
     for phase in range(4):
         misses = sum(bit != ((low + i + phase) % 4 < 2) for i, bit in enumerate(decisions))
         if misses <= PHASE_MISMATCH:
-            return phase
-    return None
-
-
-def preamble_phase(decisions):
-    """Phase P in 0..3 of a 2T pattern, where decision q is 1 exactly when (q + P) mod 4 < 2, or None."""
-    if len(decisions) < PHASE_BITS:
-        return None
-    for phase in range(4):
-        if all(bit == ((q + phase) % 4 < 2) for q, bit in enumerate(decisions)):
             return phase
     return None
 
@@ -68,7 +60,6 @@ class Sector:
         self.distance = [None] * readers
         self.judge_valid = None
         self.counts = None
-        self.early = [[] for _ in range(readers)]
         self.decisions = [dict() for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
@@ -217,17 +208,18 @@ class Sync:
         missing = []
         fixed = []
         far = []
-        phases = [self._phase(sector, r, found[r]) for r in range(self.readers)]
+        phase_k = self._phase(sector, k)
         for r in range(self.readers):
             predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
-            step, phased = self._phase_correction(phases[r], phases[k], predicted, m_k)
+            phase_r = self._phase(sector, r) if found[r] else self._missing_phase(sector, r, predicted)
+            step, phased = self._phase_correction(phase_r, phase_k, predicted, m_k)
             derived = max(LEAD, min(predicted + step, limits[r]))
 
             # Judge a mark against its count prediction within two bits and against the reference's phase exactly
             corrected = False
             distant = False
             if len(judged) >= 2 and r in judged:
-                off_phase = phased and (sector.mark[r] + phases[r] - m_k - phases[k]) % 4 != 0
+                off_phase = phased and (sector.mark[r] + phase_r - m_k - phase_k) % 4 != 0
                 distant = abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE
                 corrected = distant or off_phase
             if found[r] and not corrected:
@@ -243,15 +235,19 @@ class Sync:
         """Bits each reader had received at the end of the first mark's clock, relative to reader 0."""
         return [sat_int(sector.counts[r] - sector.counts[0], SKEW_W) for r in range(self.readers)]
 
-    def _phase(self, sector, r, found):
-        """Preamble phase of a found reader from the eight decisions shortly before its first candidate, and of a
-        missing reader from its first eight positions."""
-        if not found:
-            return preamble_phase(sector.early[r])
+    def _phase(self, sector, r):
+        """Preamble phase of a found reader from the eight decisions shortly before its first candidate."""
         first = sector.first_match[r]
         if first is None or first < PHASE_BEFORE:
             return None
         low = first - PHASE_BEFORE
+        return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
+
+    def _missing_phase(self, sector, r, predicted):
+        """Preamble phase of a missing reader from the eight decisions shortly before its predicted start."""
+        if predicted < MISSING_PHASE_BEFORE:
+            return None
+        low = predicted - MISSING_PHASE_BEFORE
         return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
 
     def _phase_correction(self, phase_r, phase_k, predicted, m_k):
@@ -415,8 +411,6 @@ class Sync:
                 return
         sector.bits[r][position] = (bit["y"], bit["erase"])
         sector.decisions[r][position] = bit["dec"]
-        if position < PHASE_BITS:
-            sector.early[r].append(bit["dec"])
         sector.written[r] = position + 1
         self._check_wait(sector, t)
 
