@@ -14,7 +14,7 @@ from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import RESET_CORR, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
-from model.sync import Sync, preamble_phase  # noqa: E402
+from model.sync import Sync, near_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
@@ -915,10 +915,28 @@ def test_sync_missing_reader_uses_stored_skew():
 
 
 def test_sync_preamble_phase():
-    assert preamble_phase([1, 1, 0, 0, 1, 1, 0, 0]) == 0
-    assert preamble_phase([1, 0, 0, 1, 1, 0, 0, 1]) == 1
-    assert preamble_phase([0, 1, 1, 0, 0, 1, 1, 0]) == 3
-    assert preamble_phase([1, 1, 0, 0, 1, 0, 0, 0]) is None
+    assert near_phase([1, 1, 0, 0, 1, 1, 0, 0], 0) == 0
+    assert near_phase([1, 0, 0, 1, 1, 0, 0, 1], 0) == 1
+    assert near_phase([0, 1, 1, 0, 0, 1, 1, 0], 0) == 3
+    assert near_phase([1, 1, 0, 0, 1, 0, 0, 0], 0) == 0
+    assert near_phase([1, 1, 0, 0, 1, 0, 0, 1], 0) is None
+    assert near_phase([1, 0, 0, 1, 1, 0, 0, 1], 4) == 1
+
+
+def test_sync_missing_reader_phase_before_its_start():
+    # Reader 1 repeats a bit 20 bits into the preamble, as an early acquisition can, so its first decisions
+    # show another phase than those before its mark, and only the later window places it right
+    a = sync_stream(200, 40)
+    lost, times = slip(sync_stream(200, 60, errors=(0, 1, 2, 5)), 20, -1)
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times]).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 57]
+
+    # Without 24 positions before the predicted start the count and stored skew alone place it
+    sector = run_sync([a, lost], stored=[0, -14], times=[None, times]).history[0]
+    assert sector.missing == [False, True]
+    assert sector.start == [36, 23]
 
 
 def test_sync_missing_reader_corrected_to_preamble_phase():
@@ -1068,10 +1086,10 @@ def test_sync_phase_of_a_found_reader_tolerates_one_error():
         stream[position + 4] ^= 1
     sync = run_sync([stream, stream])
     sector = sync.history[0]
-    assert [sync._phase(sector, r, True) for r in range(2)] == [0, 0]
+    assert [sync._phase(sector, r) for r in range(2)] == [0, 0]
     stream[15 + 4] ^= 1
     sector = run_sync([stream, stream]).history[0]
-    assert sync._phase(sector, 0, True) is None
+    assert sync._phase(sector, 0) is None
 
 
 def test_sync_skew_clear():
