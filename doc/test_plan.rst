@@ -122,6 +122,16 @@ Test                    Where                           What it drives
 ``acq_094_sweep_*``     top                             16 write phases per offset at rate 0.94,
                                                         at 30 dB and at 19 dB, with the earliest
                                                         mark the formatter allows
+``acq_094_missing``     top                             the 19 dB sweep at -0.5% on a seed whose
+                                                        reader 2 misses its mark in sector 9 and
+                                                        must be placed from the phase before its
+                                                        predicted start
+``acq_050_borrow``      top                             asperity over preamble window 2 of the
+                                                        earliest reader at rate 0.5, with another
+                                                        reader 64 bits later, no wrong bit
+``fe_restart_frozen``   top                             back-to-back sectors at rate 0.94, all ones
+                                                        3 dB hot with every loop frozen, then an
+                                                        adapting sector with no wrong bit
 ``slicer_110``          top                             110-periodic data at 24 dB through the
                                                         nominal target (16, 32, 16)
 ``ta_window_1``         top                             asperity that saturates preamble window 1 of
