@@ -160,11 +160,16 @@ Failing tests:
 
 Limitations:
 
-- A missing reader reads its preamble phase from its first 8 decisions,
-  which at rate 0.94 lie inside acquisition. A study in the bit-exact model
-  placed a missing reader one bit off in 4 of 512 sectors of the 0.94 sweep
-  channel at 19 dB (5 at 18.5 dB), so that track is delivered one bit off.
-  No top-level case shows it.
+- A reader that misses its mark in the first sector after reset has no
+  stored skew yet. It is placed at the reference reader's position, so its
+  track is lost and the sector is flagged as missing that reader.
+  `make placement` runs 32 sweeps of 16 write phases on the rate-0.94 sweep
+  channel in the bit-exact model, 512 sectors per SNR. It finds this in 1
+  sector at 19 dB and 1 at 18.5 dB, and no track placed off its bits
+  otherwise. Before the timing look-ahead and the missing reader's phase
+  window before its predicted start, the same study placed a track one bit
+  off in 1 sector at 19 dB and 2 at 18.5 dB (`acq_094_missing` replays one),
+  and lost timing lock on a track in 1 and 3 other sectors.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff (a full one-beat queue first appears
   after step 17). Its induction proof rests on five parts of the tag
