@@ -96,7 +96,8 @@ counts each track's wrong hard decisions against the written bits, within a
 limit that its case file states (zero unless given). `make test-long` runs a
 full 36,864-bit sector, and `make accuracy` compares the bit error rate with
 the double-precision model, both outside CI, as do `make stages` and
-`make lock`, the studies of `doc/performance.rst`. `make synth`, `make pnr`,
+`make lock`, the studies of `doc/performance.rst`, and `make placement`.
+`make synth`, `make pnr`,
 `make equiv` and `make gate-sim` run synthesis, layout, equivalence and the
 gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 
