@@ -682,19 +682,44 @@ def test_fe_asymmetry_and_saturation():
 
 def test_fe_gain_loop_step():
     front = FrontEnd()
-    front.block([0] * 4, True, FE_SET, 0, 0)
-    assert front.gain_acc == 1024 * 256
     front.block([0] * 4, False, FE_SET, 40, 0)
     assert front.gain_acc == 1024 * 256 - 40
-    frozen = dict(FE_SET, gain_freeze=1)
-    front.block([0] * 4, False, frozen, 40, 0)
+    front = FrontEnd()
+    front.block([0] * 4, False, dict(FE_SET, gain_freeze=1), 40, 0)
+    assert front.gain_acc == 1024 * 256
+
+
+def test_fe_gain_loop_drops_errors_from_before_a_restart():
+    # The errors of the 38 blocks after a start marker were measured before it, so the 39th is the first used
+    front = FrontEnd()
+    front.block([0] * 4, True, FE_SET, 40, 0)
+    for _ in range(38):
+        front.block([0] * 4, False, FE_SET, 40, 0)
+        assert front.gain_acc == 1024 * 256
+    front.block([0] * 4, False, FE_SET, 40, 0)
     assert front.gain_acc == 1024 * 256 - 40
+
+    # A used preamble preset restarts the loop once more with the block after it, whose errors are dropped too
+    settings = dict(FE_SET, preamble_level=29)
+    front = FrontEnd()
+    for n in range(32):
+        front.block([12, 12, -8, -8], n == 0, settings, 40, 0)
+    preset = front.gain_acc
+    for _ in range(39):
+        front.block([12, 12, -8, -8], False, settings, 40, 0)
+        assert front.gain_acc == preset
+    front.block([12, 12, -8, -8], False, settings, 40, 0)
+    assert front.gain_acc == preset - 40
 
 
 def test_fe_baseline_loop_step():
+    # The baseline update of a block uses the errors of the block 38 before it
     front = FrontEnd()
     front.block([0] * 4, True, dict(FE_SET, baseline=-3), 0, 0)
     assert front.base_acc == -3 * 256
+    for _ in range(37):
+        x, _ = front.block([0] * 4, False, FE_SET, 0, 512)
+        assert front.base_acc == -3 * 256
     x, _ = front.block([0] * 4, False, FE_SET, 0, 512)
     assert x == [3] * 4
     assert front.base_acc == -3 * 256 + 512
@@ -810,22 +835,23 @@ def test_fe_preamble_baseline_at_frozen_gain():
     assert x[0] == ((48 * 1536 + 512) >> 10) - 12
 
 
-def test_fe_erasure_freezes_loops():
-    # A raw flag at sample 11 flags samples 0 to 28, and the loops hold on block 1
+def test_fe_erasure_drops_the_errors_of_its_blocks():
+    # A raw flag at sample 11 flags samples 0 to 28, so the errors that belong to blocks 0 to 7 are dropped
     settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
-    front, _, flags = fe_run([[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 6, settings, starts=(0,),
-                             gain_sums=500, base_sums=500)
+    blocks = [[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 47
+    front, _, flags = fe_run(blocks[:9], settings)
     assert np.flatnonzero(flags).tolist() == list(range(0, 29))
     front = FrontEnd()
-    for block in ([0] * 4, [0] * 4, [0, 0, 0, 31]):
+    for block in blocks:
         front.detect(block, settings)
-    front.block([0] * 4, True, settings, 0, 0)
-    front.block([0] * 4, False, settings, 500, 500)
-    assert front.gain_acc == 1024 * 256
-    assert front.base_acc == 0
-    front.block([0, 0, 0, 31], False, settings, 500, 500)
-    assert front.gain_acc == 1024 * 256
-    assert front.base_acc == 0
+    gains = []
+    bases = []
+    for block in blocks:
+        front.block(block, False, settings, 1, 1)
+        gains.append(front.gain_acc)
+        bases.append(front.base_acc)
+    assert np.diff([1024 * 256] + gains).tolist() == [-1] * 39 + [0] * 8 + [-1] * 3
+    assert np.diff([0] + bases).tolist() == [1] * 38 + [0] * 8 + [1] * 4
 
 
 # Sync
