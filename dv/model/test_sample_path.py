@@ -1544,6 +1544,12 @@ def test_path_front_end_loop_delays():
     clocks = adc.shape[0]
     pulse = stimulus["pulse"]
     fill = sample_path.FILL_BLOCKS
+
+    # Use the errors of block a only if it is unflagged and no start marker follows it up to the block at the stage
+    def used(a, until, r):
+        flagged = a >= 0 and bool(trace["fe_erase"][a, r].any())
+        return not flagged and not pulse[max(a + 1, 0):until + 1].any()
+
     for r in range(3):
         sg = np.zeros(clocks, dtype=np.int64)
         sb = np.zeros(clocks, dtype=np.int64)
@@ -1571,13 +1577,13 @@ def test_path_front_end_loop_delays():
             if n >= 0 and pulse[n]:
                 gain_acc, base_acc = fe["gain"] * 256, 0
             else:
-                if n - 10 < 0 and n - 10 >= -fill:
+                if used(n - 39, n, r) and n - 10 < 0 and n - 10 >= -fill:
                     gain_acc = min(max(gain_acc - ((fs[n - 10 + fill] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
-                if n >= 10:
+                if used(n - 39, n, r) and n >= 10:
                     gain_acc = min(max(gain_acc - ((sg[n - 10] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
-                if n - 9 < 0 and n - 9 >= -fill:
+                if used(n - 38, n + 1, r) and n - 9 < 0 and n - 9 >= -fill:
                     base_acc = min(max(base_acc + ((fb[n - 9 + fill] * 256) >> fe["baseline_shift"]), -32768), 32767)
-                if n >= 9:
+                if used(n - 38, n + 1, r) and n >= 9:
                     base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
 
 
