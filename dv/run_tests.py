@@ -73,6 +73,7 @@ DEFAULT_SUITE = [
     test("two_pass_w8", "two_pass.yaml", seed=14),
     test("eq_fast", "eq_fast.yaml", seed=15),
     test("fe_loops", "fe_loops.yaml", seed=30),
+    test("fe_loops_slow", "fe_loops_slow.yaml", seed=30),
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
     test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
