@@ -103,6 +103,9 @@ Test                    Where                           What it drives
                                                         0.5
 ``fe_loops``            top                             +3 and -3 dB gain error, baseline offset with
                                                         wander, 12% asymmetry, preamble estimate
+``fe_loops_slow``       top                             the stimulus of ``fe_loops`` at the fastest
+                                                        loop shifts that the longer loop latency
+                                                        allows
 ``ta_sync_reset``       top                             asperity over one reader's mark after reset
 ``ta_sync_skew``        top                             asperity over one reader's mark after a
                                                         sector that measured the skew
