@@ -40,6 +40,16 @@ def near_phase(decisions, low):
     return None
 
 
+def preamble_phase(decisions):
+    """Phase P in 0..3 of a 2T pattern, where decision q is 1 exactly when (q + P) mod 4 < 2, or None."""
+    if len(decisions) < PHASE_BITS:
+        return None
+    for phase in range(4):
+        if all(bit == ((q + phase) % 4 < 2) for q, bit in enumerate(decisions)):
+            return phase
+    return None
+
+
 class Sector:
     def __init__(self, index, bank, settings, n_bits, readers):
         self.index = index
@@ -60,6 +70,7 @@ class Sector:
         self.distance = [None] * readers
         self.judge_valid = None
         self.counts = None
+        self.early = [[] for _ in range(readers)]
         self.decisions = [dict() for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
@@ -244,11 +255,15 @@ class Sync:
         return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
 
     def _missing_phase(self, sector, r, predicted):
-        """Preamble phase of a missing reader from the eight decisions shortly before its predicted start."""
-        if predicted < MISSING_PHASE_BEFORE:
-            return None
+        """Preamble phase of a missing reader from the eight decisions shortly before its predicted start, or from
+        its first eight positions where those are flagged or do not exist."""
         low = predicted - MISSING_PHASE_BEFORE
-        return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
+        window = range(low, low + PHASE_SPAN)
+
+        # Fall back on the first decisions when an asperity that hides the mark also flags the bits before it
+        if low < 0 or any(sector.bits[r].get(q, (0, False))[1] for q in window):
+            return preamble_phase(sector.early[r])
+        return near_phase([sector.decisions[r].get(q, 0) for q in window], low)
 
     def _phase_correction(self, phase_r, phase_k, predicted, m_k):
         """Step of at most one bit onto the reference reader's preamble phase, and whether both readers have one."""
@@ -411,6 +426,8 @@ class Sync:
                 return
         sector.bits[r][position] = (bit["y"], bit["erase"])
         sector.decisions[r][position] = bit["dec"]
+        if position < PHASE_BITS:
+            sector.early[r].append(bit["dec"])
         sector.written[r] = position + 1
         self._check_wait(sector, t)
 

@@ -14,7 +14,7 @@ from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import RESET_CORR, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
-from model.sync import Sync, near_phase  # noqa: E402
+from model.sync import Sync, near_phase, preamble_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
@@ -876,7 +876,7 @@ def slip(stream, at, bits):
 
 
 def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None,
-             valid=None, clears=(), no_estimate=(), pattern=PATTERN):
+             valid=None, clears=(), no_estimate=(), pattern=PATTERN, erased=()):
     readers = len(streams)
     sync = Sync(readers)
     if stored is not None:
@@ -895,7 +895,7 @@ def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=N
             for j, time in enumerate(at):
                 if t < start_clock or time // 4 != t - start_clock:
                     continue
-                lanes.append(dict(y=j, dec=stream[j], erase=False, start=j == 0,
+                lanes.append(dict(y=j, dec=stream[j], erase=(r, j) in erased, start=j == 0,
                                   fall=fall_at is not None and j == fall_at))
             per_reader.append((lanes, 0, (r, t) in no_estimate))
         sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits], t in clears)
@@ -947,6 +947,8 @@ def test_sync_preamble_phase():
     assert near_phase([1, 1, 0, 0, 1, 0, 0, 0], 0) == 0
     assert near_phase([1, 1, 0, 0, 1, 0, 0, 1], 0) is None
     assert near_phase([1, 0, 0, 1, 1, 0, 0, 1], 4) == 1
+    assert preamble_phase([1, 0, 0, 1, 1, 0, 0, 1]) == 1
+    assert preamble_phase([1, 1, 0, 0, 1, 0, 0, 0]) is None
 
 
 def test_sync_missing_reader_phase_before_its_start():
@@ -959,10 +961,21 @@ def test_sync_missing_reader_phase_before_its_start():
         assert sector.missing == [False, True]
         assert sector.start == [36, 57]
 
-    # Without 24 positions before the predicted start the count and stored skew alone place it
+    # Without 24 positions before the predicted start it falls back on its first decisions, from before the slip
     sector = run_sync([a, lost], stored=[0, -14], times=[None, times]).history[0]
     assert sector.missing == [False, True]
-    assert sector.start == [36, 23]
+    assert sector.start == [36, 24]
+
+
+def test_sync_missing_reader_phase_falls_back_under_flags():
+    # Flags over the mark and the bits before it leave the first decisions to place a reader one bit off its skew
+    a = sync_stream(200, 40)
+    lost = sync_stream(200, 60)
+    flagged = {(1, j) for j in range(30, 60)}
+    for stored in (19, 21):
+        sector = run_sync([a, lost], stored=[0, stored], erased=flagged).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 56]
 
 
 def test_sync_missing_reader_corrected_to_preamble_phase():
