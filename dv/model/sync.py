@@ -31,10 +31,13 @@ def clamp(value, low, high):
     return low if value < low else high if value > high else value
 
 
-def near_phase(decisions, low):
-    """Phase P in 0..3 whose 2T pattern disagrees with at most one of the decisions from position low, or None."""
+def near_phase(decisions, low, flagged=None):
+    """Phase P in 0..3 whose 2T pattern disagrees with at most one of the decisions from position low, leaving out
+    the flagged ones, or None."""
+    flagged = flagged or [False] * len(decisions)
     for phase in range(4):
-        misses = sum(bit != ((low + i + phase) % 4 < 2) for i, bit in enumerate(decisions))
+        misses = sum(bit != ((low + i + phase) % 4 < 2)
+                     for i, (bit, skip) in enumerate(zip(decisions, flagged)) if not skip)
         if misses <= PHASE_MISMATCH:
             return phase
     return None
@@ -259,11 +262,13 @@ class Sync:
         its first eight positions where those are flagged or do not exist."""
         low = predicted - MISSING_PHASE_BEFORE
         window = range(low, low + PHASE_SPAN)
+        flagged = [bool(sector.bits[r].get(q, (0, False))[1]) for q in window]
 
-        # Fall back on the first decisions when an asperity that hides the mark also flags the bits before it
-        if low < 0 or any(sector.bits[r].get(q, (0, False))[1] for q in window):
+        # Fall back on the first decisions when an asperity that hides the mark also flags the bits before it. One
+        # flagged bit is left out instead, because a prediction one bit late takes in the first bit of a flagged mark.
+        if low < 0 or sum(flagged) > 1:
             return preamble_phase(sector.early[r])
-        return near_phase([sector.decisions[r].get(q, 0) for q in window], low)
+        return near_phase([sector.decisions[r].get(q, 0) for q in window], low, flagged)
 
     def _phase_correction(self, phase_r, phase_k, predicted, m_k):
         """Step of at most one bit onto the reference reader's preamble phase, and whether both readers have one."""

@@ -967,6 +967,18 @@ def test_sync_missing_reader_phase_before_its_start():
     assert sector.start == [36, 24]
 
 
+def test_sync_missing_reader_phase_leaves_out_one_flagged_bit():
+    # With its mark flagged and its count one bit late, the window takes in the first mark bit and still gives
+    # the phase after the repeated preamble bit
+    a = sync_stream(200, 40)
+    lost, times = slip(sync_stream(200, 60), 20, -1)
+    flagged = {(1, j) for j in range(45, 61)}
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 57]
+
+
 def test_sync_missing_reader_phase_falls_back_under_flags():
     # Flags over the mark and the bits before it leave the first decisions to place a reader one bit off its skew
     a = sync_stream(200, 40)
