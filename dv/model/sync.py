@@ -203,9 +203,15 @@ class Sync:
             return judged[0], judged
         if len(judged) == 2:
             return min(judged, key=lambda r: (sector.distance[r], r)), judged
-        implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in judged}
-        ordered = sorted(judged, key=lambda r: (implied[r], sector.distance[r], r))
-        return ordered[(len(judged) - 1) // 2], judged
+        # Take the median among the readers that agree in preamble phase with more than half of those with one
+        anchors = {r: (sector.mark[r] + phase) % 4 for r in judged
+                   for phase in [self._phase(sector, r)] if phase is not None}
+        votes = list(anchors.values())
+        agreed = [value for value in set(votes) if votes.count(value) >= 2 and 2 * votes.count(value) > len(votes)]
+        candidates = [r for r in judged if anchors.get(r) == agreed[0]] if agreed else judged
+        implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in candidates}
+        ordered = sorted(candidates, key=lambda r: (implied[r], sector.distance[r], r))
+        return ordered[(len(candidates) - 1) // 2], judged
 
     def _outcome(self, sector):
         """Starts, missing readers, corrected readers and readers corrected for distance of a resolved sector, or None
