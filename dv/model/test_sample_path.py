@@ -1130,6 +1130,17 @@ def test_sync_stored_skews_move_into_place():
     assert again.stored == [0, 16, 32] and again.valid == [True] * 3
 
 
+def test_sync_reference_among_readers_that_agree_in_phase():
+    # Reader 0's mark is one bit late with its preamble in place, and reader 2's stored skew is one bit short, so
+    # the implied marks put reader 0 in the middle; only readers 1 and 2 agree in phase, and reader 1 is taken
+    streams = [sync_stream(200, 41), sync_stream(200, 52), sync_stream(200, 64)]
+    sync = run_sync(streams, window=120, stored=[0, 12, 23], valid=[True] * 3)
+    sector = sync.history[0]
+    assert sector.skew_fix == [True, False, False] and sector.missing == [False] * 3
+    assert sector.start == [36, 48, 60]
+    assert sync.stored == [0, 12, 24]
+
+
 def test_sync_phase_of_a_found_reader_tolerates_one_error():
     # One wrong decision among the eight read for the phase still gives it, and a second leaves none
     stream = sync_stream(200, 40)
