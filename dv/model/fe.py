@@ -112,9 +112,10 @@ class FrontEnd:
         self.restarts = []
 
     def _source(self, index):
-        """Settings and erasure of the block that the errors of an update belong to."""
+        """Settings and erasure of the block that the errors of an update belong to, the first block's settings
+        and no flag before it."""
         if index < 0:
-            return (self.history[0][0] if self.history else None), False
+            return self.history[0][0], False
         return self.history[index]
 
     def _restarted(self, after, until):
@@ -193,7 +194,6 @@ class FrontEnd:
                 self.gain_acc = q * 256
         else:
             source, flagged = self._source(index - ERROR_AGE)
-            source = source or settings
             used = not flagged and not self._restarted(index - ERROR_AGE, index)
             if used and not source["gain_freeze"]:
                 update = (gain_sums * 256) >> int(source["gain_shift"])
@@ -210,7 +210,6 @@ class FrontEnd:
         else:
             # Count the next block as restarted too, because its p is computed in the clock of this update
             source, flagged = self._source(index + 1 - ERROR_AGE)
-            source = source or settings
             used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
             if used and not source["baseline_freeze"]:
                 update = (base_sums * 256) >> int(source["baseline_shift"])
