@@ -29,7 +29,7 @@ REFUSAL := at least as many readers as tracks
 
 $(shell mkdir -p $(BUILD))
 
-.PHONY: all check lint lint-refused elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock itr-seeds clean
+.PHONY: all check lint lint-refused elab test test-units test-model test-top test-throughput vtest-top test-long unit-% vunit-% mutants formal coverage accuracy stages lock itr-seeds placement clean
 
 all: lint elab test
 
@@ -118,6 +118,11 @@ itr-seeds:
 	verilator --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style $(CFG_DEFINES) \
 	  -f dv/unit/itr/tb.f --top-module sol_itr_tb -Mdir $(BUILD)/vunit-itr -o sim >/dev/null
 	$(PYTHON) dv/run_itr_seeds.py --sim $(BUILD)/vunit-itr/sim --jobs 2 $(ITR_SEEDS_ARGS)
+
+# Tracks placed off their written bits over 32 sweeps of the rate-0.94 channel, in the bit-exact model
+PLACEMENT_ARGS ?= --snr 19 --snr 18.5
+placement:
+	$(PYTHON) dv/run_placement.py --out $(BUILD)/placement.json $(PLACEMENT_ARGS)
 
 # Run one unit testbench in the simulator
 unit-%:

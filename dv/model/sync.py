@@ -4,7 +4,7 @@ SYNC_W = 16
 SKEW_W = 8
 # Readers lie up to 64 bits apart, and positions stay one bit uncertain after the count offsets
 SKEW_LIMIT = 64 + 1
-RING_BITS = 168
+RING_BITS = 172
 LEAD = 8
 QUIET = 18
 RESOLVE_DELAY = 3
@@ -15,6 +15,8 @@ LANES = 4
 PHASE_BITS = 8
 PHASE_SPAN = 8
 PHASE_BEFORE = 25
+# A missing reader reads its phase from the 8 decisions ending 17 bits before its predicted start
+MISSING_PHASE_BEFORE = 24
 PHASE_MISMATCH = 1
 JUDGE_TOLERANCE = 2
 
@@ -29,10 +31,13 @@ def clamp(value, low, high):
     return low if value < low else high if value > high else value
 
 
-def near_phase(decisions, low):
-    """Phase P in 0..3 whose 2T pattern disagrees with at most one of the decisions from position low, or None."""
+def near_phase(decisions, low, flagged=None):
+    """Phase P in 0..3 whose 2T pattern disagrees with at most one of the decisions from position low, leaving out
+    the flagged ones, or None."""
+    flagged = flagged or [False] * len(decisions)
     for phase in range(4):
-        misses = sum(bit != ((low + i + phase) % 4 < 2) for i, bit in enumerate(decisions))
+        misses = sum(bit != ((low + i + phase) % 4 < 2)
+                     for i, (bit, skip) in enumerate(zip(decisions, flagged)) if not skip)
         if misses <= PHASE_MISMATCH:
             return phase
     return None
@@ -198,9 +203,15 @@ class Sync:
             return judged[0], judged
         if len(judged) == 2:
             return min(judged, key=lambda r: (sector.distance[r], r)), judged
-        implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in judged}
-        ordered = sorted(judged, key=lambda r: (implied[r], sector.distance[r], r))
-        return ordered[(len(judged) - 1) // 2], judged
+        # Take the median among the readers that agree in preamble phase with more than half of those with one
+        anchors = {r: (sector.mark[r] + phase) % 4 for r in judged
+                   for phase in [self._phase(sector, r)] if phase is not None}
+        votes = list(anchors.values())
+        agreed = [value for value in set(votes) if votes.count(value) >= 2 and 2 * votes.count(value) > len(votes)]
+        candidates = [r for r in judged if anchors.get(r) == agreed[0]] if agreed else judged
+        implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in candidates}
+        ordered = sorted(candidates, key=lambda r: (implied[r], sector.distance[r], r))
+        return ordered[(len(candidates) - 1) // 2], judged
 
     def _outcome(self, sector):
         """Starts, missing readers, corrected readers and readers corrected for distance of a resolved sector, or None
@@ -217,17 +228,18 @@ class Sync:
         missing = []
         fixed = []
         far = []
-        phases = [self._phase(sector, r, found[r]) for r in range(self.readers)]
+        phase_k = self._phase(sector, k)
         for r in range(self.readers):
             predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
-            step, phased = self._phase_correction(phases[r], phases[k], predicted, m_k)
+            phase_r = self._phase(sector, r) if found[r] else self._missing_phase(sector, r, predicted)
+            step, phased = self._phase_correction(phase_r, phase_k, predicted, m_k)
             derived = max(LEAD, min(predicted + step, limits[r]))
 
             # Judge a mark against its count prediction within two bits and against the reference's phase exactly
             corrected = False
             distant = False
             if len(judged) >= 2 and r in judged:
-                off_phase = phased and (sector.mark[r] + phases[r] - m_k - phases[k]) % 4 != 0
+                off_phase = phased and (sector.mark[r] + phase_r - m_k - phase_k) % 4 != 0
                 distant = abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE
                 corrected = distant or off_phase
             if found[r] and not corrected:
@@ -243,16 +255,26 @@ class Sync:
         """Bits each reader had received at the end of the first mark's clock, relative to reader 0."""
         return [sat_int(sector.counts[r] - sector.counts[0], SKEW_W) for r in range(self.readers)]
 
-    def _phase(self, sector, r, found):
-        """Preamble phase of a found reader from the eight decisions shortly before its first candidate, and of a
-        missing reader from its first eight positions."""
-        if not found:
-            return preamble_phase(sector.early[r])
+    def _phase(self, sector, r):
+        """Preamble phase of a found reader from the eight decisions shortly before its first candidate."""
         first = sector.first_match[r]
         if first is None or first < PHASE_BEFORE:
             return None
         low = first - PHASE_BEFORE
         return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
+
+    def _missing_phase(self, sector, r, predicted):
+        """Preamble phase of a missing reader from the eight decisions shortly before its predicted start, or from
+        its first eight positions where those are flagged or do not exist."""
+        low = predicted - MISSING_PHASE_BEFORE
+        window = range(low, low + PHASE_SPAN)
+        flagged = [bool(sector.bits[r].get(q, (0, False))[1]) for q in window]
+
+        # Fall back on the first decisions when an asperity that hides the mark also flags the bits before it. One
+        # flagged bit is left out instead, because a prediction one bit late takes in the first bit of a flagged mark.
+        if low < 0 or sum(flagged) > 1:
+            return preamble_phase(sector.early[r])
+        return near_phase([sector.decisions[r].get(q, 0) for q in window], low, flagged)
 
     def _phase_correction(self, phase_r, phase_k, predicted, m_k):
         """Step of at most one bit onto the reference reader's preamble phase, and whether both readers have one."""

@@ -14,7 +14,7 @@ from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import ITR_LOOKAHEAD, RESET_CORR, LookAhead, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
-from model.sync import Sync, preamble_phase  # noqa: E402
+from model.sync import Sync, near_phase, preamble_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
@@ -791,19 +791,44 @@ def test_fe_asymmetry_and_saturation():
 
 def test_fe_gain_loop_step():
     front = FrontEnd()
-    front.block([0] * 4, True, FE_SET, 0, 0)
-    assert front.gain_acc == 1024 * 256
     front.block([0] * 4, False, FE_SET, 40, 0)
     assert front.gain_acc == 1024 * 256 - 40
-    frozen = dict(FE_SET, gain_freeze=1)
-    front.block([0] * 4, False, frozen, 40, 0)
+    front = FrontEnd()
+    front.block([0] * 4, False, dict(FE_SET, gain_freeze=1), 40, 0)
+    assert front.gain_acc == 1024 * 256
+
+
+def test_fe_gain_loop_drops_errors_from_before_a_restart():
+    # The errors of the 38 blocks after a start marker were measured before it, so the 39th is the first used
+    front = FrontEnd()
+    front.block([0] * 4, True, FE_SET, 40, 0)
+    for _ in range(38):
+        front.block([0] * 4, False, FE_SET, 40, 0)
+        assert front.gain_acc == 1024 * 256
+    front.block([0] * 4, False, FE_SET, 40, 0)
     assert front.gain_acc == 1024 * 256 - 40
+
+    # A used preamble preset restarts the loop once more with the block after it, whose errors are dropped too
+    settings = dict(FE_SET, preamble_level=29)
+    front = FrontEnd()
+    for n in range(32):
+        front.block([12, 12, -8, -8], n == 0, settings, 40, 0)
+    preset = front.gain_acc
+    for _ in range(39):
+        front.block([12, 12, -8, -8], False, settings, 40, 0)
+        assert front.gain_acc == preset
+    front.block([12, 12, -8, -8], False, settings, 40, 0)
+    assert front.gain_acc == preset - 40
 
 
 def test_fe_baseline_loop_step():
+    # The baseline update of a block uses the errors of the block 38 before it
     front = FrontEnd()
     front.block([0] * 4, True, dict(FE_SET, baseline=-3), 0, 0)
     assert front.base_acc == -3 * 256
+    for _ in range(37):
+        x, _ = front.block([0] * 4, False, FE_SET, 0, 512)
+        assert front.base_acc == -3 * 256
     x, _ = front.block([0] * 4, False, FE_SET, 0, 512)
     assert x == [3] * 4
     assert front.base_acc == -3 * 256 + 512
@@ -919,22 +944,23 @@ def test_fe_preamble_baseline_at_frozen_gain():
     assert x[0] == ((48 * 1536 + 512) >> 10) - 12
 
 
-def test_fe_erasure_freezes_loops():
-    # A raw flag at sample 11 flags samples 0 to 28, and the loops hold on block 1
+def test_fe_erasure_drops_the_errors_of_its_blocks():
+    # A raw flag at sample 11 flags samples 0 to 28, so the errors that belong to blocks 0 to 7 are dropped
     settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
-    front, _, flags = fe_run([[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 6, settings, starts=(0,),
-                             gain_sums=500, base_sums=500)
+    blocks = [[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 47
+    front, _, flags = fe_run(blocks[:9], settings)
     assert np.flatnonzero(flags).tolist() == list(range(0, 29))
     front = FrontEnd()
-    for block in ([0] * 4, [0] * 4, [0, 0, 0, 31]):
+    for block in blocks:
         front.detect(block, settings)
-    front.block([0] * 4, True, settings, 0, 0)
-    front.block([0] * 4, False, settings, 500, 500)
-    assert front.gain_acc == 1024 * 256
-    assert front.base_acc == 0
-    front.block([0, 0, 0, 31], False, settings, 500, 500)
-    assert front.gain_acc == 1024 * 256
-    assert front.base_acc == 0
+    gains = []
+    bases = []
+    for block in blocks:
+        front.block(block, False, settings, 1, 1)
+        gains.append(front.gain_acc)
+        bases.append(front.base_acc)
+    assert np.diff([1024 * 256] + gains).tolist() == [-1] * 39 + [0] * 8 + [-1] * 3
+    assert np.diff([0] + bases).tolist() == [1] * 38 + [0] * 8 + [1] * 4
 
 
 # Sync
@@ -959,7 +985,7 @@ def slip(stream, at, bits):
 
 
 def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None,
-             valid=None, clears=(), no_estimate=(), pattern=PATTERN):
+             valid=None, clears=(), no_estimate=(), pattern=PATTERN, erased=()):
     readers = len(streams)
     sync = Sync(readers)
     if stored is not None:
@@ -978,7 +1004,7 @@ def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=N
             for j, time in enumerate(at):
                 if t < start_clock or time // 4 != t - start_clock:
                     continue
-                lanes.append(dict(y=j, dec=stream[j], erase=False, start=j == 0,
+                lanes.append(dict(y=j, dec=stream[j], erase=(r, j) in erased, start=j == 0,
                                   fall=fall_at is not None and j == fall_at))
             per_reader.append((lanes, 0, (r, t) in no_estimate))
         sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits], t in clears)
@@ -1024,10 +1050,53 @@ def test_sync_missing_reader_uses_stored_skew():
 
 
 def test_sync_preamble_phase():
-    assert preamble_phase([1, 1, 0, 0, 1, 1, 0, 0]) == 0
+    assert near_phase([1, 1, 0, 0, 1, 1, 0, 0], 0) == 0
+    assert near_phase([1, 0, 0, 1, 1, 0, 0, 1], 0) == 1
+    assert near_phase([0, 1, 1, 0, 0, 1, 1, 0], 0) == 3
+    assert near_phase([1, 1, 0, 0, 1, 0, 0, 0], 0) == 0
+    assert near_phase([1, 1, 0, 0, 1, 0, 0, 1], 0) is None
+    assert near_phase([1, 0, 0, 1, 1, 0, 0, 1], 4) == 1
     assert preamble_phase([1, 0, 0, 1, 1, 0, 0, 1]) == 1
-    assert preamble_phase([0, 1, 1, 0, 0, 1, 1, 0]) == 3
     assert preamble_phase([1, 1, 0, 0, 1, 0, 0, 0]) is None
+
+
+def test_sync_missing_reader_phase_before_its_start():
+    # Reader 1 repeats a bit 20 bits into the preamble, as an early acquisition can, so its first decisions
+    # show another phase than those before its mark, and only the later window places it right
+    a = sync_stream(200, 40)
+    lost, times = slip(sync_stream(200, 60, errors=(0, 1, 2, 5)), 20, -1)
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times]).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 57]
+
+    # Without 24 positions before the predicted start it falls back on its first decisions, from before the slip
+    sector = run_sync([a, lost], stored=[0, -14], times=[None, times]).history[0]
+    assert sector.missing == [False, True]
+    assert sector.start == [36, 24]
+
+
+def test_sync_missing_reader_phase_leaves_out_one_flagged_bit():
+    # With its mark flagged and its count one bit late, the window takes in the first mark bit and still gives
+    # the phase after the repeated preamble bit
+    a = sync_stream(200, 40)
+    lost, times = slip(sync_stream(200, 60), 20, -1)
+    flagged = {(1, j) for j in range(45, 61)}
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 57]
+
+
+def test_sync_missing_reader_phase_falls_back_under_flags():
+    # Flags over the mark and the bits before it leave the first decisions to place a reader one bit off its skew
+    a = sync_stream(200, 40)
+    lost = sync_stream(200, 60)
+    flagged = {(1, j) for j in range(30, 60)}
+    for stored in (19, 21):
+        sector = run_sync([a, lost], stored=[0, stored], erased=flagged).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 56]
 
 
 def test_sync_missing_reader_corrected_to_preamble_phase():
@@ -1170,6 +1239,17 @@ def test_sync_stored_skews_move_into_place():
     assert again.stored == [0, 16, 32] and again.valid == [True] * 3
 
 
+def test_sync_reference_among_readers_that_agree_in_phase():
+    # Reader 0's mark is one bit late with its preamble in place, and reader 2's stored skew is one bit short, so
+    # the implied marks put reader 0 in the middle; only readers 1 and 2 agree in phase, and reader 1 is taken
+    streams = [sync_stream(200, 41), sync_stream(200, 52), sync_stream(200, 64)]
+    sync = run_sync(streams, window=120, stored=[0, 12, 23], valid=[True] * 3)
+    sector = sync.history[0]
+    assert sector.skew_fix == [True, False, False] and sector.missing == [False] * 3
+    assert sector.start == [36, 48, 60]
+    assert sync.stored == [0, 12, 24]
+
+
 def test_sync_phase_of_a_found_reader_tolerates_one_error():
     # One wrong decision among the eight read for the phase still gives it, and a second leaves none
     stream = sync_stream(200, 40)
@@ -1177,10 +1257,10 @@ def test_sync_phase_of_a_found_reader_tolerates_one_error():
         stream[position + 4] ^= 1
     sync = run_sync([stream, stream])
     sector = sync.history[0]
-    assert [sync._phase(sector, r, True) for r in range(2)] == [0, 0]
+    assert [sync._phase(sector, r) for r in range(2)] == [0, 0]
     stream[15 + 4] ^= 1
     sector = run_sync([stream, stream]).history[0]
-    assert sync._phase(sector, 0, True) is None
+    assert sync._phase(sector, 0) is None
 
 
 def test_sync_skew_clear():
@@ -1609,6 +1689,12 @@ def test_path_front_end_loop_delays():
     clocks = adc.shape[0]
     pulse = stimulus["pulse"]
     fill = sample_path.FILL_BLOCKS
+
+    # Use the errors of block a only if it is unflagged and no start marker follows it up to the block at the stage
+    def used(a, until, r):
+        flagged = a >= 0 and bool(trace["fe_erase"][a, r].any())
+        return not flagged and not pulse[max(a + 1, 0):until + 1].any()
+
     for r in range(3):
         sg = np.zeros(clocks, dtype=np.int64)
         sb = np.zeros(clocks, dtype=np.int64)
@@ -1636,13 +1722,13 @@ def test_path_front_end_loop_delays():
             if n >= 0 and pulse[n]:
                 gain_acc, base_acc = fe["gain"] * 256, 0
             else:
-                if n - 10 < 0 and n - 10 >= -fill:
+                if used(n - 39, n, r) and n - 10 < 0 and n - 10 >= -fill:
                     gain_acc = min(max(gain_acc - ((fs[n - 10 + fill] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
-                if n >= 10:
+                if used(n - 39, n, r) and n >= 10:
                     gain_acc = min(max(gain_acc - ((sg[n - 10] * 256) >> fe["gain_shift"]), 0), (1 << 20) - 1)
-                if n - 9 < 0 and n - 9 >= -fill:
+                if used(n - 38, n + 1, r) and n - 9 < 0 and n - 9 >= -fill:
                     base_acc = min(max(base_acc + ((fb[n - 9 + fill] * 256) >> fe["baseline_shift"]), -32768), 32767)
-                if n >= 9:
+                if used(n - 38, n + 1, r) and n >= 9:
                     base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
 
 

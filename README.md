@@ -111,8 +111,9 @@ counts each track's wrong hard decisions against the written bits, within a
 limit that its case file states (zero unless given). `make test-long` runs a
 full 36,864-bit sector, and `make accuracy` compares the bit error rate with
 the double-precision model, both outside CI, as do `make stages` and
-`make lock`, the studies of `doc/performance.rst`, and `make itr-seeds`,
-which runs the timing recovery's unit test over many stimulus seeds. `make synth`, `make pnr`,
+`make lock`, the studies of `doc/performance.rst`, `make itr-seeds`,
+which runs the timing recovery's unit test over many stimulus seeds, and
+`make placement`. `make synth`, `make pnr`,
 `make equiv` and `make gate-sim` run synthesis, layout, equivalence and the
 gate-level test (see `syn/README.rst`). The tool bindings are in `tools/`.
 `make acq-budget`, also outside CI, is the double-precision study behind the
@@ -173,14 +174,16 @@ Failing tests:
 
 Limitations:
 
-- A missing reader used to read its preamble phase from its first 8
-  decisions, which at rate 0.94 lie inside acquisition, and a study in the
-  bit-exact model placed a missing reader one bit off in 4 of 512 sectors of
-  the 0.94 sweep channel at 19 dB (5 at 18.5 dB). It now reads the phase from
-  the 8 decisions before its predicted start, and `unit sync` checks that a
-  reader which slips between the two places is placed exactly. The sweep
-  study has not been repeated with the new rule, and no top-level case shows
-  the effect either way.
+- A reader that misses its mark in the first sector after reset has no
+  stored skew yet. It is placed at the reference reader's position, so its
+  track is lost and the sector is flagged as missing that reader.
+  `make placement` runs 32 sweeps of 16 write phases on the rate-0.94 sweep
+  channel in the bit-exact model, 512 sectors per SNR. It finds this in 1
+  sector at 19 dB and 1 at 18.5 dB, and no track placed off its bits
+  otherwise. Before the timing look-ahead and the missing reader's phase
+  window before its predicted start, the same study placed a track one bit
+  off in 1 sector at 19 dB and 2 at 18.5 dB (`acq_094_missing` replays one),
+  and lost timing lock on a track in 1 and 3 other sectors.
 - Proofs. Tag order is proved only to depth 16, which does not cover the
   longest path through the handoff (a full one-beat queue first appears
   after step 17). Its induction proof rests on five parts of the tag
