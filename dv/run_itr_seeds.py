@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import itertools
 import re
 import subprocess
 import sys
@@ -25,10 +26,14 @@ def gains(text):
     return kp, ki
 
 
-def simulate(sim, seed, low, high, extra):
+def simulate(sim, seed, low, high, pre_low, pre_high, extra):
     """Every run of one seed as (ratio, kind, rms, acquired, wrong), and the failed checks of other kinds."""
     plusargs = [f"+stimulus_seed={seed}", f"+kp_low={low[0]}", f"+ki_low={low[1]}", f"+kp_high={high[0]}",
                 f"+ki_high={high[1]}"] + extra
+    if pre_low:
+        plusargs += [f"+kp_pre_low={pre_low[0]}", f"+ki_pre_low={pre_low[1]}"]
+    if pre_high:
+        plusargs += [f"+kp_pre_high={pre_high[0]}", f"+ki_pre_high={pre_high[1]}"]
     output = subprocess.run([sim] + plusargs, capture_output=True, text=True).stdout
     runs = []
     for line in output.splitlines():
@@ -66,6 +71,9 @@ def main():
     parser.add_argument("--seeds", type=int, default=64, help="number of stimulus seeds, 64 runs and a restart each")
     parser.add_argument("--high", type=gains, action="append", help="kp_shift,ki_shift at 0.94 (repeatable)")
     parser.add_argument("--low", type=gains, default=(4, 4), help="kp_shift,ki_shift at 0.5")
+    parser.add_argument("--pre-high", type=gains, action="append",
+                        help="kp_pre_shift,ki_pre_shift at 0.94 (repeatable, the test's own if not given)")
+    parser.add_argument("--pre-low", type=gains, help="kp_pre_shift,ki_pre_shift at 0.5 (the test's own if not given)")
     parser.add_argument("--period-six", action="store_true", help="send 111000 data after the preamble")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
@@ -76,13 +84,16 @@ def main():
     missed = 0
     total = 0
 
-    for high in settings:
-        log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94, seeds {seeds.start} to "
-            f"{seeds.stop - 1}{', 111000 data' if extra else ''}")
+    for high, pre_high in itertools.product(settings, args.pre_high or [None]):
+        aided = "" if pre_high is None else f", aided {pre_high[0]}/{pre_high[1]} at 0.94"
+        if args.pre_low:
+            aided += f", aided {args.pre_low[0]}/{args.pre_low[1]} at 0.5"
+        log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94{aided}, seeds {seeds.start} "
+            f"to {seeds.stop - 1}{', 111000 data' if extra else ''}")
         runs = []
         others = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            jobs = {seed: pool.submit(simulate, args.sim, seed, args.low, high, extra) for seed in seeds}
+            jobs = {seed: pool.submit(simulate, args.sim, seed, args.low, high, args.pre_low, pre_high, extra) for seed in seeds}
             for done, seed in enumerate(seeds, 1):
                 seed_runs, seed_others = jobs[seed].result()
                 runs += seed_runs
