@@ -27,7 +27,7 @@ def gains(text):
 
 
 def simulate(sim, seed, low, high, pre_low, pre_high, extra):
-    """Every run of one seed as (ratio, kind, rms, acquired, wrong), and the failed checks of other kinds."""
+    """Every run of one seed as (ratio, kind, rms, acquired, wrong, line), and the failed checks of other kinds."""
     plusargs = [f"+stimulus_seed={seed}", f"+kp_low={low[0]}", f"+ki_low={low[1]}", f"+kp_high={high[0]}",
                 f"+ki_high={high[1]}"] + extra
     if pre_low:
@@ -40,16 +40,22 @@ def simulate(sim, seed, low, high, pre_low, pre_high, extra):
         found = RUN.match(line)
         if found:
             ratio, _, phase, acquired, rms, wrong = found.groups()
-            runs.append((ratio, "upset" if phase == "0" else "plain", float(rms), int(acquired), int(wrong)))
+            runs.append((ratio, "upset" if phase == "0" else "plain", float(rms), int(acquired), int(wrong),
+                         line))
     restart = RESTART.search(output)
     if restart:
-        runs.append(("0.94", "restart", float(restart.group(2)), int(restart.group(1)), int(restart.group(3))))
+        runs.append(("0.94", "restart", float(restart.group(2)), int(restart.group(1)), int(restart.group(3)),
+                     restart.group(0)))
     counted = ("steady-state rms", "acquisition took", "wrong decision")
     others = [line for line in output.splitlines()
               if line.startswith("ERROR") and not any(text in line for text in counted)]
     if not RESULT.search(output):
         others.append("no result line")
     return runs, others
+
+
+def missed_target(run):
+    return run[2] >= RMS_LIMIT or run[3] > ACQ_LIMIT or run[4] > 0
 
 
 def summary(runs, ratio, kind):
@@ -75,6 +81,7 @@ def main():
                         help="kp_pre_shift,ki_pre_shift at 0.94 (repeatable, the test's own if not given)")
     parser.add_argument("--pre-low", type=gains, help="kp_pre_shift,ki_pre_shift at 0.5 (the test's own if not given)")
     parser.add_argument("--period-six", action="store_true", help="send 111000 data after the preamble")
+    parser.add_argument("--list", action="store_true", help="print the line of every run that misses a target")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     extra = ["+period_six"] if args.period_six else []
@@ -97,6 +104,10 @@ def main():
             for done, seed in enumerate(seeds, 1):
                 seed_runs, seed_others = jobs[seed].result()
                 runs += seed_runs
+                if args.list:
+                    for run in seed_runs:
+                        if missed_target(run):
+                            log(f"seed {seed} missed: {run[5]}")
                 for line in seed_others:
                     others.setdefault(line, []).append(seed)
                 if done % 16 == 0 or done == len(seeds):
@@ -113,7 +124,7 @@ def main():
 
         # Count a run as missed when it misses the RMS or acquisition target or decides a bit wrong
         total += len(runs) + len(others)
-        missed += sum(r[2] >= RMS_LIMIT or r[3] > ACQ_LIMIT or r[4] > 0 for r in runs) + len(others)
+        missed += sum(missed_target(r) for r in runs) + len(others)
 
     print(f"{total - missed} passed, {missed} failed", flush=True)
     sys.exit(1 if missed else 0)
