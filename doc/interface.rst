@@ -323,7 +323,7 @@ Offset       Register             Reset        Fields
                                                ``[23:16]`` NOMINAL2
 ``0x128``    ``ITR_LOOP``         0x01000505   ``[3:0]`` KP_SHIFT, ``[11:8]`` KI_SHIFT,
                                                ``[16]`` LOOP_FREEZE, ``[24]`` ACQ_ENABLE
-``0x12C``    ``ITR_PREAMBLE``     0x00000304   ``[3:0]`` KP_PRE_SHIFT, ``[11:8]`` KI_PRE_SHIFT
+``0x12C``    ``ITR_PREAMBLE``     0x00000405   ``[3:0]`` KP_PRE_SHIFT, ``[11:8]`` KI_PRE_SHIFT
 ``0x130``    ``ITR_SOURCE``       layout       ``[2r+1:2r]`` SOURCE of reader ``r``
 ``0x140``    ``SYNC_PATTERN``     0x0000069D   ``[15:0]`` PATTERN
 ``0x144``    ``SYNC_THRESHOLD``   0x00000002   ``[1:0]`` THRESHOLD

@@ -34,7 +34,7 @@ RMS_LIMIT = 0.02
 FIRST_CORRECTION_BLOCKS = 8
 
 # Loop shifts of the unit test as (kp, ki, kp_pre, ki_pre)
-GAINS = {0.5: (4, 4, 3, 1), 0.94: (5, 5, 4, 3)}
+GAINS = {0.5: (4, 4, 3, 2), 0.94: (5, 5, 5, 4)}
 OFFSETS = (-0.005, 0.005)
 
 

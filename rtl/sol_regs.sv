@@ -118,8 +118,8 @@ module sol_regs
   localparam logic [GPR_COEF_W-1:0] NOMINAL_H2 = 8'h10;
   localparam logic [3:0] KP_SHIFT_DEFAULT = 4'd5;
   localparam logic [3:0] KI_SHIFT_DEFAULT = 4'd5;
-  localparam logic [3:0] KP_PRE_DEFAULT = 4'd4;
-  localparam logic [3:0] KI_PRE_DEFAULT = 4'd3;
+  localparam logic [3:0] KP_PRE_DEFAULT = 4'd5;
+  localparam logic [3:0] KI_PRE_DEFAULT = 4'd4;
   localparam logic [SYNC_W-1:0] SYNC_PATTERN_DEFAULT = 16'h069D;
   localparam logic [1:0] SYNC_THRESHOLD_DEFAULT = 2'd2;
   localparam logic [9:0] SYNC_OPEN_DEFAULT = 10'd128;

@@ -421,6 +421,7 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     return dict(
         fe=dict(gain=min(gain, 4095)),
         itr=dict(step=int(round(65536.0 / chan.rate)), nominal=nominal, kp_shift=5 if chan.rate > 0.7 else 4,
-                 ki_shift=5 if chan.rate > 0.7 else 4),
+                 ki_shift=5 if chan.rate > 0.7 else 4, kp_pre_shift=5 if chan.rate > 0.7 else 3,
+                 ki_pre_shift=4 if chan.rate > 0.7 else 2),
         eq=eq,
     )

@@ -65,7 +65,7 @@ def default_settings(cfg):
         fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),
         itr=dict(step=0x11111, nominal=[0x10, 0x20, 0x10], kp_shift=5, ki_shift=5,
-                 loop_freeze=0, acq_enable=1, kp_pre_shift=4, ki_pre_shift=3,
+                 loop_freeze=0, acq_enable=1, kp_pre_shift=5, ki_pre_shift=4,
                  source=[reader_source(readers, tracks, r) for r in range(readers)]),
         sync=dict(pattern=0x069D, threshold=2, open=128, window=256),
         eq=eq,

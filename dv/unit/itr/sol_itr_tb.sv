@@ -101,8 +101,8 @@ module sol_itr_tb;
   int                                   earliest_jump[2];
   int                                   kp_shifts    [2] = '{4, 5};
   int                                   ki_shifts    [2] = '{4, 5};
-  int                                   kp_pre_shifts[2] = '{3, 4};
-  int                                   ki_pre_shifts[2] = '{1, 3};
+  int                                   kp_pre_shifts[2] = '{3, 5};
+  int                                   ki_pre_shifts[2] = '{2, 4};
 
   // Stimulus state of the current run
   real                                  bit_period;
