@@ -13,6 +13,7 @@ RUN = re.compile(r"^ratio ([\d.]+) offset ([-\d.]+) phase\s+(\d+)/16: acquired a
                  r".*rms ([\d.]+) bit, (\d+) wrong")
 RESTART = re.compile(r"^restart: acquired at bit (\d+), rms ([\d.]+) bit, (\d+) wrong", re.MULTILINE)
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
+PRESET = re.compile(r"preset ([\d.]+) of the offset")
 RMS_LIMIT = 0.02
 ACQ_LIMIT = 100
 
@@ -67,7 +68,17 @@ def summary(runs, ratio, kind):
     return (f"{kind:7s} {count:5d} runs, RMS worst {rms[-1]:.4f} p99 {rms[max(0, int(0.99 * count) - 1)]:.4f} "
             f"median {rms[count // 2]:.4f}, {sum(v >= RMS_LIMIT for v in rms)} at {RMS_LIMIT} or more, "
             f"{sum(r[3] > ACQ_LIMIT for r in chosen)} acquired after bit {ACQ_LIMIT} "
-            f"(worst {max(r[3] for r in chosen)}), {sum(r[4] > 0 for r in chosen)} with wrong decisions")
+            f"(worst {max(r[3] for r in chosen)}), {sum(r[4] > 0 for r in chosen)} with wrong decisions"
+            f"{preset_summary(chosen)}")
+
+
+def preset_summary(chosen):
+    """Runs whose frequency preset is 8 % or more off the true offset, and how many of them are late."""
+    off = [r for r in chosen if (found := PRESET.search(r[5])) and abs(float(found.group(1)) - 1.0) >= 0.08]
+    if not any(PRESET.search(r[5]) for r in chosen):
+        return ""
+    late = sum(r[3] > ACQ_LIMIT for r in off)
+    return f", {len(off)} with a preset 8 % or more off the offset ({late} of them acquired after bit {ACQ_LIMIT})"
 
 
 def main():
