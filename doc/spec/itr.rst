@@ -221,9 +221,17 @@ its phase error reaches the RMS limit of the unit test in about one run in
 60. A ``kp_shift`` of 6 follows the slow phase wander of random data too
 weakly, whatever ``ki_shift`` is. At a rate of 0.5, ``kp_shift`` 4 with
 ``ki_shift`` 3 or 4 holds such data, and 4 wanders less. The figures are
-given under Performance. The aided preamble has a fixed pattern and one clock
-less latency, so it takes larger gains, and ``kp_pre_shift`` 4 with
-``ki_pre_shift`` 3 (the reset values) hold it at 0.94.
+given under Performance.
+
+The aided preamble has a fixed pattern and one clock less latency, so it
+could take larger gains than data. It does not need them, because the kick
+places block ``J`` within 0.018 bit in the unit test and the preset is close
+to the true frequency. A large integral gain only adds the detector's noise
+to ``F``, and ``F`` is what the data loop inherits at bit 128. Use
+``kp_pre_shift`` 5 with ``ki_pre_shift`` 4 at 0.94 (the reset values) and 3
+with 2 at 0.5. With the former shifts, 4 and 3 at 0.94 and 3 and 1 at 0.5,
+75 and 45 of 7,680 runs without an upset leave 0.05 bit after bit 100,
+against 15 and 1 (see Spread over stimulus seeds).
 
 Acquisition
 -----------
@@ -614,7 +622,7 @@ so ``out.no_estimate`` must be raised once.
 The test uses ``kp_shift`` 4 with ``ki_shift`` 4 at a ratio of 0.5, and
 ``kp_shift`` 5 with ``ki_shift`` 5 at 0.94, with a nominal target of
 (16, 32, 16). On the aided preamble it uses ``kp_pre_shift`` 3 with
-``ki_pre_shift`` 1 at 0.5, and ``kp_pre_shift`` 4 with ``ki_pre_shift`` 3 at
+``ki_pre_shift`` 2 at 0.5, and ``kp_pre_shift`` 5 with ``ki_pre_shift`` 4 at
 0.94, the reset values. At 0.94 a ``ki_shift`` of 3 rings for several
 hundred bits after a disturbance, and a ``kp_shift`` of 3 is unstable with the
 loop latency of nine clocks.
@@ -628,62 +636,101 @@ over the runs at any bit from block ``J`` to bit 100.
 Ratio  Offset   Acquired  Worst        Error at ``J``  ``J`` to 100    Worst RMS
                           acquisition
 =====  =======  ========  ===========  ==============  ==============  ==========
-0.5    -0.5 %   16 of 16  72 bits      0.0175 bit      0.0321 bit      0.0101 bit
-0.5    +0.5 %   16 of 16  72 bits      0.0158 bit      0.0259 bit      0.0104 bit
-0.94   -0.5 %   16 of 16  57 bits      0.0168 bit      0.0342 bit      0.0127 bit
-0.94   +0.5 %   16 of 16  57 bits      0.0106 bit      0.0235 bit      0.0172 bit
+0.5    -0.5 %   16 of 16  72 bits      0.0177 bit      0.0304 bit      0.0100 bit
+0.5    +0.5 %   16 of 16  72 bits      0.0158 bit      0.0256 bit      0.0105 bit
+0.94   -0.5 %   16 of 16  57 bits      0.0168 bit      0.0375 bit      0.0125 bit
+0.94   +0.5 %   16 of 16  57 bits      0.0105 bit      0.0258 bit      0.0171 bit
 =====  =======  ========  ===========  ==============  ==============  ==========
 
 Every run is acquired at the first bit of block ``J`` (bit 72 at 0.5 and bit
-57 at 0.94) or earlier. The frequency preset lies between 0.92 and 1.11 times
+57 at 0.94) or earlier. The frequency preset lies between 0.88 and 1.11 times
 the true offset. No decision from bit 128 on is wrong outside the 24 bits
-after the upset. The RMS phase error from bit 400 on spreads from 0.003 to
-0.010 bit at 0.5 and from 0.006 to 0.017 bit at 0.94.
+after the upset. The RMS phase error from bit 400 on spreads from 0.0031 to
+0.0105 bit at 0.5 and from 0.0058 to 0.0171 bit at 0.94. The restart is
+acquired at bit 57 with an RMS phase error of 0.0100 bit.
 
 Spread over stimulus seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The unit test draws its data, jitter and noise from one fixed seed.
 ``make itr-seeds`` runs its Verilator build once for every seed of a range
-(``+stimulus_seed``), each time with the 64 runs and the restart above. It
-can set the tracking shifts (``+kp_high``, ``+ki_high``, ``+kp_low`` and
-``+ki_low``) and send 111000 data after the preamble (``+period_six``), and
-it fails when any run misses a target. The table comes from
-``make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --high 5,4 --high 5,5 --high 5,6
---high 6,5 --high 6,6"``, with 4 and 4 at 0.5. It gives the RMS phase error
-from bit 400 on of the 8,448 runs at 0.94 (7,680 without an upset, 512 with
-one and 256 restarts) and the runs that are not acquired by bit 100 or leave
-0.05 bit later. The figures at 0.5 with 4 and 3 come from ``--low 4,3``, and
-those on 111000 data from ``--seeds 16 --period-six``.
+(``+stimulus_seed``), each time with the 64 runs and the restart above, and
+fails when any run misses a target. It can set the tracking shifts
+(``--high`` and ``--low``), the aided shifts (``--pre-high`` and
+``--pre-low``) and send 111000 data after the preamble (``--period-six``),
+and ``--list`` prints every run that misses a target. Over 256 seeds there
+are 8,448 runs at 0.94 (7,680 without an upset, 512 with one and 256
+restarts) and 8,192 at 0.5 (7,680 and 512). A run is late below when its
+phase error is not within 0.05 bit for good by bit 100.
+
+The aided shifts were chosen with the tracking shifts of the unit test. The
+table below comes from ``make itr-seeds ITR_SEEDS_ARGS="--seeds 256
+--pre-high 4,3 --pre-high 4,4 --pre-high 5,3 --pre-high 5,4 --pre-high 5,5
+--pre-high 6,3"`` and gives the runs at 0.94. The last column counts the runs
+that miss any target.
+
+==============  ==========  ==========  =========  ==============  ============  ==========
+Aided shifts    Late, no    Late, with  Late       Latest, no      RMS of 0.02   Missed
+at 0.94         upset       an upset    restarts   upset           bit or more
+==============  ==========  ==========  =========  ==============  ============  ==========
+4 and 3         75          11          2          bit 263         8             91
+4 and 4         31          8           1          bit 382         8             44
+5 and 3         24          6           0          bit 310         5             31
+5 and 4         15          8           0          bit 265         7             25
+5 and 5         20          10          0          bit 371         8             33
+6 and 3         53          10          0          bit 386         7             65
+==============  ==========  ==========  =========  ==============  ============  ==========
+
+A first pass over 64 seeds (``--seeds 64`` with ``kp_pre_shift`` 3 to 7 and
+``ki_pre_shift`` 1 to 8) found nothing better. At 0.94 an integral shift of 1
+or 2 leaves 10 to 57 % of the runs without an upset late, and a proportional
+shift of 3 leaves at least a quarter of them late. At 0.5,
+from ``--pre-low``, the former shifts 3 and 1 leave 45 runs without an upset
+and 4 with one late (latest bit 327 and 671). With 3 and 2 one run is late,
+at bit 109, and so it is with 4 and 2, while 3 and 3 and 5 and 2 give two
+late runs and 6 and 2 give seven. No run at 0.5 reaches 0.02 bit RMS with
+any of these.
+
+The runs that remain late have a poor frequency preset rather than a noisy
+aided loop. ``make itr-seeds`` also counts the runs whose preset is 8 % or
+more off the true offset (about 4 % of the runs). With the former shifts 50
+of the 75 late runs at 0.94 without an upset had a good preset, and with 5
+and 4 none has. All 15 lie among the 338 runs with a poor preset (0.84 to
+0.90 or 1.08 to 1.14 times the offset, shown by ``--list``), and their
+phase leaves 0.05 bit around the end of the aided bits and is back within
+it for good by bit 265. At 0.5 the one late run has a poor preset too. Seven
+of the eight late runs at 0.94 with an upset are late because of the upset,
+after bit 600.
+
+The table below comes from ``make itr-seeds ITR_SEEDS_ARGS="--seeds 256
+--high 5,4 --high 5,5 --high 5,6 --high 6,5 --high 6,6"``, with 4 and 4 at
+0.5 and the aided shifts of the unit test. It gives the RMS phase error from
+bit 400 on of the runs at 0.94 and the late runs. The figures at 0.5 with 4
+and 3 come from ``--low 4,3``, and those on 111000 data from ``--seeds 16
+--period-six``.
 
 ==============  ==============  =============  =============  ============  ============
-Shifts at 0.94  99th            Worst RMS,     Worst RMS,     RMS of 0.02   Acquired
-                percentile,     no upset       all runs       bit or more   after bit 100
+Shifts at 0.94  99th            Worst RMS,     Worst RMS,     RMS of 0.02   Late
+                percentile,     no upset       all runs       bit or more
                 no upset
 ==============  ==============  =============  =============  ============  ============
-5 and 4         0.0196 bit      0.0285 bit     0.0325 bit     134           130
-5 and 5         0.0140 bit      0.0197 bit     0.0228 bit     5             88
-5 and 6         0.0145 bit      0.0208 bit     0.0208 bit     2             87
-6 and 5         0.0180 bit      0.0253 bit     0.0290 bit     60            110
-6 and 6         0.0169 bit      0.0289 bit     0.0289 bit     22            129
+5 and 4         0.0192 bit      0.0260 bit     0.0332 bit     127           68
+5 and 5         0.0140 bit      0.0197 bit     0.0228 bit     7             23
+5 and 6         0.0146 bit      0.0202 bit     0.0208 bit     4             23
+6 and 5         0.0171 bit      0.0251 bit     0.0287 bit     47            34
+6 and 6         0.0174 bit      0.0275 bit     0.0275 bit     31            61
 ==============  ==============  =============  =============  ============  ============
 
 The shifts 5 and 5 and 5 and 6 are alike within the spread of the seeds, and
 the test takes 5 and 5, whose integral path follows a frequency error twice
 as fast. At 0.5 the shifts 4 and 4 keep every one of the 8,192 runs under
-0.02 bit (worst 0.0185 bit, in a run with an upset), where 4 and 3 reach
-0.02 bit in 9 runs with an upset (worst 0.0249 bit). No setting at 0.94
-meets the RMS target in every run. Of the five runs with 5 and 5 at 0.02 bit
-or more, four have an upset, and in three of these the upset also carries
-the phase more than 0.05 bit off. The fifth is a restart.
+0.02 bit (worst 0.0179 bit, in a run with an upset), where 4 and 3 reach
+0.02 bit in 9 runs with an upset (worst 0.0243 bit). No setting at 0.94
+meets the RMS target in every run. Of the seven runs with 5 and 5 at 0.02
+bit or more, six have an upset, and in five of these the upset also carries
+the phase more than 0.05 bit off. The seventh is a restart (0.0208 bit).
 
-The acquisition target is not met in every run either. Of the runs without
-an upset, about 1 % at 0.94 and 0.5 % at 0.5 leave 0.05 bit after bit 100,
-at every tracking shift tried, and are back within it for good by bit 330.
-The phase drifts off slowly around the end of the aided bits at bit 128 and
-after it, nearly alike with ``ki_shift`` 4, 5 and 6, which points at the
-aided loop's pull-in and the frequency it hands over rather than at the
-tracking gains. On 111000 data (16 seeds) the shifts 5 and 5 decide
-every bit right, with a worst RMS of 0.034 bit against 0.054 bit with 5 and
-4 and 0.028 bit with 5 and 6, and 4 and 3 decide bits wrong in nearly every
-run.
+On 111000 data (16 seeds) no run with 5 and 5 decides a bit wrong, and the
+worst RMS is 0.036 bit, against 0.055 bit with 5 and 4 and 0.029 bit with
+5 and 6. With 4 and 3 at 0.94 (``--high 4,3``) 496 of the 528 runs decide
+bits wrong.

@@ -130,16 +130,16 @@ integration run, and `syn/README.rst` gives them in full.
 |---|---|
 | `make lint` | 15 builds (the default and every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration (on revision 7e409ee) |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 623, passing in both after its tracking shifts changed (`make unit-itr` and the same testbench under Verilator) |
-| `make test-model` | 13 detection and 96 sample-path model self-tests pass; the timing-target self-test fails as a known issue |
+| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 623, passing in both after its aided preamble shifts changed (`make unit-itr` and the same testbench under Verilator) |
+| `make test-model` | 13 detection and 103 sample-path model self-tests pass after the aided preamble shifts changed, the timing-target self-test included: 48 of 48 runs acquired by bit 72 and under the RMS limit (worst 0.0165 bit), with the worst phase error of bits 100 to 127 at 0.042 bit |
 | `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; the one failure was `readers_2`, then two readers over three tracks, a build that is now refused; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`). On revision f2f3670, with the reader-count rule and the split scheduler, all 93 tests pass, `readers_2` (two readers over two tracks) and `readers_2_tracks_1` with no wrong bit |
 | `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; with three passes in every round (checked in the statistics records) a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit; the run on 40c7299 also held two readers over three tracks (976, 4,190 and 923 wrong bits), which is now refused |
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
-| `make unit-itr` (the timing target) | met on the test's own seed, with the tracking shifts 4 and 4 at rate 0.5 and 5 and 5 at 0.94: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.032 bit (0.5) and 0.034 bit (0.94); worst RMS phase error from bit 400 on 0.0104 bit at 0.5 and 0.0172 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
-| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other seeds: 134 of 16,640 runs miss a timing target, 5 at 0.94 on the RMS limit (worst 0.0228 bit, four of them with an upset) and 132 on acquisition by bit 100 (about 1% of the runs at 0.94 and 0.5% at 0.5), a known issue |
+| `make unit-itr` (the timing target) | met on the test's own seed, with the tracking shifts 4 and 4 at rate 0.5 and 5 and 5 at 0.94 and the aided preamble shifts 3 and 2 at 0.5 and 5 and 4 at 0.94: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
+| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other seeds: 26 of 16,640 runs miss a timing target (140 with the former aided preamble shifts), 7 at 0.94 on the RMS limit (worst 0.0228 bit, six of them with an upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, all with a frequency preset 8% or more off, and 8 with an upset), a known issue |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with its own bounds, and m09, m17, m19, m22, m26 and m33 gave the same verdicts again after the tracking shifts changed (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue, and proved by induction only on the condition of five parts of the tag invariant that have no proof (the order properties and the other ten parts are proved by induction, each part assuming the others); the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
@@ -158,18 +158,14 @@ Failing tests:
 
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
-  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 5 of the 8,448 runs at rate
-  0.94 reach the 0.02-bit RMS limit (worst 0.0228 bit, four of them with a
-  trellis upset), and about 1% of the runs at 0.94 and 0.5% at 0.5 leave
-  0.05 bit after bit 100, around and after the end of the aided preamble,
-  and are acquired again by bit 330. No other tracking shift does better by
-  more than the spread of the seeds.
-- Timing targets of the model (`test_path_timing_targets`). 15 of 48 model
-  runs miss acquisition within 100 bits or the 2% RMS phase error on the
-  revision before the look-ahead (`make test-model`). A late acquisition
-  lost no sector and misaligned no track in the top-level sweeps of 16
-  start phases per rate offset (`acq_094_sweep_*`, 32 sectors at 30 dB with
-  no wrong bit and 32 at 19 dB within the model's limit).
+  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 7 of the 8,448 runs at rate
+  0.94 reach the 0.02-bit RMS limit (worst 0.0228 bit, six of them with a
+  trellis upset and one a restart). Without an upset, 15 of 7,680 runs at
+  0.94 and 1 at 0.5 leave 0.05 bit after bit 100, around the end of the
+  aided preamble, and are acquired again by bit 265. Each of them has a
+  frequency preset 8% or more off the true offset. The lower aided
+  preamble shifts cut these runs from 75 and 45, and no other tracking
+  shift does better by more than the spread of the seeds.
 
 Limitations:
 
