@@ -140,7 +140,7 @@ integration run, and `syn/README.rst` gives them in full.
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make unit-itr` (the timing target) | met on the test's own seed, with the tracking shifts 4 and 4 at rate 0.5 and 5 and 5 at 0.94 and the aided preamble shifts 3 and 2 at 0.5 and 5 and 4 at 0.94: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other seeds: 26 of 16,640 runs miss a timing target (140 with the former aided preamble shifts), 7 at 0.94 on the RMS limit (worst 0.0228 bit, six of them with an upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, all with a frequency preset 8% or more off, and 8 with an upset), a known issue |
-| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with its own bounds, and m09, m17, m19, m22, m26 and m33 gave the same verdicts again after the tracking shifts changed (see `dv/mutants/README.rst`) |
+| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with its own bounds, and m09, m17, m19, m22, m26 and m33 gave the same verdicts again after the tracking shifts and then the aided preamble shifts changed (see `dv/mutants/README.rst`) |
 | `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue, and proved by induction only on the condition of five parts of the tag invariant that have no proof (the order properties and the other ten parts are proved by induction, each part assuming the others); the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate, on the path from the canceller's output register into a row lane's warm-up branch metrics (-398 ps before it, in `sol_sync`), with the smallest-area macro mapping |
