@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import itertools
 import re
 import subprocess
 import sys
@@ -12,6 +13,7 @@ RUN = re.compile(r"^ratio ([\d.]+) offset ([-\d.]+) phase\s+(\d+)/16: acquired a
                  r".*rms ([\d.]+) bit, (\d+) wrong")
 RESTART = re.compile(r"^restart: acquired at bit (\d+), rms ([\d.]+) bit, (\d+) wrong", re.MULTILINE)
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
+PRESET = re.compile(r"preset ([\d.]+) of the offset")
 RMS_LIMIT = 0.02
 ACQ_LIMIT = 100
 
@@ -25,26 +27,36 @@ def gains(text):
     return kp, ki
 
 
-def simulate(sim, seed, low, high, extra):
-    """Every run of one seed as (ratio, kind, rms, acquired, wrong), and the failed checks of other kinds."""
+def simulate(sim, seed, low, high, pre_low, pre_high, extra):
+    """Every run of one seed as (ratio, kind, rms, acquired, wrong, line), and the failed checks of other kinds."""
     plusargs = [f"+stimulus_seed={seed}", f"+kp_low={low[0]}", f"+ki_low={low[1]}", f"+kp_high={high[0]}",
                 f"+ki_high={high[1]}"] + extra
+    if pre_low:
+        plusargs += [f"+kp_pre_low={pre_low[0]}", f"+ki_pre_low={pre_low[1]}"]
+    if pre_high:
+        plusargs += [f"+kp_pre_high={pre_high[0]}", f"+ki_pre_high={pre_high[1]}"]
     output = subprocess.run([sim] + plusargs, capture_output=True, text=True).stdout
     runs = []
     for line in output.splitlines():
         found = RUN.match(line)
         if found:
             ratio, _, phase, acquired, rms, wrong = found.groups()
-            runs.append((ratio, "upset" if phase == "0" else "plain", float(rms), int(acquired), int(wrong)))
+            runs.append((ratio, "upset" if phase == "0" else "plain", float(rms), int(acquired), int(wrong),
+                         line))
     restart = RESTART.search(output)
     if restart:
-        runs.append(("0.94", "restart", float(restart.group(2)), int(restart.group(1)), int(restart.group(3))))
+        runs.append(("0.94", "restart", float(restart.group(2)), int(restart.group(1)), int(restart.group(3)),
+                     restart.group(0)))
     counted = ("steady-state rms", "acquisition took", "wrong decision")
     others = [line for line in output.splitlines()
               if line.startswith("ERROR") and not any(text in line for text in counted)]
     if not RESULT.search(output):
         others.append("no result line")
     return runs, others
+
+
+def missed_target(run):
+    return run[2] >= RMS_LIMIT or run[3] > ACQ_LIMIT or run[4] > 0
 
 
 def summary(runs, ratio, kind):
@@ -56,7 +68,17 @@ def summary(runs, ratio, kind):
     return (f"{kind:7s} {count:5d} runs, RMS worst {rms[-1]:.4f} p99 {rms[max(0, int(0.99 * count) - 1)]:.4f} "
             f"median {rms[count // 2]:.4f}, {sum(v >= RMS_LIMIT for v in rms)} at {RMS_LIMIT} or more, "
             f"{sum(r[3] > ACQ_LIMIT for r in chosen)} acquired after bit {ACQ_LIMIT} "
-            f"(worst {max(r[3] for r in chosen)}), {sum(r[4] > 0 for r in chosen)} with wrong decisions")
+            f"(worst {max(r[3] for r in chosen)}), {sum(r[4] > 0 for r in chosen)} with wrong decisions"
+            f"{preset_summary(chosen)}")
+
+
+def preset_summary(chosen):
+    """Runs whose frequency preset is 8 % or more off the true offset, and how many of them are late."""
+    off = [r for r in chosen if (found := PRESET.search(r[5])) and abs(float(found.group(1)) - 1.0) >= 0.08]
+    if not any(PRESET.search(r[5]) for r in chosen):
+        return ""
+    late = sum(r[3] > ACQ_LIMIT for r in off)
+    return f", {len(off)} with a preset 8 % or more off the offset ({late} of them acquired after bit {ACQ_LIMIT})"
 
 
 def main():
@@ -66,7 +88,11 @@ def main():
     parser.add_argument("--seeds", type=int, default=64, help="number of stimulus seeds, 64 runs and a restart each")
     parser.add_argument("--high", type=gains, action="append", help="kp_shift,ki_shift at 0.94 (repeatable)")
     parser.add_argument("--low", type=gains, default=(4, 4), help="kp_shift,ki_shift at 0.5")
+    parser.add_argument("--pre-high", type=gains, action="append",
+                        help="kp_pre_shift,ki_pre_shift at 0.94 (repeatable, the test's own if not given)")
+    parser.add_argument("--pre-low", type=gains, help="kp_pre_shift,ki_pre_shift at 0.5 (the test's own if not given)")
     parser.add_argument("--period-six", action="store_true", help="send 111000 data after the preamble")
+    parser.add_argument("--list", action="store_true", help="print the line of every run that misses a target")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     extra = ["+period_six"] if args.period_six else []
@@ -76,16 +102,23 @@ def main():
     missed = 0
     total = 0
 
-    for high in settings:
-        log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94, seeds {seeds.start} to "
-            f"{seeds.stop - 1}{', 111000 data' if extra else ''}")
+    for high, pre_high in itertools.product(settings, args.pre_high or [None]):
+        aided = "" if pre_high is None else f", aided {pre_high[0]}/{pre_high[1]} at 0.94"
+        if args.pre_low:
+            aided += f", aided {args.pre_low[0]}/{args.pre_low[1]} at 0.5"
+        log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94{aided}, seeds {seeds.start} "
+            f"to {seeds.stop - 1}{', 111000 data' if extra else ''}")
         runs = []
         others = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            jobs = {seed: pool.submit(simulate, args.sim, seed, args.low, high, extra) for seed in seeds}
+            jobs = {seed: pool.submit(simulate, args.sim, seed, args.low, high, args.pre_low, pre_high, extra) for seed in seeds}
             for done, seed in enumerate(seeds, 1):
                 seed_runs, seed_others = jobs[seed].result()
                 runs += seed_runs
+                if args.list:
+                    for run in seed_runs:
+                        if missed_target(run):
+                            log(f"seed {seed} missed: {run[5]}")
                 for line in seed_others:
                     others.setdefault(line, []).append(seed)
                 if done % 16 == 0 or done == len(seeds):
@@ -102,7 +135,7 @@ def main():
 
         # Count a run as missed when it misses the RMS or acquisition target or decides a bit wrong
         total += len(runs) + len(others)
-        missed += sum(r[2] >= RMS_LIMIT or r[3] > ACQ_LIMIT or r[4] > 0 for r in runs) + len(others)
+        missed += sum(missed_target(r) for r in runs) + len(others)
 
     print(f"{total - missed} passed, {missed} failed", flush=True)
     sys.exit(1 if missed else 0)
