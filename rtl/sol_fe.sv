@@ -174,8 +174,16 @@ module sol_fe #(
   set_t                     set_asym;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign set2     = set_bank[mark_wait[0].bank];
   assign set_asym = set_bank[mark2.bank];
+
+  // Select the flag stage's bank a clock early
+  // A bank is written only at its sector pulse, before the pulse's marker leaves mark1, so the copy
+  // taken with mark1 equals the bank when mark_wait[0] reads it. The register keeps the bank select
+  // and the settings port out of the hangover loop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set2 <= '0;
+    else set2 <= set_bank[mark1.bank];
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
@@ -330,7 +338,12 @@ module sol_fe #(
   logic                          acq_gain_now;
   logic                          acq_base_now;
 
-  assign set4 = set_bank[mark4.bank];
+  // Select the acquisition and gain stage's bank a clock early, as for the flag stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set4 <= '0;
+    else set4 <= set_bank[mark3.bank];
+  end
+
   assign acq_index = mark4.start ? '0 : acq_count;
   assign acq_ok = acq_level != '0 && !acq_erased;
   assign acq_gain_now = acq_index == ACQ_COUNT_W'(ACQ_APPLY) && acq_ok;
@@ -506,7 +519,12 @@ module sol_fe #(
   logic signed [   B_W-1:0] base_acc;
   logic signed [BASE_W-1:0] base_use;
 
-  assign set5     = set_bank[mark5.bank];
+  // Select the baseline stage's bank a clock early, as for the flag stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set5 <= '0;
+    else set5 <= set_bank[mark4.bank];
+  end
+
   assign base_use = mark5.start ? set5.baseline : base_acc[B_W-1-:BASE_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
