@@ -75,7 +75,7 @@ module sol_itr #(
   // Delay line
   // Stage k holds the block on in from k + 1 clocks ago. The look-ahead reads stages 0 to 2, and the
   // NCO reads stages LOOKAHEAD - 1 to LOOKAHEAD + 2, which hold the same blocks LOOKAHEAD clocks
-  // later. Only the marker of in_d and the last sample of in_q3 are read.
+  // later. Only the markers of stage LOOKAHEAD - 2 and in_d and the last sample of in_q3 are read.
   // verilator lint_off UNUSEDSIGNAL
   in_t line[LOOKAHEAD+3];
   in_t in_d;
@@ -103,6 +103,29 @@ module sol_itr #(
   assign set_in = set_bank[in_d.marker.bank];
   assign acq_begin = in_d.marker.start && set_in.acq_enable;
 
+  // Select the bank of in_d a clock early, from the stage before it
+  // A bank is written only at its sector pulse, many clocks before the pulse's block reaches the
+  // delay line, so the copy equals the bank when in_d reads it. The register keeps the bank select
+  // and the settings port out of the step multiples and the loop filter, and only those read it.
+  // verilator lint_off UNUSEDSIGNAL
+  set_t set_early;
+  // verilator lint_on UNUSEDSIGNAL
+  logic acq_begin_early;
+  logic acq_begin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_early   <= '0;
+      acq_begin_q <= 1'b0;
+    end else begin
+      set_early   <= set_bank[line[LOOKAHEAD-2].marker.bank];
+      acq_begin_q <= acq_begin;
+    end
+  end
+
+  // In the first clock after reset in_d holds no start, so the reset bank agrees here too
+  assign acq_begin_early = in_d.marker.start && set_early.acq_enable;
+
   // Loop state
   logic signed [   F_W-1:0] freq;
   logic signed [KICK_W-1:0] kick;
@@ -120,6 +143,7 @@ module sol_itr #(
   assign acquiring_done = acquiring_q && !acquiring;
   logic signed [F_W-1:0] freq_step;
   logic signed [F_W-1:0] freq_preset;
+  logic                  skip_estimate;
   logic                  solve_valid;
   logic                  solve_take;
   logic                  first_only;
@@ -129,22 +153,28 @@ module sol_itr #(
   logic signed [F_W-1:0] last_freq;
   logic                  estimate;
   logic                  missed;
-  assign freq_step = acquiring && solve_take || late_step == 3'(LATE_FREQ) ? freq_start : freq;
   logic [PH_W+1:0] step_mult[LANES+2];
+  logic            step_loaded;
 
   // Step multiples for the next block
-  // Block J takes the preset frequency in the clock in which the register loads it.
+  // Block J takes the preset frequency in the clock in which the register loads it. In the first
+  // clock after reset set_early holds zeros, so bank 0's step, which in_d then selects, is taken
+  // from the port. Each multiple is summed from a multiple of the step and one of the frequency,
+  // which wraps as the multiple of their sum does and leaves one carry chain.
   always_ff @(posedge clk) begin
     logic signed [PH_W+1:0] step_now;
-    step_now = (PH_W + 2)'({1'b0, set_in.step});
-    if (!acq_begin) step_now = step_now + (PH_W + 2)'(freq_step >>> F_DROP);
-    for (int i = 0; i < LANES + 2; i++) step_mult[i] <= (PH_W + 2)'(i) * step_now;
+    logic signed [PH_W+1:0] freq_now;
+    step_now = (PH_W + 2)'({1'b0, step_loaded ? set_early.step : set_bank[0].step});
+    freq_now = (PH_W + 2)'(freq_step >>> F_DROP);
+    for (int i = 0; i < LANES + 2; i++) begin
+      if (acq_begin_early) step_mult[i] <= (PH_W + 2)'(i) * step_now;
+      else step_mult[i] <= (PH_W + 2)'(i) * step_now + (PH_W + 2)'(i) * freq_now;
+    end
   end
 
   // Step multiples of the first block after reset
   // The multiples above have no reset and are unknown after a reset that spans no clock edge. Bank
   // 0's step stands in for them in the first clock, which the NCO skips, to keep the lane positions known.
-  logic            step_loaded;
   logic [PH_W+1:0] step_use    [LANES+2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,7 +208,8 @@ module sol_itr #(
     ph_t position[LANES+1];
 
     // Start an acquisition at phase 0, the same instant as the look-ahead's first bit
-    nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
+    // The block of in_q was in_d a clock ago, so the registered acq_begin is its start.
+    nco_first = acq_begin_q;
     q = nco_first ? '0 : ph_t'({1'b0, phase}) + ph_t'(kick);
 
     // Clamp a negative phase while tracking, so that no bit is dropped. Only the acquisition
@@ -479,7 +510,6 @@ module sol_itr #(
 
   logic signed [KICK_W-1:0] jump_kick;
   logic        [       1:0] data_turn;
-  logic                     skip_estimate;
   logic signed [KICK_W-1:0] late_kick;
   logic        [       1:0] late_shift;
   logic        [       1:0] first_turn;
@@ -555,6 +585,23 @@ module sol_itr #(
     if (acquiring) freq_start = skip_estimate ? '0 : freq_preset;
   end
 
+  // Frequency of the step multiples, chosen as above with the early bank's source
+  // The source counts only in block J + 2, after a start marker has passed, when both banks agree.
+  always_comb begin
+    logic [1:0] early_source;
+    logic signed [F_W-1:0] step_start;
+    early_source = set_early.source[READER];
+    step_start = last_freq;
+    for (int r = CFG.READERS - 1; r >= 0; r--) begin
+      if (r != int'(READER) && peer[r].estimate) step_start = peer[r].freq;
+    end
+    for (int r = 0; r < CFG.READERS; r++) begin
+      if (r != int'(READER) && 2'(r) == early_source && peer[r].estimate) step_start = peer[r].freq;
+    end
+    if (acquiring) step_start = skip_estimate ? '0 : freq_preset;
+    freq_step = acquiring && solve_take || late_step == 3'(LATE_FREQ) ? step_start : freq;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freq        <= '0;
@@ -574,9 +621,11 @@ module sol_itr #(
       logic signed [ZSUM_W+ZGAIN:0] kick_limit;
       acquiring_q <= acquiring;
       scaled = (ZSUM_W + ZGAIN + 1)'(z_sum) <<< ZGAIN;
-      kick_next = -(scaled >>> (z_preamble ? set_loop.kp_pre_shift : set_loop.kp_shift));
+
+      // Shift by the early bank's gains, whose zeros after reset meet only the reset sum of zero
+      kick_next = -(scaled >>> (z_preamble ? set_early.kp_pre_shift : set_early.kp_shift));
       freq_next = (F_W + 1)'(freq)
-          - (F_W + 1)'(scaled >>> (z_preamble ? set_loop.ki_pre_shift : set_loop.ki_shift));
+          - (F_W + 1)'(scaled >>> (z_preamble ? set_early.ki_pre_shift : set_early.ki_shift));
 
       // Hold a data kick to 1/64 sample, so that a burst of wrong tentative decisions cannot
       // throw the phase. The aided preamble keeps half a sample for the pull-in after block J.

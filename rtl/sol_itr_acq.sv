@@ -214,6 +214,10 @@ module sol_itr_acq
   logic        [      1:0] angle_in_tag;
   logic                    angle_valid;
   logic signed [ TH_W-1:0] angle_theta;
+  // Only the phase bits of the early angle are read
+  // verilator lint_off UNUSEDSIGNAL
+  logic signed [ TH_W-1:0] angle_theta_next;
+  // verilator lint_on UNUSEDSIGNAL
   logic        [      1:0] angle_tag;
   logic        [      1:0] angle_quadrant;
 
@@ -248,6 +252,7 @@ module sol_itr_acq
       .in_tag   (angle_in_tag),
       .out_valid(angle_valid),
       .theta    (angle_theta),
+      .theta_next(angle_theta_next),
       .out_tag  (angle_tag),
       .quadrant (angle_quadrant)
   );
@@ -264,6 +269,17 @@ module sol_itr_acq
   logic        [      STEP_W-1:0] acq_step;
   logic        [      STEP_W-1:0] solve_step;
   logic        [     GROUP_W-1:0] solve_groups;
+  phase_t                         drift_early;
+
+  // Take the drift from the angle before its register, against window 1's phase as it will stand
+  // The subtraction then leaves the clock of the window 2 products. A window 1 angle in the same
+  // clock is the phase that the next clock's drift must use.
+  always_ff @(posedge clk) begin
+    phase_t first;
+    first = (angle_valid && !acq_begin && angle_tag == 2'(TAG_W1)) ? PHASE_W'(angle_theta)
+                                                                   : theta_first;
+    drift_early <= PHASE_W'(angle_theta_next) - first;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,7 +334,7 @@ module sol_itr_acq
         end
         if (angle_tag == 2'(TAG_W2)) begin
           phase_error = PHASE_W'(angle_theta) - theta_target + PHASE_W'(HALF_BIT);
-          drift = PHASE_W'(angle_theta) - theta_first;
+          drift = drift_early;
           solve_valid <= 1'b1;
           jump_phase <= (KICK_W + 9)'(phase_error) * (KICK_W + 9)'({1'b0, acq_step})
               + (KICK_W + 9)'(1 << 9);

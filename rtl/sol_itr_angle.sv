@@ -14,6 +14,7 @@ module sol_itr_angle #(
     input  logic        [TAG_W-1:0] in_tag,
     output logic                    out_valid,
     output logic signed [ TH_W-1:0] theta,
+    output logic signed [ TH_W-1:0] theta_next,
     output logic        [TAG_W-1:0] out_tag,
     output logic        [      1:0] quadrant
 );
@@ -137,14 +138,16 @@ module sol_itr_angle #(
   end
 
   // Angle
-  always_ff @(posedge clk) begin
+  always_comb begin
     logic [T_W+FRAC:0] sum;
     logic [  TH_W-1:0] magnitude;
     sum = (T_W + FRAC + 1)'(ratio_w) * (T_W + FRAC + 1)'(T_ONE / 2)
         + (T_W + FRAC + 1)'(curve) * (T_W + FRAC + 1)'(ATAN_K) + (T_W + FRAC + 1)'(1 << (FRAC - 1));
     magnitude = TH_W'(sum >> FRAC);
-    theta <= curve_neg ? -$signed(magnitude) : $signed(magnitude);
+    theta_next = curve_neg ? -$signed(magnitude) : $signed(magnitude);
   end
+
+  always_ff @(posedge clk) theta <= theta_next;
 
   assign out_valid = valid[3];
   assign out_tag   = tag[3];

@@ -92,11 +92,19 @@ module sol_itr_lookahead
   logic             nco_first;
   logic [IDX_W-1:0] nco_base_bit;
   logic [IDX_W-1:0] first_bits     [JUMP_BACK];
+  logic             begin_q;
+
+  // Keep the start of the block that moves to in_q
+  // The settings port and the bank select then stay out of the NCO update.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin_q <= 1'b0;
+    else begin_q <= begin_ahead;
+  end
 
   always_comb begin
     ph_t q;
     ph_t position[LANES+1];
-    nco_first = in_q.marker.start && set_bank[in_q.marker.bank].acq_enable;
+    nco_first = begin_q;
     q = nco_first ? '0 : ph_t'({1'b0, phase});
     for (int j = 0; j <= LANES; j++) position[j] = q + ph_t'(step_mult[j]);
     nco_count = '0;

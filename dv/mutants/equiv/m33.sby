@@ -115,8 +115,8 @@ bind sol_itr m33_check #(
     .late_hold  (late_step != '0 && late_step < 3'd5),
     .loop_freeze(set_loop.loop_freeze),
     .z_preamble (z_preamble),
-    .kp_shift   (set_loop.kp_shift),
-    .kp_pre_shift(set_loop.kp_pre_shift),
+    .kp_shift   (set_early.kp_shift),
+    .kp_pre_shift(set_early.kp_pre_shift),
     .z_sum      (z_sum),
     .kick       (kick)
 );
