@@ -498,7 +498,8 @@ Review of the acquisition look-ahead and the reader-count rule
 --------------------------------------------------------------
 
 A review of the acquisition timing against the 100-bit target and of the
-reader-count rule found four faults, A1 to A4.
+reader-count rule found four faults, A1 to A4. A1 to A3 are fixed in the
+specification, both models and the RTL. A4 is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -542,7 +543,25 @@ reader-count rule found four faults, A1 to A4.
        each substitute in block J + 2), and a fourth in which another reader
        offers its estimate only from the clock after block J + 2, which the
        reader must not take. A copy of the RTL that loads the substitute again
-       in block J + 3 or J + 4 fails it.
+       in block J + 3 or J + 4 fails it. ``acq_050_borrow`` (rate 0.5, an
+       asperity over window 2 of the earliest reader, the other reader 64
+       bits later) decodes with no wrong bit and matches the model.
+   * - A3
+     - Back-to-back sectors at 0.94, the first frozen by register on
+       all-ones data and the second adapting. The loop errors now return 33
+       to 39 blocks after their block, so the second sector's first updates
+       would integrate the first sector's errors with its own gains.
+     - medium
+     - Each update reads its freeze and shift from the bank of the block
+       its errors belong to (block ``m - 46``), and errors of blocks before
+       the latest restart (a start marker, or the preamble preset) are
+       dropped (front end, Loop latency). The latency narrows the stable
+       shifts: a ``baseline_shift`` of 6 is now unstable, and 7 rings.
+     - ``unit fe`` (a frozen sector followed by an adapting one, and both
+       loops closed with the new latency), which fails on the previous RTL,
+       and ``fe_restart_frozen``, which matches the model with no wrong bit
+       in the second sector. ``fe_loops`` (shift 6) and ``fe_loops_slow``
+       (shift 7) fail and are listed as known issues.
    * - A4
      - READERS 2 with the other parameters at their defaults (TRACKS 3) no
        longer elaborates. The reviewer noted that this build could pass the
