@@ -3,7 +3,7 @@
 module sol_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
-    parameter  bit          WRITE_STAGE = 1'b0,
+    parameter  bit          PORT_STAGE = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -81,36 +81,12 @@ module sol_ram_sp #(
 
     logic [WIDTH-1:0] mem[DEPTH];
 
-    if (WRITE_STAGE) begin : g_write_stage
-      logic write_q;
-      logic [ADDR_W-1:0] write_addr_q;
-      logic [WIDTH-1:0] write_data_q;
-
-      // Hold each write for one clock, as the macros do
-      always_ff @(posedge clk) begin
-        write_q <= en && we;
-        if (en && we) begin
-          write_addr_q <= addr;
-          write_data_q <= wdata;
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (write_q) begin
-          mem[write_addr_q] <= write_data_q;
-        end
-        if (en && !we) begin
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
           rdata <= mem[addr];
-        end
-      end
-    end else begin : g_direct
-      always_ff @(posedge clk) begin
-        if (en) begin
-          if (we) begin
-            mem[addr] <= wdata;
-          end else begin
-            rdata <= mem[addr];
-          end
         end
       end
     end
@@ -174,35 +150,35 @@ module sol_ram_sp #(
 
     assign rdata = rdata_wide[WIDTH-1:0];
 
-    // Drive the write port of each macro column
+    // Drive the port of each macro column
     logic [COLS-1:0][ROWS-1:0] col_ce;
     logic [COLS-1:0] col_we;
     logic [COLS-1:0][MAW-1:0] col_addr;
     logic [COLS-1:0][MW-1:0] col_data;
 
     for (genvar c = 0; c < COLS; c++) begin : g_port
-      if (WRITE_STAGE) begin : g_write_stage
-        // Register the write once per column, beside its macros. Reads stay
-        // direct. The keep stops synthesis from joining the equal copies
-        // back into one register that drives the whole RAM.
-        (* keep *) logic write_q;
-        (* keep *) logic [ROWS-1:0] write_row_q;
-        (* keep *) logic [MAW-1:0] write_addr_q;
-        (* keep *) logic [MW-1:0] write_data_q;
+      if (PORT_STAGE) begin : g_port_stage
+        // Register the whole port once per column on the falling edge, beside
+        // its macros. The macros still capture at the next rising edge, so
+        // reads and writes keep their latency, and the launch half a cycle
+        // ahead of the macro needs no hold repair. The keep stops synthesis
+        // from joining the equal copies of one RAM back into one register.
+        (* keep *) logic [ROWS-1:0] port_ce_q;
+        (* keep *) logic port_we_q;
+        (* keep *) logic [MAW-1:0] port_addr_q;
+        (* keep *) logic [MW-1:0] port_data_q;
 
-        always_ff @(posedge clk) begin
-          write_q <= en && we;
-          write_row_q <= row_enable & {ROWS{we}};
-          if (en && we) begin
-            write_addr_q <= macro_addr;
-            write_data_q <= wdata_wide[c*MW+:MW];
-          end
+        always_ff @(negedge clk) begin
+          port_ce_q <= row_enable;
+          port_we_q <= we;
+          port_addr_q <= macro_addr;
+          port_data_q <= wdata_wide[c*MW+:MW];
         end
 
-        assign col_ce[c] = write_row_q | (row_enable & {ROWS{!we}});
-        assign col_we[c] = write_q;
-        assign col_addr[c] = write_q ? write_addr_q : macro_addr;
-        assign col_data[c] = write_data_q;
+        assign col_ce[c] = port_ce_q;
+        assign col_we[c] = port_we_q;
+        assign col_addr[c] = port_addr_q;
+        assign col_data[c] = port_data_q;
       end else begin : g_direct
         assign col_ce[c] = row_enable;
         assign col_we[c] = we;
@@ -292,12 +268,6 @@ module sol_ram_sp #(
   // Address range
   assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
   else $error("sol_ram_sp: address %0d past depth %0d", addr, DEPTH);
-
-  // The registered write takes the macros in the next clock
-  if (WRITE_STAGE) begin : g_write_check
-    assert property (@(posedge clk) en && we |=> !en || we)
-    else $error("sol_ram_sp: read in the clock after a write");
-  end
 `endif
 
 endmodule

@@ -64,7 +64,7 @@ module sol_sbuf
       sol_ram_sp #(
           .DEPTH(DEPTH),
           .WIDTH(WORD_POS * SMP_F),
-          .WRITE_STAGE(1'b1)
+          .PORT_STAGE(1'b1)
       ) u_sample (
           .clk  (clk),
           .en   (smp_en[s][b]),
@@ -77,7 +77,7 @@ module sol_sbuf
       sol_ram_sp #(
           .DEPTH(DEPTH),
           .WIDTH(WORD_POS * WRK_F),
-          .WRITE_STAGE(1'b1)
+          .PORT_STAGE(1'b1)
       ) u_working (
           .clk  (clk),
           .en   (wrk_en[s][b]),
@@ -90,7 +90,7 @@ module sol_sbuf
       sol_ram_sp #(
           .DEPTH(DEPTH),
           .WIDTH(WORD_POS * DEC_F),
-          .WRITE_STAGE(1'b1)
+          .PORT_STAGE(1'b1)
       ) u_decoder (
           .clk  (clk),
           .en   (dec_en[s][b]),
@@ -150,12 +150,7 @@ module sol_sbuf
   // Copy the boundary words in clocks 2 and 3, between the first early read and any write
   assign prefetch_rd = pass_busy && !pass_first && (prefetch_step >= 2'd2);
   assign prefetch_word = (prefetch_step == 2'd3);
-
-  // Hold write-backs off the read clocks and the clock before each. The RAM
-  // registers a write and takes its macros a clock later, where a read would
-  // meet it.
   assign write_block = (phase == PHASE_W'(EARLY_PHASE)) || (phase == PHASE_W'(LATE_PHASE)) ||
-      (phase == PHASE_W'(EARLY_PHASE - 1)) || (phase == PHASE_W'(LATE_PHASE - 1)) ||
       (prefetch_step != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -49,23 +49,22 @@ working    192     2 ``fakeram7_256x256``       5 ``fakeram7_256x256``
 decoder    96      2 ``fakeram_256x128``        3 ``fakeram7_2048x39``
 =========  ======  ===========================  ===========================
 
-Read data appears one clock after the read. A read goes to the macro pins
-without a register, because a register there would add a clock of read
-latency. Your address logic therefore shares its clock with the row decode of
-the wrapper, which is one or two gates. The pass reads are decided a clock
-ahead and registered in the stream sequencer, with the word within its bank,
-so that only the choice of port stands between those registers and the macros.
+Read data appears one clock after the read. The wrapper registers the whole
+port of every column of macros (chip enables, write enable, address and write
+word) on the falling edge of the clock, and the macros capture it at the next
+rising edge. A request therefore reaches the macros at the same edge as it
+would without the register, and reads and writes keep their latency. The
+buffer's RAMs select this with the wrapper's ``PORT_STAGE`` parameter, and the
+row lane's banks leave it clear. A bank that is kept in flops ignores it.
 
-A write is registered in the wrapper, once for every column of macros, and
-reaches the macros one clock after the request. The buffer's RAMs select this
-with the wrapper's ``WRITE_STAGE`` parameter, and a bank that is kept in flops
-then delays its writes by the same clock. The row lane's banks leave it clear. The write word, address and
-enables therefore leave a register beside the macros they drive, instead of
-one register in the buffer fanning out to every bank of every slot. The copies
-carry the ``keep`` attribute, so that synthesis does not join them. A read
-must not be requested in the clock after a write to the same RAM, and an
-assertion in the wrapper checks it. A word is never read and written in the
-same clock, and contents are undefined until written.
+Your request logic has half a clock to reach the column registers, which lie
+beside the macros, and every macro pin is driven by a register of its own
+column. The copies carry the ``keep`` attribute, so that synthesis does not
+join them into one register that drives every bank of the plane. The pass
+reads are decided a clock ahead and registered in the stream sequencer, with
+the word within its bank, so that only the choice of port and the row decode
+stand between those registers and the column registers. A word is never read
+and written in the same clock, and contents are undefined until written.
 
 Ports
 -----
@@ -155,15 +154,14 @@ non-void segment entry of a lane, in segment order, at any time after the
 matching ``rd_late`` entry. Head, tail and void entries get no write-back. The
 buffer writes the ``k``-th valid entry of lane ``w`` to position
 ``32*S*w + k`` of the working plane. Entries are gathered into words, and each
-full word is requested within three clocks and reaches the macros one clock
-later. The buffer ORs ``wb.changed`` over all lanes of the pass.
+full word is written within two clocks. The buffer ORs ``wb.changed`` over all
+lanes of the pass.
 
 ``pass_rsp.done`` is high for one clock after the last word of every lane is
 written and the last ``rd_late`` entry has left, and ``pass_rsp.changed`` is
 valid in that clock. Early reads take the clocks ``1 + 16k`` of the pass and
-late reads the clocks ``1 + LATE_DELAY + 16k``. A write-back word waits for
-the next clock that is neither a read clock nor the clock before one, because
-its write reaches the macros a clock later. With ``M`` the number
+late reads the clocks ``1 + LATE_DELAY + 16k``, and a write-back word waits
+for the next clock that has neither. With ``M`` the number
 of non-void segment entries of the last lane, the buffer expects ``32*S``
 entries on every other lane and ``M`` on the last lane. A second
 ``pass_cmd.start`` must not come before ``done``.

@@ -3,7 +3,7 @@
 module sol_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
-    parameter  bit          WRITE_STAGE = 1'b0,
+    parameter  bit          PORT_STAGE = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
