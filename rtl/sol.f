@@ -3,6 +3,7 @@ rtl/sol_itc_pkg.sv
 rtl/sol_ram_sp.sv
 rtl/sol_fe.sv
 rtl/sol_itr_farrow.sv
+rtl/sol_itr_resample.sv
 rtl/sol_itr_angle.sv
 rtl/sol_itr_acq.sv
 rtl/sol_itr_lookahead.sv

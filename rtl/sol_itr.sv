@@ -40,7 +40,6 @@ module sol_itr #(
   localparam int unsigned LOOKAHEAD = ITR_LOOKAHEAD;
   localparam int unsigned ESTIMATE_LATENCY = 12;
   localparam int unsigned AIDED_END = 128;
-  localparam int unsigned WINDOW = LANES + 3;
   localparam int unsigned SIDE_W = 3;
   localparam int unsigned DECISION_DELAY = 14;
   localparam int unsigned ZSUM_W = 2 * Y_W + 3;
@@ -50,7 +49,6 @@ module sol_itr #(
   localparam int unsigned LATE_KICK = 4;
   localparam int unsigned LATE_JUMP = 5;
 
-  typedef logic signed [FE_W-1:0] x_t;
   typedef logic signed [Y_W-1:0] y_t;
   typedef logic signed [PH_W+1:0] ph_t;
 
@@ -296,27 +294,26 @@ module sol_itr #(
     end
   end
 
-  // Sample selection
-  x_t                 window       [WINDOW];
-  logic  [WINDOW-1:0] window_erase;
-  x_t                 taps         [ LANES] [4];
-  side_t              side2;
+  // Resampling
+  side_t            side2;
+  logic [LANES-1:0] lane_erase;
+  y_t y5[LANES];
 
-  always_comb begin
-    window[0] = $signed(in_q3.x[LANES-1]);
-    window_erase[0] = in_q3.erase[LANES-1];
-    for (int j = 0; j < LANES; j++) begin
-      window[j+1] = $signed(in_q2.x[j]);
-      window_erase[j+1] = in_q2.erase[j];
-    end
-    window[LANES+1] = $signed(in_q.x[0]);
-    window[LANES+2] = $signed(in_q.x[1]);
-    window_erase[LANES+1] = in_q.erase[0];
-    window_erase[LANES+2] = in_q.erase[1];
-    for (int i = 0; i < LANES; i++) begin
-      for (int k = 0; k < 4; k++) taps[i][k] = window[int'(base1[i])+k];
-    end
-  end
+  sol_itr_resample #(
+      .in_t  (in_t),
+      .BASE_W(BASE_W),
+      .MU_W  (MU_W)
+  ) u_resample (
+      .clk  (clk),
+      .in_q (in_q),
+      .in_q2(in_q2),
+      .in_q3(in_q3),
+      .count(side1.count),
+      .base (base1),
+      .mu   (mu1),
+      .erase(lane_erase),
+      .y    (y5)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,28 +321,11 @@ module sol_itr #(
     end else begin
       side_t side;
       side = side1;
-      for (int i = 0; i < LANES; i++) begin
-        side.erase[i] = 3'(i) < side1.count && window_erase[int'(base1[i])+:4] != '0;
-      end
+      side.erase = lane_erase;
       side2 <= side;
     end
   end
 
-  // Interpolators
-  y_t y5[LANES];
-
-  for (genvar i = 0; i < LANES; i++) begin : g_lane
-    sol_itr_farrow #(
-        .X_W (FE_W),
-        .MU_W(MU_W),
-        .Y_W (Y_W)
-    ) u_farrow (
-        .clk(clk),
-        .x  (taps[i]),
-        .mu (mu1[i]),
-        .y  (y5[i])
-    );
-  end
 
   side_t side3;
   side_t side4;

@@ -22,7 +22,7 @@ depth 4
 smtbmc
 
 [script]
-read_slang -D SYNTHESIS sol_pkg.sv sol_itr_farrow.sv sol_itr_angle.sv sol_itr_acq.sv sol_itr_lookahead.sv sol_itr_detector.sv sol_itr_trellis.sv sol_itr.sv m33_env.sv --top m33_env
+read_slang -D SYNTHESIS sol_pkg.sv sol_itr_farrow.sv sol_itr_resample.sv sol_itr_angle.sv sol_itr_acq.sv sol_itr_lookahead.sv sol_itr_detector.sv sol_itr_trellis.sv sol_itr.sv m33_env.sv --top m33_env
 prep -top m33_env
 flatten
 cutpoint w:u_itr.z_sum
@@ -32,6 +32,7 @@ async2sync
 [files]
 gold/rtl/sol_pkg.sv
 gold/rtl/sol_itr_farrow.sv
+gold/rtl/sol_itr_resample.sv
 gold/rtl/sol_itr_angle.sv
 gold/rtl/sol_itr_acq.sv
 gold/rtl/sol_itr_lookahead.sv
