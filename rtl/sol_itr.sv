@@ -326,7 +326,6 @@ module sol_itr #(
     end
   end
 
-
   side_t side3;
   side_t side4;
   side_t side5;

@@ -211,7 +211,6 @@ module sol_itr_lookahead
     end
   end
 
-
   side_t side3;
   side_t side4;
   // verilator lint_off UNUSEDSIGNAL
