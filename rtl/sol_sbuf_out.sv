@@ -28,9 +28,10 @@ module sol_sbuf_out
   localparam int unsigned BEAT_IDX_W = POS_W - 3;
 
   logic [SLOTS-1:0][NWIN-1:0][BEAT_IDX_W-1:0] seg_start;
+  logic [NWIN-1:0][BEAT_IDX_W-1:0] bank_offset;
   logic [BANK_W-1:0] req_bank;
-  logic [BEAT_IDX_W-1:0] beat_q, offset;
-  logic rsp_valid, rsp_half;
+  logic [BEAT_IDX_W-1:0] req_offset;
+  logic read_half, rsp_valid, rsp_half;
   logic [SLOT_W-1:0] rsp_slot;
   logic [BANK_W-1:0] rsp_bank;
   logic [WORD_POS-1:0][2*LLR-1:0] word;
@@ -45,16 +46,18 @@ module sol_sbuf_out
     end
   end
 
-  // Find the bank of the requested beat
+  // Find the bank and word offset of the requested beat.
+  // The offset is registered with the request, because the RAM's falling-edge
+  // column registers leave half a clock for the address and its row decode.
   always_comb begin
     req_bank = '0;
-    for (int w = 1; w < NWIN; w++) begin
-      if (out_req.beat >= seg_start[out_req.slot][w]) begin
+    for (int w = 0; w < NWIN; w++) begin
+      bank_offset[w] = out_req.beat - seg_start[out_req.slot][w];
+      if (w > 0 && out_req.beat >= seg_start[out_req.slot][w]) begin
         req_bank = BANK_W'(w);
       end
     end
-    offset = beat_q - seg_start[slot][bank];
-    addr   = AW'(offset >> 1);
+    req_offset = bank_offset[req_bank];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +66,8 @@ module sol_sbuf_out
       rsp_valid <= 1'b0;
       slot      <= '0;
       bank      <= '0;
-      beat_q    <= '0;
+      addr      <= '0;
+      read_half <= 1'b0;
       rsp_slot  <= '0;
       rsp_bank  <= '0;
       rsp_half  <= 1'b0;
@@ -71,14 +75,15 @@ module sol_sbuf_out
       read <= out_req.valid;
       rsp_valid <= read;
       if (out_req.valid) begin
-        slot   <= out_req.slot;
-        bank   <= req_bank;
-        beat_q <= out_req.beat;
+        slot      <= out_req.slot;
+        bank      <= req_bank;
+        addr      <= AW'(req_offset >> 1);
+        read_half <= req_offset[0];
       end
       if (read) begin
         rsp_slot <= slot;
         rsp_bank <= bank;
-        rsp_half <= offset[0];
+        rsp_half <= read_half;
       end
     end
   end
