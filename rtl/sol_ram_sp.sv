@@ -130,18 +130,26 @@ module sol_ram_sp #(
 
     // Select the row of the last read
     if (ROWS > 1) begin : g_read_select
-      logic [ROWS-1:0] read_row_q;
+      localparam int unsigned SELECT_COPIES = PORT_STAGE ? COLS : 1;
+
+      // With PORT_STAGE every macro column gets its own copy of the read row,
+      // to keep each select bit to one column of read data. The keep stops
+      // synthesis from joining the copies.
+      (* keep *) logic [SELECT_COPIES-1:0][ROWS-1:0] read_row_q;
 
       always_ff @(posedge clk) begin
         if (en && !we) begin
-          read_row_q <= row_enable;
+          read_row_q <= {SELECT_COPIES{row_enable}};
         end
       end
 
       always_comb begin
-        rdata_wide = '0;
-        for (int r = 0; r < ROWS; r++) begin
-          rdata_wide |= rdata_row[r] & {(COLS * MW) {read_row_q[r]}};
+        for (int c = 0; c < COLS; c++) begin
+          rdata_wide[c*MW+:MW] = '0;
+          for (int r = 0; r < ROWS; r++) begin
+            rdata_wide[c*MW+:MW] |= rdata_row[r][c*MW+:MW] &
+                {MW{read_row_q[PORT_STAGE ? c : 0][r]}};
+          end
         end
       end
     end else begin : g_single_row

@@ -63,7 +63,11 @@ column. The copies carry the ``keep`` attribute, so that synthesis does not
 join them into one register that drives every bank of the plane. The pass
 reads are decided a clock ahead and registered in the stream sequencer, with
 the word within its bank, so that only the choice of port and the row decode
-stand between those registers and the column registers. A word is never read
+stand between those registers and the column registers. The output port
+likewise turns the requested beat into a bank and a word address in the clock
+of the request and registers both with the read. The row of the last read,
+which selects the read data, is registered once per column as well, so each
+copy selects the data of one column only. A word is never read
 and written in the same clock, and contents are undefined until written.
 
 Ports
