@@ -95,11 +95,23 @@ def make_variable(name, default):
     return shlex.split(default) if default else []
 
 
+def sources(file_list):
+    """Return the files of a file list, with the lists that it names expanded in place."""
+    files = []
+    for line in pathlib.Path(file_list).read_text().split("\n"):
+        words = line.split()
+        if words[:1] == ["-f"]:
+            files += sources(words[1])
+        elif words:
+            files.append(words[0])
+    return files
+
+
 def run_simulation(build):
     """Run the harness with random stimulus in the simulator and in Verilator."""
     build = pathlib.Path(build) / "sim"
     build.mkdir(parents=True, exist_ok=True)
-    file_list = ["-f", "dv/formal/sol_handoff_sim.f"]
+    file_list = sources("dv/formal/sol_handoff_sim.f")
     results = []
 
     simulator = make_variable("SIM", "")

@@ -69,37 +69,24 @@ progress: abc bmc3
 bound: smtbmc yices
 
 [script]
-owner: read_slang -D FORMAL -D CHECK_OWNER -D CHECK_BUDGET -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2
-order: read_slang -D FORMAL -D CHECK_ORDER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
-step_one_ptr: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1
-step_chain: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2
-step_issued: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=4
-step_backlog: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=8
-step_tracked: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16
-step_acq: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=32
-step_young: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=64
-step_rounds: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=128
-step_one_apart: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1024
-step_ring_span: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16384
-step_props: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2064384
-reach: read_slang -D FORMAL -D COVER_DATA -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=0
-progress: read_slang -D FORMAL -D CHECK_TAG_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
-bound: read_slang -D FORMAL -D COVER_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
+owner: read_slang -D FORMAL -D CHECK_OWNER -D CHECK_BUDGET -D CHECK_INVARIANTS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2
+order: read_slang -D FORMAL -D CHECK_ORDER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3
+step_one_ptr: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1
+step_chain: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2
+step_issued: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=4
+step_backlog: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=8
+step_tracked: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16
+step_acq: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=32
+step_young: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=64
+step_rounds: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=128
+step_one_apart: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1024
+step_ring_span: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16384
+step_props: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2064384
+reach: read_slang -D FORMAL -D COVER_DATA -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=0
+progress: read_slang -D FORMAL -D CHECK_TAG_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
+bound: read_slang -D FORMAL -D COVER_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
 prep -top sol_handoff_formal
 
 [files]
-dv/formal/sol_handoff.f
-dv/formal/sol_handoff_formal.sv
-rtl/sol_pkg.sv
-rtl/sol_itc_pkg.sv
-rtl/sol_ram_sp.sv
-rtl/sol_sbuf_stream.sv
-rtl/sol_sbuf_writer.sv
-rtl/sol_sbuf_out.sv
-rtl/sol_sbuf_ext.sv
-rtl/sol_sbuf.sv
-rtl/sol_itc_acq.sv
-rtl/sol_itc_sums.sv
-rtl/sol_itc_msg.sv
-rtl/sol_itc_verdict.sv
-rtl/sol_itc.sv
+rtl rtl
+dv/formal dv/formal

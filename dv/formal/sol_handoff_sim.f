@@ -1,15 +1,4 @@
-rtl/sol_pkg.sv
-rtl/sol_itc_pkg.sv
+-f dv/formal/sol_handoff_rtl.f
 rtl/sol_ram_sp.sv
-rtl/sol_sbuf_stream.sv
-rtl/sol_sbuf_writer.sv
-rtl/sol_sbuf_out.sv
-rtl/sol_sbuf_ext.sv
-rtl/sol_sbuf.sv
-rtl/sol_itc_acq.sv
-rtl/sol_itc_sums.sv
-rtl/sol_itc_msg.sv
-rtl/sol_itc_verdict.sv
-rtl/sol_itc.sv
 dv/formal/sol_handoff_formal.sv
 dv/formal/sol_handoff_sim.sv
