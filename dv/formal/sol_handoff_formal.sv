@@ -18,7 +18,8 @@ module sol_handoff_formal
     parameter int unsigned TAG_BOUND = 200,
     parameter int unsigned QUIET_BY = 0,
     parameter bit QUIET_EXACT = 1'b0,
-    parameter logic [20:0] ORDER_CHECK = 21'h1f8000
+    parameter logic [20:0] ORDER_CHECK = 21'h1f8000,
+    parameter logic [9:0] WATCH_CHECK = 10'h3ff
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -47,7 +48,8 @@ module sol_handoff_formal
     input logic         [  TAG_W-1:0] junk_tag,
     input logic         [ROUND_W-1:0] junk_round,
     input logic                       quiet_pick,
-    input logic                       track_pick
+    input logic                       track_pick,
+    input logic         [1:0][TAG_W-1:0] watch_pick
 );
 
   localparam int unsigned NTRK = CFG.TRACKS;
@@ -1129,6 +1131,109 @@ module sol_handoff_formal
     inv_tag_ok = &tag_parts;
   end
 
+  // ---------------------------------------------------------------------------
+  // Two watched tags
+
+  // A watched tag is live from its pulse until a round-0 message that covers it is taken. Check
+  // one place at a time against the tag, so that no invariant relates two places.
+
+  localparam int unsigned PLACES = 4 + SLOTS + ONE_DEPTH + RING_DEPTH;
+
+  logic [1:0][TAG_W-1:0] watch_tag;
+  logic [1:0] watch_live, watch_covered, watch_window_ok, watch_once_ok;
+  logic [1:0] watch_none_ok, watch_some_ok, watch_single_ok, watch_place_ok;
+  logic [1:0][PLACES-1:0] places;
+  logic watch_older, watch_older_ok, watch_order_ok, one_count_ok;
+
+  // Pick the watched tags in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) watch_tag <= watch_pick;
+  end
+
+  // Find the places that hold each watched tag
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      for (int i = 0; i < 4; i++) begin
+        places[w][i] = ACQ_PTR_W'(i) < acq_used &&
+            u_itc.u_acq.entry_tag[at4(u_itc.u_acq.head, i)] == watch_tag[w];
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        places[w][4+s] = slot_round[s] == '0 && slot_tag[s] == watch_tag[w] &&
+            (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
+             (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
+      end
+      for (int p = 0; p < ONE_DEPTH; p++) begin
+        places[w][4+SLOTS+p] = one_valid[p] &&
+            tag_gap(watch_tag[w], u_itc.u_msg.one_q[p].tag) < TAG_W'(u_itc.u_msg.one_q[p].count);
+      end
+      for (int r = 0; r < RING_DEPTH; r++) begin
+        places[w][4+SLOTS+ONE_DEPTH+r] = ring_pending[r] && ring_counted[r] &&
+            tag_gap(watch_tag[w], u_itc.u_msg.ring[r].user.tag) < ring_step[r];
+      end
+
+      watch_covered[w] = round0_take && tag_gap(watch_tag[w], send[0].user.tag) < take_count;
+      watch_none_ok[w] = watch_live[w] || places[w] == '0;
+      watch_some_ok[w] = !watch_live[w] || places[w] != '0;
+      watch_single_ok[w] = (places[w] & (places[w] - 1'b1)) == '0;
+      watch_place_ok[w] = watch_none_ok[w] && watch_some_ok[w] && watch_single_ok[w];
+      watch_window_ok[w] = !watch_live[w] ||
+          tag_gap(watch_tag[w], next_tag) < tag_gap(tag_count, next_tag);
+      watch_once_ok[w] = !watch_covered[w] || watch_live[w];
+    end
+
+    // Count every queued one-beat entry from 1
+    one_count_ok = 1'b1;
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      if (one_valid[p] && u_itc.u_msg.one_q[p].count == '0) one_count_ok = 1'b0;
+    end
+
+    // Keep the older tag nearer the expected tag, and never take the younger one first
+    watch_older_ok = !watch_older ||
+        (watch_live == 2'b11 && tag_gap(watch_tag[0], next_tag) < tag_gap(watch_tag[1], next_tag));
+    watch_order_ok = !(watch_covered[1] && watch_older && !watch_covered[0]);
+  end
+
+  logic [AGE_W-1:0] watch_age;
+  logic watch_progress_ok, issue_waiting;
+
+  // Count the quiet clocks of the first watched tag while it is live
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_age <= '0;
+    end else if (!watch_live[0] || watch_covered[0]) begin
+      watch_age <= '0;
+    end else if (quiet && watch_age != '1) begin
+      watch_age <= watch_age + 1'b1;
+    end
+  end
+
+  // Spot a message that waits only for room in the ring
+  always_comb begin
+    watch_progress_ok = !watch_live[0] || 32'(watch_age) <= TAG_BOUND;
+    issue_waiting = (u_itc.u_msg.sendq_level != '0 &&
+                     (slot_round[u_itc.u_msg.sendq[0]] != '0 ||
+                      slot_tag[u_itc.u_msg.sendq[0]] == u_itc.u_msg.next_tag)) ||
+        (u_itc.u_msg.one_level != '0 &&
+         u_itc.u_msg.one_q[u_itc.u_msg.one_head].tag == u_itc.u_msg.next_tag);
+  end
+
+  // Follow each watched tag from its pulse, and mark the first as older at the second's pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_live <= '0;
+      watch_older <= 1'b0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        watch_live[w] <= (watch_live[w] && !watch_covered[w]) ||
+            (acq_push && tag_count == watch_tag[w]);
+      end
+      watch_older <= watch_live[0] && !watch_covered[0] &&
+          ((watch_older && watch_live[1] && !watch_covered[1]) ||
+           (acq_push && tag_count == watch_tag[1]));
+    end
+  end
+
   if (BUFFER) begin : g_buffer_check
     logic [SLOTS-1:0] writer_use, pass_use, out_use, verdict_use, pass_on, read_on, back_use;
 
@@ -1220,6 +1325,29 @@ module sol_handoff_formal
     order_held <= order_parts | {ORDER_PARTS{!(started && rst_n)}};
   end
 
+  // Hold the witness goals of the previous clock, as for the order parts
+  logic [9:0] watch_parts;
+  logic [9:0] watch_held = '1;
+
+  localparam logic [9:0] WATCH_BELOW = (WATCH_CHECK & (~WATCH_CHECK + 1'b1)) - 1'b1;
+
+  always_comb begin
+    watch_parts = {&watch_once_ok && watch_order_ok, watch_older_ok, &watch_single_ok,
+                   &watch_some_ok, &watch_none_ok, &watch_window_ok, order_ok, inv_chain_ok,
+                   one_count_ok, inv_one_ptr_ok};
+  end
+
+  always_ff @(posedge clk) begin
+    watch_held <= watch_parts | {10{!(started && rst_n)}};
+  end
+
+`ifdef ASSUME_WITNESS
+  always_comb begin
+    assume ((watch_held | WATCH_CHECK) == '1);
+    if (started && rst_n) assume ((watch_parts | ~WATCH_BELOW) == '1);
+  end
+`endif
+
 `ifdef ASSUME_ORDER
   always_comb begin
     assume ((order_held | ORDER_CHECK) == '1);
@@ -1252,6 +1380,21 @@ module sol_handoff_formal
       if (ORDER_CHECK[19]) assert (tracked_once_ok);
       if (ORDER_CHECK[20]) assert (one_queue_ok);
 `endif
+`ifdef CHECK_WITNESS
+      if (WATCH_CHECK[0]) assert (inv_one_ptr_ok);
+      if (WATCH_CHECK[1]) assert (one_count_ok);
+      if (WATCH_CHECK[2]) assert (inv_chain_ok);
+      if (WATCH_CHECK[3]) assert (order_ok);
+      if (WATCH_CHECK[4]) assert (&watch_window_ok);
+      if (WATCH_CHECK[5]) assert (&watch_none_ok);
+      if (WATCH_CHECK[6]) assert (&watch_some_ok);
+      if (WATCH_CHECK[7]) assert (&watch_single_ok);
+      if (WATCH_CHECK[8]) assert (watch_older_ok);
+      if (WATCH_CHECK[9]) assert (&watch_once_ok && watch_order_ok);
+`endif
+`ifdef ASSUME_ONE_QUEUE
+      assume (one_queue_ok);
+`endif
 `ifdef ASSUME_OWNER
       assume (fill_owner_ok && pass_owner_ok && send_owner_ok && taken_owner_ok && owners_apart_ok);
       assume (budget_ok && inv_ring_ok && inv_sink_ok && inv_queue_ok && inv_slot_ok &&
@@ -1283,11 +1426,21 @@ module sol_handoff_formal
 `ifdef COVER_DATA
       cover (round0_take && !send[0].one_beat);
 `endif
+`ifdef COVER_WATCH
+      cover (watch_older && watch_covered[0] && !watch_covered[1] && !send[0].one_beat);
+`endif
 `ifdef COVER_PROGRESS
       cover (tracked && !tracked_left && 32'(tracked_age) == TAG_BOUND);
 `endif
 `ifdef CHECK_TAG_PROGRESS
       assert (tag_progress_ok);
+`endif
+`ifdef CHECK_WATCH_PROGRESS
+      assert (watch_progress_ok);
+`endif
+`ifdef ASSUME_RING_ROOM
+      // The progress bound holds while every message finds room in the ring when it is issued
+      assume (!(quiet && u_itc.u_msg.ring_full && issue_waiting));
 `endif
     end
   end
@@ -1304,6 +1457,11 @@ module sol_handoff_formal
   else $error("handoff: tracked sector left twice");
   assert property (@(posedge clk) disable iff (!rst_n) one_queue_ok)
   else $error("handoff: one-beat queue full");
+  assert property (@(posedge clk) disable iff (!rst_n) &watch_once_ok && watch_order_ok)
+  else $error("handoff: watched tag taken twice, before its pulse or after a younger one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &watch_place_ok && &watch_window_ok && watch_older_ok)
+  else $error("handoff: watched tag not held in exactly one place");
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_owner_ok && pass_owner_ok && send_owner_ok && taken_owner_ok && owners_apart_ok)
   else $error("handoff: slot owned outside its state");

@@ -12,8 +12,16 @@ step_rounds
 step_one_apart
 step_ring_span
 step_props
+watch_base
+watch_window
+watch_none
+watch_some
+watch_single
+watch_props
 reach
+watch_reach
 progress
+progress_any
 bound
 
 [options]
@@ -43,10 +51,26 @@ step_ring_span: mode prove
 step_ring_span: depth 1
 step_props: mode prove
 step_props: depth 1
+watch_base: mode prove
+watch_base: depth 1
+watch_window: mode prove
+watch_window: depth 1
+watch_none: mode prove
+watch_none: depth 1
+watch_some: mode prove
+watch_some: depth 1
+watch_single: mode prove
+watch_single: depth 1
+watch_props: mode prove
+watch_props: depth 1
 reach: mode cover
 reach: depth 16
+watch_reach: mode cover
+watch_reach: depth 16
 progress: mode bmc
 progress: depth 41
+progress_any: mode prove
+progress_any: depth 36
 bound: mode cover
 bound: depth 40
 
@@ -64,8 +88,16 @@ step_rounds: smtbmc yices
 step_one_apart: smtbmc bitwuzla
 step_ring_span: smtbmc yices
 step_props: smtbmc yices
+watch_base: smtbmc bitwuzla
+watch_window: smtbmc bitwuzla
+watch_none: smtbmc bitwuzla
+watch_some: smtbmc bitwuzla
+watch_single: smtbmc bitwuzla
+watch_props: smtbmc bitwuzla
 reach: smtbmc yices
+watch_reach: smtbmc yices
 progress: abc bmc3
+progress_any: smtbmc bitwuzla
 bound: smtbmc yices
 
 [script]
@@ -82,8 +114,16 @@ step_rounds: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER
 step_one_apart: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1024
 step_ring_span: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16384
 step_props: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2064384
+watch_base: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15
+watch_window: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16
+watch_none: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32
+watch_some: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=64
+watch_single: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=128
+watch_props: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=768
+watch_reach: read_slang -D FORMAL -D COVER_WATCH -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=0
 reach: read_slang -D FORMAL -D COVER_DATA -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=0
 progress: read_slang -D FORMAL -D CHECK_TAG_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
+progress_any: read_slang -D FORMAL -D CHECK_WATCH_PROGRESS -D ASSUME_OWNER -D ASSUME_WITNESS -D ASSUME_ONE_QUEUE -D ASSUME_RING_ROOM -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G TAG_BOUND=33 -G WATCH_CHECK=0
 bound: read_slang -D FORMAL -D COVER_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
 prep -top sol_handoff_formal
 

@@ -16,6 +16,7 @@ module sol_handoff_sim
   logic desc_pick, done_pick, changed_pick, ready_pick, sent_pick, out_pick, ext_pick;
   logic ext_last_pick, verdict_pick, junk_pick, pass_pick, quiet_pick, track_pick;
   logic [1:0] outcome_pick;
+  logic [1:0][TAG_W-1:0] watch_pick;
   sol_det_set_t det_pick;
   logic [POS_W-4:0] beat_pick;
   logic [SLOT_W-1:0] ext_slot_pick;
@@ -53,7 +54,8 @@ module sol_handoff_sim
       .junk_tag     (junk_tag),
       .junk_round   (junk_round),
       .quiet_pick   (quiet_pick),
-      .track_pick   (track_pick)
+      .track_pick   (track_pick),
+      .watch_pick   (watch_pick)
   );
 
   always #1 clk = !clk;
@@ -90,9 +92,12 @@ module sol_handoff_sim
     junk_round = ROUND_W'($urandom);
     quiet_pick = (cycle >= QUIET_AT);
     track_pick = chance(3);
+    // Watch two tags a few pulses apart, so that both are often live at once
+    watch_pick[0] = TAG_W'($urandom);
+    watch_pick[1] = watch_pick[0] + TAG_W'(1 + $urandom % 3);
   endtask
 
-  int unsigned data_sent, retry_sent, one_beat_sent, tracked_sent, violations;
+  int unsigned data_sent, retry_sent, one_beat_sent, tracked_sent, watched_pairs, violations;
 
   // Count the traffic and every property miss
   always @(posedge clk) begin
@@ -102,6 +107,7 @@ module sol_handoff_sim
         retry_sent++;
       if (u_harness.take && u_harness.send[0].one_beat) one_beat_sent++;
       if (u_harness.covers_tracked) tracked_sent++;
+      if (u_harness.watch_older && u_harness.watch_covered[0]) watched_pairs++;
       if (!(u_harness.order_ok && u_harness.count_ok && u_harness.pushed_ok &&
             u_harness.round_ok && u_harness.tracked_once_ok && u_harness.one_queue_ok &&
             u_harness.fill_owner_ok && u_harness.pass_owner_ok && u_harness.send_owner_ok &&
@@ -109,7 +115,10 @@ module sol_handoff_sim
             u_harness.budget_ok && u_harness.slot_progress_ok && u_harness.tag_progress_ok &&
             u_harness.inv_ring_ok && u_harness.inv_sink_ok && u_harness.inv_queue_ok &&
             u_harness.inv_slot_ok && u_harness.inv_engine_ok && u_harness.inv_count_ok &&
-            u_harness.write_read_ok && u_harness.inv_buffer_ok && u_harness.inv_tag_ok)) begin
+            u_harness.write_read_ok && u_harness.inv_buffer_ok && u_harness.inv_tag_ok &&
+            u_harness.one_count_ok && (&u_harness.watch_place_ok) &&
+            (&u_harness.watch_window_ok) && u_harness.watch_older_ok &&
+            (&u_harness.watch_once_ok) && u_harness.watch_order_ok)) begin
         violations++;
       end
     end
@@ -127,8 +136,9 @@ module sol_handoff_sim
       @(posedge clk);
       #0.5 draw(cycle);
       if (cycle % 5000 == 0) begin
-        $display("handoff sim: cycle %0d, %0d data, %0d retry, %0d one-beat messages, %0d misses",
-                 cycle, data_sent, retry_sent, one_beat_sent, violations);
+        $display({"handoff sim: cycle %0d, %0d data, %0d retry, %0d one-beat messages, ",
+                  "%0d watched pairs, %0d misses"},
+                 cycle, data_sent, retry_sent, one_beat_sent, watched_pairs, violations);
       end
     end
 
@@ -147,6 +157,11 @@ module sol_handoff_sim
     else begin
       failed++;
       $error("handoff sim: no tracked sector left");
+    end
+    if (watched_pairs > 0) passed++;
+    else begin
+      failed++;
+      $error("handoff sim: no older watched sector left before a younger one");
     end
 
     $display("%0d passed, %0d failed", passed, failed);
