@@ -1146,8 +1146,13 @@ module sol_handoff_formal
   logic watch_older, watch_older_ok, watch_order_ok, one_count_ok;
 
   // Pick the watched tags in reset
+  // Simulation picks the next two tags again whenever neither is live, so that it watches many pairs.
+  // No place holds a tag that is not pushed yet, so the invariants hold for the new pair.
   always_ff @(posedge clk) begin
     if (!rst_n) watch_tag <= watch_pick;
+`ifndef FORMAL
+    else if (watch_live == '0 && !acq_push) watch_tag <= {tag_count + 1'b1, tag_count};
+`endif
   end
 
   // Find the places that hold each watched tag

@@ -92,9 +92,7 @@ module sol_handoff_sim
     junk_round = ROUND_W'($urandom);
     quiet_pick = (cycle >= QUIET_AT);
     track_pick = chance(3);
-    // Watch two tags a few pulses apart, so that both are often live at once
-    watch_pick[0] = TAG_W'($urandom);
-    watch_pick[1] = watch_pick[0] + TAG_W'(1 + $urandom % 3);
+    watch_pick = {TAG_W'($urandom), TAG_W'($urandom)};
   endtask
 
   int unsigned data_sent, retry_sent, one_beat_sent, tracked_sent, watched_pairs, violations;
@@ -136,8 +134,7 @@ module sol_handoff_sim
       @(posedge clk);
       #0.5 draw(cycle);
       if (cycle % 5000 == 0) begin
-        $display({"handoff sim: cycle %0d, %0d data, %0d retry, %0d one-beat messages, ",
-                  "%0d watched pairs, %0d misses"},
+        $display("handoff sim: cycle %0d, %0d data, %0d retry, %0d one-beat, %0d watched, %0d misses",
                  cycle, data_sent, retry_sent, one_beat_sent, watched_pairs, violations);
       end
     end
