@@ -15,6 +15,13 @@ import time
 # Proof file, task, and the depth that a bounded pass must exceed to count, longest first
 PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_before", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_after", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_slots", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_queue", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_gap", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_entry_order", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_full", 0),
     ("dv/formal/sol_handoff_sched.sby", "progress", 40),
     ("dv/formal/sol_handoff_sched.sby", "step_one_apart", 0),
     ("dv/formal/sol_handoff_sched.sby", "bound", 0),

@@ -19,7 +19,7 @@ module sol_handoff_formal
     parameter int unsigned QUIET_BY = 0,
     parameter bit QUIET_EXACT = 1'b0,
     parameter logic [20:0] ORDER_CHECK = 21'h1f8000,
-    parameter logic [9:0] WATCH_CHECK = 10'h3ff
+    parameter logic [19:0] WATCH_CHECK = 20'hfffff
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -1198,6 +1198,118 @@ module sol_handoff_formal
     watch_order_ok = !(watch_covered[1] && watch_older && !watch_covered[0]);
   end
 
+  // ---------------------------------------------------------------------------
+  // One-beat queue without overflow
+
+  // Every one-beat entry from the fifth on has a gap before it, and a round-0 slot holds the first tag
+  // of each gap, so a full queue would need more slots than there are. The entries, the slots and
+  // the issue tag are ordered by their distance from the expected tag.
+
+  localparam int unsigned TAG_CHECKS = 1 + SLOTS + ONE_DEPTH;
+
+  logic [SLOTS-1:0] waiting;
+  logic [TAG_W:0] issue_depth, young_depth, count_depth;
+  logic [ONE_DEPTH-1:0][TAG_W:0] entry_start, entry_end;
+  logic [ONE_DEPTH-1:0][TAG_W-1:0] entry_next;
+  logic [TAG_CHECKS-1:0][TAG_W-1:0] check_tag;
+  logic [TAG_CHECKS-1:0][PLACES-1:0] check_places;
+  logic ends_ok, slots_ok, entries_after_ok, entries_before_ok, entry_order_ok, gap_ok;
+  logic tags_single_ok, gap_taken, tail_taken;
+  logic [TAG_W-1:0] last_next;
+
+  function automatic logic [TAG_W:0] depth(logic [TAG_W-1:0] tag, logic [TAG_W-1:0] expected);
+    return {1'b0, tag_gap(tag, expected)};
+  endfunction
+
+  // Find the places of the issue tag, of every slot's tag and of every one-beat entry's first tag
+  always_comb begin
+    check_tag[0] = u_itc.u_msg.next_tag;
+    for (int s = 0; s < SLOTS; s++) check_tag[1+s] = slot_tag[s];
+    for (int p = 0; p < ONE_DEPTH; p++) check_tag[1+SLOTS+p] = u_itc.u_msg.one_q[p].tag;
+    tags_single_ok = 1'b1;
+    for (int k = 0; k < TAG_CHECKS; k++) begin
+      for (int i = 0; i < 4; i++) begin
+        check_places[k][i] = ACQ_PTR_W'(i) < acq_used &&
+            u_itc.u_acq.entry_tag[at4(u_itc.u_acq.head, i)] == check_tag[k];
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        check_places[k][4+s] = slot_round[s] == '0 && slot_tag[s] == check_tag[k] &&
+            (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
+             (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
+      end
+      for (int p = 0; p < ONE_DEPTH; p++) begin
+        check_places[k][4+SLOTS+p] = one_valid[p] &&
+            tag_gap(check_tag[k], u_itc.u_msg.one_q[p].tag) < TAG_W'(u_itc.u_msg.one_q[p].count);
+      end
+      for (int r = 0; r < RING_DEPTH; r++) begin
+        check_places[k][4+SLOTS+ONE_DEPTH+r] = ring_pending[r] && ring_counted[r] &&
+            tag_gap(check_tag[k], u_itc.u_msg.ring[r].user.tag) < ring_step[r];
+      end
+      if ((check_places[k] & (check_places[k] - 1'b1)) != '0) tags_single_ok = 1'b0;
+    end
+  end
+
+  // Order the issue tag, the entries, the slots and the sector at the writer
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      waiting[s] = slot_round[s] == '0 &&
+          (slot_state[s] inside {SLOT_FILL, SLOT_READY, SLOT_ITER} ||
+           (slot_state[s] == SLOT_SEND && send_refs[s][SLOTS-1:0] != '0));
+    end
+    issue_depth = depth(u_itc.u_msg.next_tag, next_tag);
+    young_depth = depth(young_tag, next_tag);
+    count_depth = depth(tag_count, next_tag);
+    ends_ok = issue_depth <= young_depth && young_depth <= count_depth;
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      entry_start[p] = depth(u_itc.u_msg.one_q[p].tag, next_tag);
+      entry_end[p] = entry_start[p] + (TAG_W + 1)'(u_itc.u_msg.one_q[p].count);
+      entry_next[p] = u_itc.u_msg.one_q[p].tag + TAG_W'(u_itc.u_msg.one_q[p].count);
+    end
+    entries_after_ok = 1'b1;
+    entries_before_ok = 1'b1;
+    entry_order_ok = 1'b1;
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      if (one_valid[p]) begin
+        if (entry_start[p] < issue_depth) entries_after_ok = 1'b0;
+        if (entry_end[p] > young_depth) entries_before_ok = 1'b0;
+        if (one_place[p] != '0 &&
+            (entry_end[(p+ONE_DEPTH-1)%ONE_DEPTH] > entry_start[p] ||
+             (32'(one_place[p]) >= ONE_FULL &&
+              entry_end[(p+ONE_DEPTH-1)%ONE_DEPTH] == entry_start[p]))) begin
+          entry_order_ok = 1'b0;
+        end
+      end
+    end
+    slots_ok = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (waiting[s] && !(u_itc.fill_slot_mode && u_itc.fill_slot == SLOT_W'(s)) &&
+          (depth(slot_tag[s], next_tag) < issue_depth ||
+           depth(slot_tag[s], next_tag) >= young_depth)) begin
+        slots_ok = 1'b0;
+      end
+    end
+
+    // A waiting slot holds the first tag of the gap before every entry from the fifth on
+    gap_ok = 1'b1;
+    for (int p = 0; p < ONE_DEPTH; p++) begin
+      gap_taken = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (waiting[s] && slot_tag[s] == entry_next[(p+ONE_DEPTH-1)%ONE_DEPTH]) gap_taken = 1'b1;
+      end
+      if (one_valid[p] && 32'(one_place[p]) >= ONE_FULL && !gap_taken) gap_ok = 1'b0;
+    end
+
+    // And the first tag after the youngest entry, once four entries wait
+    last_next = entry_next[u_itc.u_msg.one_last];
+    tail_taken = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (waiting[s] && slot_tag[s] == last_next) tail_taken = 1'b1;
+    end
+    if (32'(u_itc.u_msg.one_level) >= ONE_FULL && last_next != young_tag && !tail_taken) begin
+      gap_ok = 1'b0;
+    end
+  end
+
   logic [AGE_W-1:0] watch_age;
   logic watch_progress_ok, issue_waiting;
 
@@ -1331,25 +1443,31 @@ module sol_handoff_formal
   end
 
   // Hold the witness goals of the previous clock, as for the order parts
-  logic [9:0] watch_parts;
-  logic [9:0] watch_held = '1;
+  logic [19:0] watch_parts;
+  logic [19:0] watch_held = '1;
 
-  localparam logic [9:0] WATCH_BELOW = (WATCH_CHECK & (~WATCH_CHECK + 1'b1)) - 1'b1;
+  localparam logic [19:0] WATCH_BELOW = (WATCH_CHECK & (~WATCH_CHECK + 1'b1)) - 1'b1;
 
   always_comb begin
-    watch_parts = {&watch_once_ok && watch_order_ok, watch_older_ok, &watch_single_ok,
+    watch_parts = {one_queue_ok, gap_ok, entry_order_ok, entries_before_ok, entries_after_ok,
+                   slots_ok, ends_ok,
+                   inv_ring_span_ok, inv_backlog_ok, inv_acq_tag_ok,
+                   &watch_once_ok && watch_order_ok, watch_older_ok, &watch_single_ok,
                    &watch_some_ok, &watch_none_ok, &watch_window_ok, order_ok, inv_chain_ok,
                    one_count_ok, inv_one_ptr_ok};
   end
 
   always_ff @(posedge clk) begin
-    watch_held <= watch_parts | {10{!(started && rst_n)}};
+    watch_held <= watch_parts | {20{!(started && rst_n)}};
   end
 
 `ifdef ASSUME_WITNESS
   always_comb begin
     assume ((watch_held | WATCH_CHECK) == '1);
     if (started && rst_n) assume ((watch_parts | ~WATCH_BELOW) == '1);
+
+    // A goal of one tag holds for every tag, so assume it also where the tasks above bit 7 need it
+    if (started && rst_n && WATCH_BELOW[7]) assume (tags_single_ok);
   end
 `endif
 
@@ -1396,9 +1514,16 @@ module sol_handoff_formal
       if (WATCH_CHECK[7]) assert (&watch_single_ok);
       if (WATCH_CHECK[8]) assert (watch_older_ok);
       if (WATCH_CHECK[9]) assert (&watch_once_ok && watch_order_ok);
-`endif
-`ifdef ASSUME_ONE_QUEUE
-      assume (one_queue_ok);
+      if (WATCH_CHECK[10]) assert (inv_acq_tag_ok);
+      if (WATCH_CHECK[11]) assert (inv_backlog_ok);
+      if (WATCH_CHECK[12]) assert (inv_ring_span_ok);
+      if (WATCH_CHECK[13]) assert (ends_ok);
+      if (WATCH_CHECK[14]) assert (slots_ok);
+      if (WATCH_CHECK[15]) assert (entries_after_ok);
+      if (WATCH_CHECK[16]) assert (entries_before_ok);
+      if (WATCH_CHECK[17]) assert (entry_order_ok);
+      if (WATCH_CHECK[18]) assert (gap_ok);
+      if (WATCH_CHECK[19]) assert (one_queue_ok);
 `endif
 `ifdef ASSUME_OWNER
       assume (fill_owner_ok && pass_owner_ok && send_owner_ok && taken_owner_ok && owners_apart_ok);

@@ -18,6 +18,13 @@ watch_none
 watch_some
 watch_single
 watch_props
+watch_queue
+watch_slots
+watch_after
+watch_before
+watch_entry_order
+watch_gap
+watch_full
 reach
 watch_reach
 progress
@@ -63,6 +70,20 @@ watch_single: mode prove
 watch_single: depth 1
 watch_props: mode prove
 watch_props: depth 1
+watch_queue: mode prove
+watch_queue: depth 1
+watch_slots: mode prove
+watch_slots: depth 1
+watch_after: mode prove
+watch_after: depth 1
+watch_before: mode prove
+watch_before: depth 1
+watch_entry_order: mode prove
+watch_entry_order: depth 1
+watch_gap: mode prove
+watch_gap: depth 1
+watch_full: mode prove
+watch_full: depth 1
 reach: mode cover
 reach: depth 16
 watch_reach: mode cover
@@ -94,6 +115,13 @@ watch_none: smtbmc bitwuzla
 watch_some: smtbmc bitwuzla
 watch_single: smtbmc bitwuzla
 watch_props: smtbmc bitwuzla
+watch_queue: smtbmc bitwuzla
+watch_slots: smtbmc bitwuzla
+watch_after: smtbmc bitwuzla
+watch_before: smtbmc bitwuzla
+watch_entry_order: smtbmc bitwuzla
+watch_gap: smtbmc bitwuzla
+watch_full: smtbmc bitwuzla
 reach: smtbmc yices
 watch_reach: smtbmc yices
 progress: abc bmc3
@@ -114,16 +142,23 @@ step_rounds: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER
 step_one_apart: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1024
 step_ring_span: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16384
 step_props: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2064384
-watch_base: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15
-watch_window: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16
-watch_none: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32
-watch_some: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=64
-watch_single: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=128
-watch_props: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=768
-watch_reach: read_slang -D FORMAL -D COVER_WATCH -D ASSUME_OWNER -D ASSUME_ONE_QUEUE -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=0
+watch_base: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15
+watch_window: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16
+watch_none: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32
+watch_some: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=64
+watch_single: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=128
+watch_props: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=768
+watch_queue: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15360
+watch_slots: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16384
+watch_after: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32768
+watch_before: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=65536
+watch_entry_order: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=131072
+watch_gap: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=262144
+watch_full: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=524288
+watch_reach: read_slang -D FORMAL -D COVER_WATCH -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=0
 reach: read_slang -D FORMAL -D COVER_DATA -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=0
 progress: read_slang -D FORMAL -D CHECK_TAG_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
-progress_any: read_slang -D FORMAL -D CHECK_WATCH_PROGRESS -D ASSUME_OWNER -D ASSUME_WITNESS -D ASSUME_ONE_QUEUE -D ASSUME_RING_ROOM -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G TAG_BOUND=33 -G WATCH_CHECK=0
+progress_any: read_slang -D FORMAL -D CHECK_WATCH_PROGRESS -D ASSUME_OWNER -D ASSUME_WITNESS -D ASSUME_RING_ROOM -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G TAG_BOUND=33 -G WATCH_CHECK=0
 bound: read_slang -D FORMAL -D COVER_PROGRESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=1 -G QUIET_BY=4 -G QUIET_EXACT=1 -G TAG_BOUND=33
 prep -top sol_handoff_formal
 
