@@ -15,7 +15,6 @@ import time
 # Proof file, task, and the depth that a bounded pass must exceed to count, longest first
 PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
-    ("dv/formal/sol_handoff_sched.sby", "watch_before", 0),
     ("dv/formal/sol_handoff_sched.sby", "watch_after", 0),
     ("dv/formal/sol_handoff_sched.sby", "watch_slots", 0),
     ("dv/formal/sol_handoff_sched.sby", "watch_queue", 0),

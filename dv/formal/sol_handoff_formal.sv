@@ -19,7 +19,8 @@ module sol_handoff_formal
     parameter int unsigned QUIET_BY = 0,
     parameter bit QUIET_EXACT = 1'b0,
     parameter logic [20:0] ORDER_CHECK = 21'h1f8000,
-    parameter logic [19:0] WATCH_CHECK = 20'hfffff
+    parameter logic [19:0] WATCH_CHECK = 20'hfffff,
+    parameter logic [19:0] WATCH_HELD = 20'hfffff
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -1463,11 +1464,13 @@ module sol_handoff_formal
 
 `ifdef ASSUME_WITNESS
   always_comb begin
-    assume ((watch_held | WATCH_CHECK) == '1);
+    assume ((watch_held | WATCH_CHECK | ~WATCH_HELD) == '1);
     if (started && rst_n) assume ((watch_parts | ~WATCH_BELOW) == '1);
 
     // A goal of one tag holds for every tag, so assume it also where the tasks above bit 7 need it
+`ifndef SKIP_TAG_CHECKS
     if (started && rst_n && WATCH_BELOW[7]) assume (tags_single_ok);
+`endif
   end
 `endif
 

@@ -142,12 +142,12 @@ step_rounds: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER
 step_one_apart: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=1024
 step_ring_span: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=16384
 step_props: read_slang -D FORMAL -D CHECK_ORDER -D ASSUME_ORDER -D ASSUME_OWNER -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G ORDER_CHECK=2064384
-watch_base: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15
-watch_window: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16
-watch_none: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32
-watch_some: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=64
-watch_single: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=128
-watch_props: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=768
+watch_base: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15 -G WATCH_HELD=525311
+watch_window: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16 -G WATCH_HELD=525311
+watch_none: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32 -G WATCH_HELD=525311
+watch_some: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=64 -G WATCH_HELD=525311
+watch_single: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=128 -G WATCH_HELD=525311
+watch_props: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=768 -G WATCH_HELD=525311
 watch_queue: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=15360
 watch_slots: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=16384
 watch_after: read_slang -D FORMAL -D CHECK_WITNESS -D ASSUME_OWNER -D ASSUME_WITNESS -D SOL_TRACKS=1 -D SOL_WINDOWS=2 -D SOL_MAX_SECTOR_BITS=256 -f dv/formal/sol_handoff.f --top sol_handoff_formal -G PASS_MAX=2 -G SETTING_MASK=3 -G WATCH_CHECK=32768

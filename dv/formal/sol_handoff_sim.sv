@@ -116,7 +116,9 @@ module sol_handoff_sim
             u_harness.write_read_ok && u_harness.inv_buffer_ok && u_harness.inv_tag_ok &&
             u_harness.one_count_ok && (&u_harness.watch_place_ok) &&
             (&u_harness.watch_window_ok) && u_harness.watch_older_ok &&
-            (&u_harness.watch_once_ok) && u_harness.watch_order_ok)) begin
+            (&u_harness.watch_once_ok) && u_harness.watch_order_ok && u_harness.tags_single_ok &&
+            u_harness.ends_ok && u_harness.slots_ok && u_harness.entries_after_ok &&
+            u_harness.entries_before_ok && u_harness.entry_order_ok && u_harness.gap_ok)) begin
         violations++;
       end
     end
