@@ -122,7 +122,7 @@ integration run, and `syn/README.rst` gives them in full.
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make unit-itr` (the timing target) | acquisition within 100 bit times in 52 of 64 runs (worst 149 bits, rate 0.94), not met; RMS phase error under 2% of a bit in all 64 runs (worst 0.0194 bit, trellis upsets included), and no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); m26 has since been proved equivalent by the stage's own script (`run_mutants.py --only m26`), so m18 is the one waiver left; the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, proved by induction with two watched tags on the condition that the one-beat queue never overflows, which is proved only to depth 16; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; the harness passes in both simulators; measured with the target's script at revision 8281686, 24 proofs in 7 minutes 40 seconds with two at a time (see `dv/formal/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal, that every one-beat entry ends at or before the sector at the writer; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; the harness passes in both simulators; measured with the target's script at revisions 66f31a7 and 8cd5c98, 30 proofs pass and take 46 minutes of solver time, the longest 603 s (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (-398 ps before it, from the canceller's output register into a row lane's warm-up branch metrics), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed with the stock flow and one slew-repair step after the global route, no router DRC or antenna violation, setup and hold met at both corners (slow +1.3 and +90.2 ps, fast +709.9 and +7.5 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 42 pins over the 320 ps slew limit (worst 614.5 ps), where the layout of 6568468, whose RTL differs only in `sol_sync`, had 5 (worst 354.4 ps) |
@@ -165,13 +165,13 @@ Limitations:
   placed a missing reader one bit off in 4 of 512 sectors of the 0.94 sweep
   channel at 19 dB (5 at 18.5 dB), so that track is delivered one bit off.
   No top-level case shows it.
-- Proofs. The order of every two sectors is proved by induction only on
-  the condition that the one-beat queue never overflows, and that condition
-  is proved only to depth 16, which does not reach a full queue. The
-  progress bound is proved only from the states reachable 6 clocks after
-  reset, and its induction from any quiet start fails on states that the
-  handoff never reaches. Slot release has no proved bound and is checked in
-  simulation only.
+- Proofs. The order of every two sectors and the one-beat queue's freedom
+  from overflow rest on one goal that no solver decided in 27 minutes: every
+  one-beat entry ends at or before the sector at the writer. It holds in
+  every harness simulation. The progress bound is proved only from the
+  states reachable 6 clocks after reset, and its induction from any quiet start fails on states
+  that the handoff never reaches. Slot release has no proved bound and is
+  checked in simulation only.
 - Layout. The layout meets setup and hold at both corners with no router or
   antenna violation and is proved equal to its RTL, but 42 pins exceed the
   320 ps slew limit (worst 614.5 ps), on setup-repair inverters of a sector
