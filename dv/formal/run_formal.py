@@ -15,6 +15,12 @@ import time
 # Proof file, task, and the depth that a bounded pass must exceed to count, longest first
 PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "order", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_after", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_slots", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_queue", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_gap", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_entry_order", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_full", 0),
     ("dv/formal/sol_handoff_sched.sby", "progress", 40),
     ("dv/formal/sol_handoff_sched.sby", "step_one_apart", 0),
     ("dv/formal/sol_handoff_sched.sby", "bound", 0),
@@ -22,9 +28,16 @@ PROOFS = [
     ("dv/formal/sol_handoff_sched.sby", "owner", 0),
     ("dv/formal/sol_handoff_sbuf.sby", "owner", 0),
     ("dv/formal/sol_handoff_sched.sby", "step_props", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_single", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_base", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_none", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_some", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_window", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_props", 0),
     ("dv/formal/sol_handoff_sched.sby", "step_chain", 0),
     ("dv/formal/sol_handoff_sched.sby", "step_issued", 0),
     ("dv/formal/sol_handoff_sched.sby", "reach", 0),
+    ("dv/formal/sol_handoff_sched.sby", "watch_reach", 0),
     ("dv/formal/sol_handoff_sched.sby", "step_rounds", 0),
     ("dv/formal/sol_handoff_sched.sby", "step_young", 0),
     ("dv/formal/sol_handoff_sched.sby", "step_acq", 0),
@@ -95,11 +108,23 @@ def make_variable(name, default):
     return shlex.split(default) if default else []
 
 
+def sources(file_list):
+    """Return the files of a file list, with the lists that it names expanded in place."""
+    files = []
+    for line in pathlib.Path(file_list).read_text().split("\n"):
+        words = line.split()
+        if words[:1] == ["-f"]:
+            files += sources(words[1])
+        elif words:
+            files.append(words[0])
+    return files
+
+
 def run_simulation(build):
     """Run the harness with random stimulus in the simulator and in Verilator."""
     build = pathlib.Path(build) / "sim"
     build.mkdir(parents=True, exist_ok=True)
-    file_list = ["-f", "dv/formal/sol_handoff_sim.f"]
+    file_list = sources("dv/formal/sol_handoff_sim.f")
     results = []
 
     simulator = make_variable("SIM", "")

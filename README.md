@@ -141,8 +141,8 @@ integration run, and `syn/README.rst` gives them in full.
 | `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make unit-itr` (the timing target) | met on the test's own seed, with the tracking shifts 4 and 4 at rate 0.5 and 5 and 5 at 0.94 and the aided preamble shifts 3 and 2 at 0.5 and 5 and 4 at 0.94: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other seeds: 26 of 16,640 runs miss a timing target (140 with the former aided preamble shifts), 7 at 0.94 on the RMS limit (worst 0.0228 bit, six of them with an upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, all with a frequency preset 8% or more off, and 8 with an upset), a known issue |
-| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); the sol_itr mutants run its unit testbench with its own bounds, and m09, m17, m19, m22, m26 and m33 gave the same verdicts again after the tracking shifts and then the aided preamble shifts changed (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; tag order bounded at depth 16, which does not cover the longest path or reach a full one-beat queue, and proved by induction only on the condition of five parts of the tag invariant that have no proof (the order properties and the other ten parts are proved by induction, each part assuming the others); the harness passes in both simulators (see `dv/formal/README.rst`) |
+| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); m26 has since been proved equivalent by the stage's own script (`run_mutants.py --only m26`), so m18 is the one waiver left; the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
+| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal, that every one-beat entry ends at or before the sector at the writer; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; the harness passes in both simulators; measured with the target's script at revisions 66f31a7 and 8cd5c98, 30 proofs pass and take 46 minutes of solver time, the longest 603 s (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate, on the path from the canceller's output register into a row lane's warm-up branch metrics (-398 ps before it, in `sol_sync`), with the smallest-area macro mapping |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed with the stock flow and one slew-repair step after the global route, no router DRC or antenna violation, setup and hold met at both corners (slow +1.3 and +90.2 ps, fast +709.9 and +7.5 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 42 pins over the 320 ps slew limit (worst 614.5 ps), where the layout of 6568468, whose RTL differs only in `sol_sync`, had 5 (worst 354.4 ps) |
@@ -180,13 +180,13 @@ Limitations:
   window before its predicted start, the same study placed a track one bit
   off in 1 sector at 19 dB and 2 at 18.5 dB (`acq_094_missing` replays one),
   and lost timing lock on a track in 1 and 3 other sectors.
-- Proofs. Tag order is proved only to depth 16, which does not cover the
-  longest path through the handoff (a full one-beat queue first appears
-  after step 17). Its induction proof rests on five parts of the tag
-  invariant that no solver decided within 15 minutes. The progress bound is
-  proved only from the states reachable 6 clocks after reset. Slot release has no proved bound and is checked in
-  simulation only. m26 is equivalent by reasoning, but its proof gave no
-  answer in 20 minutes, so it is waived.
+- Proofs. The order of every two sectors and the one-beat queue's freedom
+  from overflow rest on one goal that no solver decided in 27 minutes: every
+  one-beat entry ends at or before the sector at the writer. It holds in
+  every harness simulation. The progress bound is proved only from the
+  states reachable 6 clocks after reset, and its induction from any quiet start fails on states
+  that the handoff never reaches. Slot release has no proved bound and is
+  checked in simulation only.
 - Layout. The layout meets setup and hold at both corners with no router or
   antenna violation and is proved equal to its RTL, but 42 pins exceed the
   320 ps slew limit (worst 614.5 ps), on setup-repair inverters of a sector
