@@ -30,7 +30,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS sol_pkg.sv sol_itr_farrow.sv sol_itr_angle.sv sol_itr_acq.sv sol_itr_trellis.sv sol_itr.sv m26_env.sv --top m26_env
+read_slang -D SYNTHESIS sol_pkg.sv sol_itr_farrow.sv sol_itr_resample.sv sol_itr_angle.sv sol_itr_acq.sv sol_itr_lookahead.sv sol_itr_detector.sv sol_itr_trellis.sv sol_itr.sv m26_env.sv --top m26_env
 prep -top m26_env
 flatten
 opt_clean
@@ -39,8 +39,11 @@ async2sync
 [files]
 gold/rtl/sol_pkg.sv
 gold/rtl/sol_itr_farrow.sv
+gold/rtl/sol_itr_resample.sv
 gold/rtl/sol_itr_angle.sv
 gold/rtl/sol_itr_acq.sv
+gold/rtl/sol_itr_lookahead.sv
+gold/rtl/sol_itr_detector.sv
 gold/rtl/sol_itr_trellis.sv
 gold/rtl/sol_itr.sv
 
