@@ -57,7 +57,7 @@ def sector_case(snr, index):
         channel=dict(rate=0.9375, offset=offset, phase=phase, snr_db=snr, jitter=JITTER, skew=skew),
         sector=dict(n=SECTOR_BITS),
         sectors=[dict(n=LEAD_IN_BITS, gap=LEAD_IN_GAP), {}],
-        settings=dict(itr=dict(kp_shift=5, ki_shift=4), det=dict(otf_passes=2, llr_scale=8)),
+        settings=dict(det=dict(otf_passes=2, llr_scale=8)),
     )
 
 
