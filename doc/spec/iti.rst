@@ -17,23 +17,23 @@ type parameters whose defaults are the ``sol_pkg`` types named below. The
 packed type ``iti_taps_t`` is ``logic [NEIGHBORS][ITI_TAPS][ITI_COEF_W]``, the
 same layout as ``sol_iti_set_t.taps``.
 
-=================  =========  ========================================  =======  ==================================
-Port               Direction  Type                                      Default  Meaning
-=================  =========  ========================================  =======  ==================================
-``clk``            in         ``logic``                                          clock
-``rst_n``          in         ``logic``                                          asynchronous reset, active low
-``rd``             in         ``sol_lane_rd_t [NWINDOWS]``                       early lane streams of this track
-``nbr_rd``         in         ``sol_lane_rd_t [NEIGHBORS][NWINDOWS]``            early lane streams of the neighbours
-``nbr_present``    in         ``logic [NEIGHBORS]``                              neighbour exists
-``taps``           in         ``sol_iti_set_t``                                  ITI settings of the sector
-``target``         in         ``logic [ISI_MEM][GPR_COEF_W]``           0        GPR target of the sector
-``desc_taps``      in         ``iti_taps_t``                            0        taps from the slot descriptor
-``desc_select``    in         ``logic``                                 0        start from ``desc_taps``
-``row_in``         out        ``sol_row_in_t [NWINDOWS]``                        entries for the row lanes
-``taps_used``      out        ``sol_iti_set_t``                                  taps of the current pass
-``taps_next``      out        ``iti_taps_t``                                     taps after the last pass
-``taps_next_valid`` out       ``logic``                                          ``taps_next`` written, one clock
-=================  =========  ========================================  =======  ==================================
+====================  =========  ========================================  =======  ==================================
+Port                  Direction  Type                                      Default  Meaning
+====================  =========  ========================================  =======  ==================================
+``clk``               in         ``logic``                                          clock
+``rst_n``             in         ``logic``                                          asynchronous reset, active low
+``rd``                in         ``sol_lane_rd_t [NWINDOWS]``                       early lane streams of this track
+``nbr_rd``            in         ``sol_lane_rd_t [NEIGHBORS][NWINDOWS]``            early lane streams of the neighbours
+``nbr_present``       in         ``logic [NEIGHBORS]``                              neighbour exists
+``taps``              in         ``sol_iti_set_t``                                  ITI settings of the sector
+``target``            in         ``logic [ISI_MEM][GPR_COEF_W]``           0        GPR target of the sector
+``desc_taps``         in         ``iti_taps_t``                            0        taps from the slot descriptor
+``desc_select``       in         ``logic``                                 0        start from ``desc_taps``
+``row_in``            out        ``sol_row_in_t [NWINDOWS]``                        entries for the row lanes
+``taps_used``         out        ``sol_iti_set_t``                                  taps of the current pass
+``taps_next``         out        ``iti_taps_t``                                     taps after the last pass
+``taps_next_valid``   out        ``logic``                                          ``taps_next`` written, one clock
+====================  =========  ========================================  =======  ==================================
 
 Neighbour index 0 is track ``t - 1`` and index 1 is track ``t + 1``. At an
 outer track you tie the missing neighbour's ``nbr_present`` low, and its
