@@ -137,29 +137,29 @@ either, and a point counts toward the gap only if each model delivered at
 least two million bits there. The gap is interpolated on log10 BER between
 the two points around 1e-3.
 
-The run below is ``make accuracy`` on revision 6568468, with ``kp_shift`` 5
-and ``ki_shift`` 4 (the reset values before ``ki_shift`` became 5) and the
-tracking kick limited to 1/64 of a sample in both models. The models took 13.2
-minutes on three processes, and the three replays matched. The same run on
-revision 40c7299, with the preamble-phase window of the sync unit nearer the
-mark and the relearned skew, gave the same figures in every cell.
+The run below is ``make accuracy`` on revision 1a075ec, whose RTL is that of
+39178e6, with the acquisition look-ahead of the timing recovery and the loop
+shifts that the channel model matches to the rate (``kp_shift`` and
+``ki_shift`` 5, ``kp_pre_shift`` 5 and ``ki_pre_shift`` 4 at 0.9375). The
+models took 5.2 minutes on three processes, and the three replays matched.
 
 =======  ===================================  ===================================
 SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
 =======  ===================================  ===================================
-19.0     2.040e-03 (4,287, 0, 0)              1.817e-03 (3,817, 0, 0)
-20.0     7.829e-04 (1,645, 0, 0)              6.587e-04 (1,384, 0, 0)
-21.0     2.794e-04 (587, 0, 0)                2.146e-04 (451, 0, 0)
+19.0     1.935e-03 (4,065, 0, 0)              1.774e-03 (3,727, 0, 0)
+20.0     7.305e-04 (1,535, 0, 0)              6.077e-04 (1,277, 0, 0)
+21.0     2.589e-04 (544, 0, 0)                1.965e-04 (413, 0, 0)
 =======  ===================================  ===================================
 
 No sector was lost and no track misaligned. The fixed-point chain reaches
-BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of
-0.16 dB, within the target of 0.3 dB. The run on revision 7679a92, before
-the tracking kick limit, gave 19.75 and 19.60 dB. The double-precision model
-has no kick from window 1 for a reader whose window 2 is lost, because the
-accuracy channel has no asperity. On the former clean channel, before the
-trellis and the stored-skew check, one sector aborted at 18 and at 19 dB in
-both models and some tracks were delivered one bit late.
+BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of
+0.14 dB, within the target of 0.3 dB. On revision 8addd8d, with the former
+tracking shifts of 5 and 4, the same run gave 19.73 and 19.59 dB, and on
+40c7299, before the look-ahead, 19.74 and 19.59 dB. The double-precision
+front end does not drop the loop errors of blocks before a restart, as the
+fixed-point one does since the look-ahead, and its model has no kick from
+window 1 for a reader whose window 2 is lost, because the accuracy channel
+has no asperity.
 
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~
