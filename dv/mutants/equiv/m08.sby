@@ -11,11 +11,13 @@
 # zeros either way, so the mutant is equivalent in the design. This proof
 # checks the buffer's side with a k-induction, through a checker bound into
 # the buffer. The buffer's read data are cut to free inputs, which only widens
-# what the proof covers.
+# what the proof covers. The macro ports are registered on the falling edge, so
+# the proof runs with both clock edges modelled.
 
 [options]
 mode prove
-depth 4
+depth 8
+multiclock on
 
 [engines]
 smtbmc
@@ -26,7 +28,6 @@ prep -top sol_sbuf
 flatten
 cutpoint w:lane_smp w:lane_wrk w:lane_dec
 opt_clean
-async2sync
 
 [files]
 gold/rtl
