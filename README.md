@@ -123,77 +123,102 @@ acquisition budget of the timing recovery specification.
 
 Each figure names the target that measured it. The targets are the
 requirements' figures. The test, proof, mutant and coverage figures are those
-of the integration run of revision f35cff6. Synthesis, layout, equivalence
-and the gate-level test ran on revision 40c7299, whose RTL is that of the
-integration run, and `syn/README.rst` gives them in full.
+of the integration run (`.ci/run` on a clean clone with an empty HOME) of
+revision 1e557f0. `make synth` ran on 39178e6, whose RTL is that of 1e557f0,
+and `make accuracy` on 1a075ec, which has the same RTL. The layout,
+equivalence and gate-level figures are those of 211e8bd, whose sector buffer
+and RAM wrapper are those of 1e557f0 and whose other units differ only in
+changes that leave every unit's outputs as they were (settings registers, a
+shared resampler module). `syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
-| `make lint` | 15 builds (the default and every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration (on revision 7e409ee) |
+| `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 41,663 checks, row 3,212, itc 968, col 189,063, regs 898, fe 3,685, eq2d 202, trellis 16, all passing in the simulator and Verilator; itr 623, passing in both after its aided preamble shifts changed (`make unit-itr` and the same testbench under Verilator) |
-| `make test-model` | 13 detection and 103 sample-path model self-tests pass after the aided preamble shifts changed, the timing-target self-test included: 48 of 48 runs acquired by bit 72 and under the RMS limit (worst 0.0165 bit), with the worst phase error of bits 100 to 127 at 0.042 bit |
-| `make test-top` | 91 of 92 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; the one failure was `readers_2`, then two readers over three tracks, a build that is now refused; the 92 include fourteen drawn random cases (`dv/tests/make_random.py`). On revision f2f3670, with the reader-count rule and the split scheduler, all 93 tests pass, `readers_2` (two readers over two tracks) and `readers_2_tracks_1` with no wrong bit |
-| `make test-top` (readers and asperities) | `readers_4`, `tracks_2` and `leader_asperity` (four readers with followers, an asperity over the lead reader's preamble) decode without a wrong bit, and so do `ta_window_1` and `ta_window_2`; `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 31, 34 and 23 wrong bits against its model-derived limit of 63, with no lost sector or misaligned track. The rate-0.94 sweeps of 16 start phases per offset (`acq_094_sweep_*`) lose no sector and misalign no track: at 30 dB their 32 sectors have no wrong bit, and at 19 dB they have 57, 38 and 60 (+0.5%, limit 101) and 81, 53 and 53 wrong bits (-0.5%, limit 86). `gate_skew_limit` completes a sector whose gate falls 16 bits after the last bit of a reader 64 bits late. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule. `gpr_target` loads the target (48, 24, 0, 0), and the targets read back over APB end at (39, 20, 1, 0), (39, 18, 1, 0) and (38, 19, 1, 0), matching the model |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,789 clocks (1.50 sector times) with the sink ready 90%, 14,284 (1.45) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and the same at 28 dB within the case's bit-error limit; with three passes in every round (checked in the statistics records) a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
-| `make test-long` | a 36,864-bit sector on three tracks, two passes, matches the model with 0 bit errors in 110,592 (on revision 7679a92) |
-| `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit; the run on 40c7299 also held two readers over three tracks (976, 4,190 and 923 wrong bits), which is now refused |
-| `make accuracy` | met on revision 40c7299: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.74 dB and the double-precision chain at 19.59 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
-| `make unit-itr` (the timing target) | met on the test's own seed, with the tracking shifts 4 and 4 at rate 0.5 and 5 and 5 at 0.94 and the aided preamble shifts 3 and 2 at 0.5 and 5 and 4 at 0.94: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
-| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other seeds: 26 of 16,640 runs miss a timing target (140 with the former aided preamble shifts), 7 at 0.94 on the RMS limit (worst 0.0228 bit, six of them with an upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, all with a frequency preset 8% or more off, and 8 with an upset), a known issue |
-| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 7 proved equivalent, 2 waived as equivalent without a kept proof (m18, m26); m26 has since been proved equivalent by the stage's own script (`run_mutants.py --only m26`), so m18 is the one waiver left; the sol_itr mutants run its unit testbench with the acquisition bound raised to 200 bits, which every product run meets, and every other check unchanged (see `dv/mutants/README.rst`) |
-| `make formal` | slot ownership, pass budget and buffer ownership (no buffer written while another stage reads it) proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal, that every one-beat entry ends at or before the sector at the writer; every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41, which covers the longest path from the states reachable 6 clocks after reset; the harness passes in both simulators; measured with the target's script at revisions 66f31a7 and 8cd5c98, 30 proofs pass and take 46 minutes of solver time, the longest 603 s (see `dv/formal/README.rst`) |
-| `make coverage` | 99.4% of lines and 98.3% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build: 1,827,770 cells and 290,603 registers, 0.92 mm2, 55 ps of setup slack at 2.5 ns at the slow corner after the repair estimate, on the path from the canceller's output register into a row lane's warm-up branch metrics (-398 ps before it, in `sol_sync`), with the smallest-area macro mapping |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2): every net routed with the stock flow and one slew-repair step after the global route, no router DRC or antenna violation, setup and hold met at both corners (slow +1.3 and +90.2 ps, fast +709.9 and +7.5 ps, `make pnr-slack PNR_STAGE=6_final`); not met: 42 pins over the 320 ps slew limit (worst 614.5 ps), where the layout of 6568468, whose RTL differs only in `sol_sync`, had 5 (worst 354.4 ps) |
-| `make equiv` | the routed netlist of the reduced build proved equal to its RTL in 506 s, all 44,801 compare points; every unit netlist of the default build proved equal to its RTL on earlier revisions (`make equiv EQ_UNIT=...`, see `syn/README.rst`) |
-| `make gate-sim` | the synthesized reduced build passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make test-units` | sync 49,600 checks (49,615 under Verilator), row 3,212, itc 968, col 189,063, regs 898, itr 623, fe 3,691, eq2d 202, trellis 16, all passing in the simulator and Verilator |
+| `make test-model` | 13 detection and 108 sample-path model self-tests pass, the timing targets included: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
+| `make test-top` | 95 of 97 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` and `fe_loops_slow` fail as listed known issues; the 97 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 23, 24 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 42, 34 and 51 (limit 101), `_low_minus` 72, 52 and 57 (limit 86), and `acq_094_missing`, which the former RTL delivered one bit off, 50, 34 and 52 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
+| `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
+| `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
+| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 26 of 16,640 runs miss a timing target, 7 at 0.94 on the RMS limit (worst 0.0228 bit, six with a trellis upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, each with a frequency preset 8% or more off, and 8 with an upset), a known issue |
+| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; one track lost per SNR, where a reader misses its mark in the first sector after reset (a listed limitation) |
+| `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
+| `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
+| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`) |
+| `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
+| `make coverage` | 99.4% of lines and 98.4% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
+| `make synth` | default build on 39178e6: 1,946,946 cells and 338,257 registers, 0.94 mm2, 39 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 11 endpoint groups remain worse than -150 ps before repair (worst -226 ps in a row lane's combine, see `syn/README.rst`) |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 211e8bd: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +139.1 and +93.4 ps, fast +695.7 and +35.5 ps, `make pnr-slack PNR_STAGE=6_final`), no capacitance violation; not met: 14 pins over the 320 ps slew limit (worst 348.9 ps) on macro write data nets |
+| `make equiv` | the routed netlist of 211e8bd proved equal to its RTL in about 360 s, all 44,801 compare points, on the second run (the first, on a loaded machine, was undecided after 1,606 s) |
+| `make gate-sim` | the synthesized reduced build of 211e8bd passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release while the acquisition target below is not met.
+release: two top-level tests fail, and the synthesis, layout and proof items
+below are not met.
 
 Failing tests:
 
+- Front-end loops with fast shifts (`fe_loops`, `fe_loops_slow`). The
+  timing recovery's look-ahead delays the loop errors by 20 more clocks, so
+  they return 33 to 39 blocks after their block. A `baseline_shift` of 6 is
+  then unstable and 7 rings (see the front-end specification, Loop latency).
+  `fe_loops` (gain shift 4, baseline shift 6, a 3 dB gain step and baseline
+  wander) had 75, 49 and 95 wrong bits in the integration run (`make
+  test-top`), and `fe_loops_slow`, the same stimulus at baseline shift 7, had
+  4, 0 and 0. The counts change with the random start state of each run.
+  Baseline shifts of 8 and above do not follow the wander in the model.
+  Compensating the loops for the updates still in flight would be needed.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
-  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 7 of the 8,448 runs at rate
-  0.94 reach the 0.02-bit RMS limit (worst 0.0228 bit, six of them with a
-  trellis upset and one a restart). Without an upset, 15 of 7,680 runs at
-  0.94 and 1 at 0.5 leave 0.05 bit after bit 100, around the end of the
-  aided preamble, and are acquired again by bit 265. Each of them has a
-  frequency preset 8% or more off the true offset. The lower aided
-  preamble shifts cut these runs from 75 and 45, and no other tracking
-  shift does better by more than the spread of the seeds.
+  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 26 of 16,640 runs miss one.
+  Without an upset, 15 of 7,680 runs at 0.94 and 1 at 0.5 leave 0.05 bit
+  after bit 100 and are acquired again by bit 265, each with a frequency
+  preset 8% or more off the true offset. Seven runs at 0.94 reach the
+  0.02-bit RMS limit, six of them with a trellis upset.
+
+Not met:
+
+- Synthesis. The default build meets 2.5 ns after the repair estimate, but 11
+  endpoint groups are worse than -150 ps before repair after two rounds of
+  register stages: a row lane's combine (-226 ps), which lost a stage to keep
+  the row latency when the lane inputs were registered, the reference choice
+  of `sol_sync` (-210 ps), the single-cycle trellis of `sol_itr` (-202 ps),
+  its loop filter and angle function, and the row lanes' forward branch
+  metrics (`syn/README.rst`).
+- Layout. The layout of 211e8bd meets setup and hold at both corners, has no
+  router or antenna violation and is proved equal to its RTL, but 14 pins
+  exceed the 320 ps slew limit (worst 348.9 ps), on the write data nets
+  behind the falling-edge column registers of the sector buffer. The best
+  layout so far, of 6568468, had 5 pins over the limit (worst 354.4 ps).
+- Proofs. The order of every two sectors and the one-beat queue's freedom
+  from overflow rest on one goal that no solver decided in 27 minutes: every
+  one-beat entry ends at or before the sector at the writer. It holds in
+  every harness simulation. The progress bound is proved only from the
+  states reachable 6 clocks after reset, and its induction from any quiet
+  start fails on states that the handoff never reaches. Slot release has no
+  proved bound and is checked in simulation only.
 
 Limitations:
 
 - A reader that misses its mark in the first sector after reset has no
   stored skew yet. It is placed at the reference reader's position, so its
   track is lost and the sector is flagged as missing that reader.
-  `make placement` runs 32 sweeps of 16 write phases on the rate-0.94 sweep
-  channel in the bit-exact model, 512 sectors per SNR. It finds this in 1
-  sector at 19 dB and 1 at 18.5 dB, and no track placed off its bits
-  otherwise. Before the timing look-ahead and the missing reader's phase
-  window before its predicted start, the same study placed a track one bit
-  off in 1 sector at 19 dB and 2 at 18.5 dB (`acq_094_missing` replays one),
-  and lost timing lock on a track in 1 and 3 other sectors.
-- Proofs. The order of every two sectors and the one-beat queue's freedom
-  from overflow rest on one goal that no solver decided in 27 minutes: every
-  one-beat entry ends at or before the sector at the writer. It holds in
-  every harness simulation. The progress bound is proved only from the
-  states reachable 6 clocks after reset, and its induction from any quiet start fails on states
-  that the handoff never reaches. Slot release has no proved bound and is
-  checked in simulation only.
-- Layout. The layout meets setup and hold at both corners with no router or
-  antenna violation and is proved equal to its RTL, but 42 pins exceed the
-  320 ps slew limit (worst 614.5 ps), on setup-repair inverters of a sector
-  buffer's write word and the logic they drive. The stock flow repairs
-  nothing on the routed wires. The best layout so far, of 6568468, had 5
-  pins over the limit (worst 354.4 ps), and its RTL differs only in
-  `sol_sync` (`syn/README.rst`).
+  `make placement` finds this in 1 sector of 512 at 19 dB and 1 at 18.5 dB,
+  and no track placed off its bits otherwise. Before the timing look-ahead
+  and the missing reader's phase window before its predicted start, the same
+  study placed a track one bit off in 1 sector at 19 dB and 2 at 18.5 dB
+  (`acq_094_missing` replays one).
+- A missing reader whose phase window before its predicted start holds two
+  or more flagged bits falls back on its first 8 decisions, which at rate
+  0.94 lie inside acquisition.
+- The double-precision front end does not drop the loop errors of blocks
+  before a restart, as the fixed-point one does, so the accuracy comparison
+  differs there between the models.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in
   CI, because each build takes several minutes.
