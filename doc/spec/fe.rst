@@ -9,7 +9,9 @@ decision-directed loops that integrate the loop error returned by the reader's
 ahead of the samples, so a flag can reach back over the asperity's rising
 edge. Flagged samples leave as zero. The sector pulse and a falling read gate
 enter the sample stream as markers. Flags and markers leave with the samples
-they belong to.
+they belong to. Each block also carries the change of the baseline since the
+block ``D - 1`` earlier, which ``sol_itr`` applies to the samples in its delay
+line, so the baseline loop does not wait for that delay line.
 
 Ports
 -----
@@ -25,15 +27,29 @@ Port               Dir  Type                                 Meaning
 ``start_bank``     in   logic                                bank of the sector, valid with the pulse
 ``set_bank[2]``    in   ``set_t`` (``sol_fe_set_t``)         front-end settings of banks 0 and 1
 ``loop_err``       in   ``sol_loop_err_t``                   slicer errors and levels from ``sol_itr``
-``out``            out  ``sol_fe_out_t``                     corrected samples, flags and markers
+``out``            out  ``sol_fe_out_t``                     corrected samples, flags, markers and rebase
 =================  ===  ===================================  ===========================================
+
+``out`` (``sol_fe_out_t``) carries one block per clock in these fields.
+
+==========  ===================================  ==============================================
+Field       Type                                 Meaning
+==========  ===================================  ==============================================
+``x``       ``logic [LANES-1:0][FE_W-1:0]``      signed samples, lane 0 earliest
+``erase``   ``logic [LANES-1:0]``                erasure flag of each sample
+``marker``  ``sol_marker_t``                     start, fall and bank of the block
+``rebase``  ``logic signed [REBASE_W-1:0]``      baseline change over ``D - 1`` blocks (9 bits)
+==========  ===================================  ==============================================
+
+``REBASE_W`` is ``FE_W + 1`` and ``D`` is ``ITR_LOOKAHEAD`` (20), the length
+of the delay line of ``sol_itr``.
 
 Timing and markers
 ------------------
 
 The samples that arrive on ``adc`` in clock ``n`` are called block ``n``.
 Block ``n`` leaves on ``out`` in clock ``n + 10`` (``FE_LAT = 10``), with its
-erasure flags and its marker. ``out`` is registered.
+erasure flags, its marker and its rebase. ``out`` is registered.
 
 The marker of block ``n`` is formed in the clock the block arrives:
 
@@ -149,6 +165,28 @@ returns an error on every block of a preset sector and checks that block
 ``s + 71`` is the first to change after the preset, which is the first block
 that the errors of block ``s + 32`` reach.
 
+Rebase
+~~~~~~
+
+With ``bl(n)`` the baseline used for the ``x`` of block ``n`` (the one in use
+in clock ``n + 9``, which is ``baseline`` of the bank for a block with a start
+marker), block ``n`` leaves with
+
+``rebase = bl(n) - bl(n - 19)``
+
+The difference is exact in 9 bits and is registered into ``out`` with the
+block's ``x``. 19 is ``D - 1``. Blocks before block 0 take ``bl = 0``, so the
+first 19 blocks after reset give ``rebase = bl(n)``. ``rebase`` does not
+depend on the erasure flags, and a flagged sample still leaves as 0.
+
+``sol_itr`` subtracts the ``rebase`` of the block on its input from the
+unflagged samples of the block that entered its delay line 19 clocks earlier,
+as that block moves to the delay line's last stage (timing recovery
+specification, Delay line). The NCO therefore sees the samples of front-end
+block ``n`` in effect with the baseline ``bl(n + 19)`` in place of ``bl(n)``.
+Note that a baseline set at a start marker or by the preamble estimate reaches
+the 19 blocks before it as well, because they are still in the delay line.
+
 Loop latency
 ------------
 
@@ -164,49 +202,59 @@ up to six blocks of errors after each restart, which ``sol_itr`` sends with
 ``valid`` clear in most cases anyway. If the delay line or the decision delay
 of ``sol_itr`` changes, ``a`` must change with it.
 
-A block's errors reach the update 33 to 39 clocks after its ``p`` was
+An error of block ``a`` was measured with the gain of block ``a`` and, through
+the rebase, with the baseline of block ``a + 19``. Both blocks come no later
+than block ``m - 27``, so the rule above still drops every error that was
+measured before the latest restart.
+
+A block's errors reach the gain update 33 to 39 clocks after its ``p`` was
 computed. With ``d`` the loop latency in blocks, the update that first changes
-the gain of block ``j + 1`` holds the errors of block ``j - d``:
+the gain or the baseline of block ``j + 1`` holds errors that were measured
+with the gain or the baseline of block ``j - d``. The baseline that
+``sol_itr`` sees is 19 blocks younger than the block's own, so the baseline
+loop's ``d`` is 19 blocks shorter than the delay of its errors.
 
 =========  ==========  ========
 Loop       Ratio 0.94  Ratio 0.5
 =========  ==========  ========
 Gain       34          37
-Baseline   33          36
+Baseline   14          17
 =========  ==========  ========
 
 Each loop integrates its error once per block, so it is stable if its gain
 ``k`` per block, the fraction of an error that one update removes, is below
-``2 sin(pi / (4d + 2))``. This bound is 0.047 at ``d = 33``, 0.045 at
-``d = 34`` and 0.042 at ``d = 37``. For the gain loop
+``2 sin(pi / (4d + 2))``. This bound is 0.108 at ``d = 14``, 0.090 at
+``d = 17``, 0.045 at ``d = 34`` and 0.042 at ``d = 37``. For the gain loop
 ``k = Sl / (2^gain_shift * g)``, where ``Sl`` is the sum of ``|l|`` over a
 block's bits and ``g`` the gain that the loop settles at. For the baseline
 loop ``k = N / 2^baseline_shift``, where ``N`` is the number of bits per
-block. Random data on the nominal target (16, 32, 16) give a mean ``|l|`` of
-32, which yields the following values at the reset shifts of 8 and
-``g = 1024``:
+block (3.75 at 0.94 and 2 at 0.5). Random data on the nominal target
+(16, 32, 16) give a mean ``|l|`` of 32, which yields the following values at
+the reset shifts of 8 and ``g = 1024``:
 
 =========  ==========  ==========  =============
 Loop       Ratio 0.94  Ratio 0.5   Bound at 0.94
 =========  ==========  ==========  =============
 Gain       0.00046     0.00024     0.045
-Baseline   0.0147      0.0078      0.047
+Baseline   0.0147      0.0078      0.108
 =========  ==========  ==========  =============
 
-Both loops are stable at the reset shifts, and the baseline loop, the faster
-of the two, keeps a phase margin of about 60 degrees at 0.94. At 0.94 a
-``baseline_shift`` of 7 is still stable but rings, and 6 is unstable. The
-gain loop is stable at 0.94 for a ``gain_shift`` of 2 or more at
-``g = 1024``, and each halving of ``g`` needs one more.
+Both loops are stable at the reset shifts, which stay as they are. The
+baseline loop keeps a phase margin of about 78 degrees there at 0.94. A
+``baseline_shift`` of 6 gives ``k = 3.75 / 64 = 0.059`` at 0.94, about half
+the bound, with a phase margin of about 41 degrees, and ``k = 0.031`` at 0.5
+against 0.090. A ``baseline_shift`` of 5 gives ``k = 0.117`` at 0.94 and is
+unstable there. The gain loop is stable at 0.94 for a ``gain_shift`` of 2 or
+more at ``g = 1024``, and each halving of ``g`` needs one more.
 
-``make unit-fe`` closes both loops at the reset shifts with the errors of a
-block returned 40 and 46 clocks after it arrived (``d`` of 33 and 39 for the
-gain), on samples that need a gain of 1365.33 and a baseline of
-``12 * g / 1024``. Started from a baseline of -16, the baseline overshoots its
-goal by 0.85 and 2.84 and stays within 1 of it from block 120 and 203. The
-gain rises from 1024 to 1357 without overshoot and is within 1% of its goal
-from block 7217 and 7198. It stops short of the goal because every error
-rounds to 0 there.
+``make unit-fe`` closes both loops through the rebase, as ``sol_itr``
+applies it, on samples that need a gain of 1365.33 and a baseline of
+``12 * g / 1024``. Both loops start from a gain of 1024 and a baseline of
+-16. At the reset shifts the errors of a block return 40 and 46 clocks after
+it arrived, one per sample (``d`` of 33 and 39 for the gain and 13 and 19 for
+the baseline). At ``gain_shift`` 4 and ``baseline_shift`` 6 they return as at
+the top level, 41 clocks after the block for 15 of every 16 samples (ratio
+0.94) and 44 clocks after it for two samples of each block (ratio 0.5).
 
 Preamble acquisition
 --------------------
@@ -380,7 +428,8 @@ Reset
 -----
 
 ``rst_n`` clears the active bank, the previous read gate, the detector's state
-and the loops' state as stated above, and ends any preamble acquisition. The
+and the loops' state as stated above, sets the baseline history of the rebase
+to 0 and ends any preamble acquisition. The
 loops then see no restart and no flag in the blocks before block 0.
 ``out`` carries zeros and no marker until the first block has passed the
 pipeline.

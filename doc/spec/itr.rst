@@ -66,15 +66,33 @@ that acts on the block's bits is read from that bank. The ideal sample of bit
 Delay line
 ----------
 
-The unit delays the whole block on ``in`` (its four samples, erasure flags
-and marker with bank) by ``D = 20`` clocks (``ITR_LOOKAHEAD``) before the NCO
-and the interpolators. The block on ``in`` in clock ``c`` therefore leaves the
-delay line as block ``c + D``, with its flags and marker unchanged. Every rule
-of the NCO, the interpolator, the trellis, the detector and the loop filter,
-the erasure rules, the leader rules and the bank of a block count blocks at
-the delay line's output. Only the look-ahead (see Acquisition) reads ``in``
-without the delay. After reset the delay line holds ``D`` blocks of zeros
-with bank 0, no marker and no flag, which leave it as blocks 0 to ``D - 1``.
+The unit delays the whole block on ``in`` (its four samples, erasure flags,
+marker with bank and rebase) by ``D = 20`` clocks (``ITR_LOOKAHEAD``) before
+the NCO and the interpolators. Stage ``k`` of the delay line (0 to ``D - 1``)
+holds the block that was on ``in`` ``k + 1`` clocks ago, and stage ``D - 1``
+is the delay line's output. The block on ``in`` in clock ``c`` therefore
+leaves the delay line as block ``c + D``, with its flags and marker unchanged.
+Every rule of the NCO, the interpolator, the trellis, the detector and the
+loop filter, the erasure rules, the leader rules and the bank of a block count
+blocks at the delay line's output. Only the look-ahead (see Acquisition) reads
+``in`` without the delay. After reset the delay line holds ``D`` blocks of
+zeros with bank 0, no marker and no flag, which leave it as blocks 0 to
+``D - 1``.
+
+On its way the block takes the baseline of a younger block. In every clock
+the block that moves from stage ``D - 2`` to stage ``D - 1``, which was on
+``in`` ``D - 1`` clocks earlier, is changed with the ``rebase`` of the block
+on ``in`` in that clock. Each of its samples whose erasure flag is clear
+becomes
+
+``x = sat(x - in.rebase, FE_W)``
+
+and a flagged sample stays as it is (0). Its flags, marker and bank are not
+changed. Block ``c`` at the delay line's output therefore carries the front
+end's baseline of the block that was on ``in`` in clock ``c - 1`` (see the
+front-end specification, Rebase). A sample that the front end saturated is
+saturated a second time, and the formula above is the definition. The
+look-ahead reads stages 0 to 2 and ``in``, which the change does not reach.
 
 NCO
 ---
