@@ -73,6 +73,7 @@ module sol_fe #(
   // decision delay. They reach the updates 39 clocks after that block's gain stage.
   localparam int unsigned ERR_LAG = sol_pkg::ITR_LOOKAHEAD + 19;
   localparam int unsigned AGE_W = $clog2(ERR_LAG + 1);
+  localparam int unsigned REBASE_SPAN = sol_pkg::ITR_LOOKAHEAD - 1;
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
@@ -518,6 +519,7 @@ module sol_fe #(
   // verilator lint_on UNUSEDSIGNAL
   logic signed [   B_W-1:0] base_acc;
   logic signed [BASE_W-1:0] base_use;
+  logic signed [BASE_W-1:0] base_history[REBASE_SPAN];
 
   // Select the baseline stage's bank a clock early, as for the flag stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -529,8 +531,9 @@ module sol_fe #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_acc <= '0;
-      out      <= '0;
+      base_acc     <= '0;
+      base_history <= '{default: '0};
+      out          <= '0;
     end else begin
       if (mark5.start) begin
         base_acc <= {set5.baseline, B_EXTRA'(0)};
@@ -560,6 +563,11 @@ module sol_fe #(
       end
       out.erase  <= erase5;
       out.marker <= mark5;
+
+      // Send the baseline change since the block that sol_itr adjusts with this one
+      out.rebase <= REBASE_W'(base_use) - REBASE_W'(base_history[REBASE_SPAN-1]);
+      base_history[0] <= base_use;
+      for (int b = 1; b < REBASE_SPAN; b++) base_history[b] <= base_history[b-1];
     end
   end
 

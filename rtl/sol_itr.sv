@@ -73,7 +73,8 @@ module sol_itr #(
   // Delay line
   // Stage k holds the block on in from k + 1 clocks ago. The look-ahead reads stages 0 to 2, and the
   // NCO reads stages LOOKAHEAD - 1 to LOOKAHEAD + 2, which hold the same blocks LOOKAHEAD clocks
-  // later. Only the markers of stage LOOKAHEAD - 2 and in_d and the last sample of in_q3 are read.
+  // later. Stage LOOKAHEAD - 2 is read for the rebase and its bank, and of the stages after it only
+  // the markers of in_d and the last sample of in_q3 are read.
   // verilator lint_off UNUSEDSIGNAL
   in_t line[LOOKAHEAD+3];
   in_t in_d;
@@ -81,6 +82,22 @@ module sol_itr #(
   in_t in_q3;
   // verilator lint_on UNUSEDSIGNAL
   in_t in_q;
+  in_t rebased;
+
+  // Give the block entering the last stage the baseline of the block on in
+  // A flagged sample keeps its zero, which stands for a sample that is not there.
+  always_comb begin
+    rebased = line[LOOKAHEAD-2];
+    for (int j = 0; j < LANES; j++) begin
+      logic signed [REBASE_W:0] shifted;
+      shifted = (REBASE_W + 1)'($signed(rebased.x[j])) - (REBASE_W + 1)'($signed(in.rebase));
+      if (!rebased.erase[j]) begin
+        if (shifted > (REBASE_W + 1)'(2 ** (FE_W - 1) - 1)) rebased.x[j] = FE_W'(2 ** (FE_W - 1) - 1);
+        else if (shifted < -(REBASE_W + 1)'(2 ** (FE_W - 1))) rebased.x[j] = FE_W'(-(2 ** (FE_W - 1)));
+        else rebased.x[j] = FE_W'(shifted);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,6 +105,7 @@ module sol_itr #(
     end else begin
       line[0] <= in;
       for (int k = 1; k < LOOKAHEAD + 3; k++) line[k] <= line[k-1];
+      line[LOOKAHEAD-1] <= rebased;
     end
   end
 

@@ -54,6 +54,7 @@ package sol_pkg;
   localparam int unsigned ITR_LOOKAHEAD = 20;  // clocks the timing acquisition runs ahead of the NCO
   localparam int unsigned ADC_W = 6;
   localparam int unsigned FE_W = 8;
+  localparam int unsigned REBASE_W = FE_W + 1;
   localparam int unsigned Y_W = 8;
   localparam int unsigned ERR_W = 8;
   localparam int unsigned EQ_W = 8;
@@ -197,6 +198,7 @@ package sol_pkg;
     logic [LANES-1:0][FE_W-1:0] x;
     logic [LANES-1:0]           erase;
     sol_marker_t                marker;
+    logic signed [REBASE_W-1:0] rebase;
   } sol_fe_out_t;
 
   // Timing recovery loop error back to the front end
