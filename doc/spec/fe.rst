@@ -187,6 +187,10 @@ block ``n`` in effect with the baseline ``bl(n + 19)`` in place of ``bl(n)``.
 Note that a baseline set at a start marker or by the preamble estimate reaches
 the 19 blocks before it as well, because they are still in the delay line.
 
+``make unit-fe`` checks the ``rebase`` of every block against this rule over
+40 sectors, whose start markers, restarts and preamble estimates move the
+baseline (1,102 blocks with a ``rebase`` other than 0).
+
 Loop latency
 ------------
 
@@ -255,6 +259,17 @@ it arrived, one per sample (``d`` of 33 and 39 for the gain and 13 and 19 for
 the baseline). At ``gain_shift`` 4 and ``baseline_shift`` 6 they return as at
 the top level, 41 clocks after the block for 15 of every 16 samples (ratio
 0.94) and 44 clocks after it for two samples of each block (ratio 0.5).
+
+At the reset shifts the baseline overshoots its goal by 0.78 at both lags and
+stays within 1 of it from block 221 and 194. The gain rises from 1024 to 1357
+without overshoot and is within 1% of its goal from block 7217 and 7198. It
+stops short of the goal because every error rounds to 0 there. At
+``baseline_shift`` 6 the baseline starts 28 below its goal, overshoots it by
+9.20 at 0.94 and 2.13 at 0.5, and stays within 1 of it from block 127 and 111.
+It leaves that band on the other side twice at 0.94 and once at 0.5. The test
+requires an overshoot below 12, no more than two such swings and the band from
+block 300 on. A front end without the rebase fails it, because at this shift
+its baseline loop is unstable at 0.94 and rings at 0.5.
 
 Preamble acquisition
 --------------------

@@ -49,6 +49,17 @@ module sol_fe_tb;
   localparam real STABLE_OFFSET = 12.0;
   localparam int STABLE_HOLD = 2000;
   localparam real STABLE_OVERSHOOT = 7.0;
+  localparam int REBASE_SPAN = ITR_LOOKAHEAD - 1;
+  localparam int FAST_GAIN_SHIFT = 4;
+  localparam int FAST_BASE_SHIFT = 6;
+  localparam int FAST_BLOCKS = 3000;
+  localparam int FAST_SETTLE = 300;
+  localparam real FAST_OVERSHOOT = 12.0;
+  localparam int FAST_SWINGS = 2;
+  localparam int FAST_LAG_HIGH = 41;
+  localparam int FAST_KEEP_HIGH = 15;
+  localparam int FAST_LAG_LOW = 44;
+  localparam int FAST_KEEP_LOW = 8;
   localparam int STABLE_LEVELS[5][LANES] = '{
       '{64, -32, 32, -64},
       '{0, 64, -64, 0},
@@ -99,6 +110,7 @@ module sol_fe_tb;
   int quiet_released = 0;
   int pulse_bank[BLOCKS];
   sector_t sectors[SECTORS];
+  int rebase_moved = 0;
   int passed = 0;
   int failed = 0;
 
@@ -302,9 +314,12 @@ module sol_fe_tb;
 
   // Compare one output block with the reference
   task automatic check_block(input int n);
-    int gain, baseline;
+    int gain, baseline, old_gain, old_baseline, rebase;
     bit bad;
     expected_loop(n, gain, baseline);
+    old_baseline = 0;
+    if (n >= REBASE_SPAN) expected_loop(n - REBASE_SPAN, old_gain, old_baseline);
+    rebase = baseline - old_baseline;
     bad = 0;
     for (int k = 0; k < LANES; k++) begin
       int u, want;
@@ -314,6 +329,8 @@ module sol_fe_tb;
     end
     if (out.marker.start != (pulse_bank[n] >= 0)) bad = 1;
     for (int k = 0; k < LANES; k++) if (out.erase[k] != erased(n, k)) bad = 1;
+    if ($signed(out.rebase) != rebase) bad = 1;
+    if (rebase != 0) rebase_moved++;
 
     // Count the bursts flagged from their first sample and the flagged samples left at zero
     if (n % SECTOR_BLOCKS == BURST_BLOCK && n >= SECTOR_BLOCKS
@@ -328,9 +345,9 @@ module sol_fe_tb;
     if (bad) begin
       failed++;
       if (failed <= 10)
-        $error("block %0d: x %0d %0d %0d %0d, expected gain %0d baseline %0d", n,
-               $signed(out.x[0]), $signed(out.x[1]), $signed(out.x[2]), $signed(out.x[3]), gain,
-               baseline);
+        $error("block %0d: x %0d %0d %0d %0d rebase %0d, expected gain %0d baseline %0d rebase %0d", n,
+               $signed(out.x[0]), $signed(out.x[1]), $signed(out.x[2]), $signed(out.x[3]),
+               $signed(out.rebase), gain, baseline, rebase);
     end else begin
       passed++;
     end
@@ -460,39 +477,56 @@ module sol_fe_tb;
 
   // Return each block's loop errors lag clocks after the block arrives, as sol_itr does through its
   // delay line, and record the outputs and the gain and baseline in use
+  // sol_itr measures a block after the rebase of the block 19 later, so the errors of block j are
+  // formed when block j + 19 leaves. keep of every 16 samples return an error, which stands for
+  // the bits per sample of the rate.
   typedef enum int {
     ERR_CLOSED,
     ERR_FIXED
   } err_mode_e;
 
   task automatic play_loop(input int stim[], input int level[], input bit pulse[], input bit bank[],
-                           input err_mode_e mode[], input int fixed, input int lag, output int out_x[],
-                           output real gain_trace[], output real base_trace[]);
+                           input err_mode_e mode[], input int fixed, input int lag, input int keep,
+                           output int out_x[], output real gain_trace[], output real base_trace[]);
     int blocks;
+    bit out_erase[];
     sol_loop_err_t schedule[];
     blocks = pulse.size();
     out_x = new[blocks*LANES];
+    out_erase = new[blocks*LANES];
     gain_trace = new[blocks];
     base_trace = new[blocks];
     schedule = new[blocks + lag + 1];
     foreach (schedule[c]) schedule[c] = '0;
-    for (int c = 0; c < blocks + FE_LAT; c++) begin
+    if (lag <= FE_LAT + REBASE_SPAN) $fatal(1, "sol_fe_tb: lag %0d is shorter than the rebase", lag);
+    for (int c = 0; c < blocks + FE_LAT + REBASE_SPAN; c++) begin
       @(negedge clk);
 
-      // Take block n from the output and send its errors back
-      if (c >= FE_LAT) begin
+      // Take block n from the output
+      if (c >= FE_LAT && c < blocks + FE_LAT) begin
         int n;
         n = c - FE_LAT;
         gain_trace[n] = real'(u_fe.gain_acc >> 8);
         base_trace[n] = real'($signed(u_fe.base_acc) >>> 8);
         for (int k = 0; k < LANES; k++) begin
-          int x, e;
-          x = $signed(out.x[k]);
-          out_x[LANES*n+k] = x;
-          e = (mode[n] == ERR_FIXED) ? fixed : x - level[LANES*n+k];
-          schedule[n+lag].err[k] = ERR_W'(saturate(e, ERR_W));
-          schedule[n+lag].level[k] = Y_W'(level[LANES*n+k]);
-          schedule[n+lag].valid[k] = 1'b1;
+          out_x[LANES*n+k] = $signed(out.x[k]);
+          out_erase[LANES*n+k] = out.erase[k];
+        end
+      end
+
+      // Rebase block j with the block on the output and send its errors back
+      if (c >= FE_LAT + REBASE_SPAN) begin
+        int j;
+        j = c - FE_LAT - REBASE_SPAN;
+        for (int k = 0; k < LANES; k++) begin
+          int seen, e, position;
+          position = LANES * j + k;
+          seen = out_x[position];
+          if (!out_erase[position]) seen = saturate(longint'(seen) - $signed(out.rebase), FE_W);
+          e = (mode[j] == ERR_FIXED) ? fixed : seen - level[position];
+          schedule[j+lag].err[k] = ERR_W'(saturate(e, ERR_W));
+          schedule[j+lag].level[k] = Y_W'(level[position]);
+          schedule[j+lag].valid[k] = (position * keep) % 16 < keep;
         end
       end
 
@@ -505,7 +539,7 @@ module sol_fe_tb;
         adc = '0;
         sector_pulse = 1'b0;
       end
-      loop_err = schedule[c];
+      loop_err = (c < schedule.size()) ? schedule[c] : '0;
     end
     loop_err = '0;
     adc = '0;
@@ -557,7 +591,7 @@ module sol_fe_tb;
       end
     end
 
-    play_loop(stim, level, pulse, bank, mode, 0, lag, out_x, gain_trace, base_trace);
+    play_loop(stim, level, pulse, bank, mode, 0, lag, 16, out_x, gain_trace, base_trace);
 
     // Compare the adapting sector with its start values
     wrong = 0;
@@ -609,7 +643,7 @@ module sol_fe_tb;
       end
     end
 
-    play_loop(stim, level, pulse, bank, mode, PRESET_ERROR, lag, out_x, gain_trace, base_trace);
+    play_loop(stim, level, pulse, bank, mode, PRESET_ERROR, lag, 16, out_x, gain_trace, base_trace);
 
     // Find the first block after the preset that does not repeat the block a period before
     first_change = -1;
@@ -627,29 +661,27 @@ module sol_fe_tb;
     end
   endtask
 
-  // Close both loops at the reset shifts with a gain and a baseline error
+  // Close both loops with a gain and a baseline error
   // The samples are 3/4 of the levels plus 3 ADC steps, so the gain must settle at 4096 / 3, and the
-  // baseline must follow 12 * g / 1024 without growing swings.
-  task automatic run_stability(input int lag);
+  // baseline must follow 12 * g / 1024.
+  task automatic close_loops(input int gain_shift, input int base_shift, input int lag, input int keep,
+                             input int blocks, output real gain_trace[], output real base_trace[]);
     int stim[], level[], out_x[];
     bit pulse[], bank[];
     err_mode_e mode[];
-    real gain_trace[], base_trace[];
-    real gain_goal, gain_peak, base_peak, base_worst;
-    int gain_settle, base_settle;
-    stim = new[STABLE_BLOCKS*LANES];
-    level = new[STABLE_BLOCKS*LANES];
-    pulse = new[STABLE_BLOCKS];
-    bank = new[STABLE_BLOCKS];
-    mode = new[STABLE_BLOCKS];
-    set_bank[0] = loop_set(RESET_SHIFT, 1'b0, 0);
+    stim = new[blocks*LANES];
+    level = new[blocks*LANES];
+    pulse = new[blocks];
+    bank = new[blocks];
+    mode = new[blocks];
+    set_bank[0] = loop_set(gain_shift, 1'b0, 0);
+    set_bank[0].baseline_shift = 4'(base_shift);
     set_bank[0].baseline = 8'(STABLE_START_BASE);
-    gain_goal = 4096.0 / 3.0;
-    $display("sol_fe_tb: both loops at shift %0d from gain 1024 and baseline %0d, errors back after %0d clocks",
-             RESET_SHIFT, STABLE_START_BASE, lag);
+    $display("sol_fe_tb: gain shift %0d and baseline shift %0d from gain 1024 and baseline %0d, errors of %0d in 16 samples back after %0d clocks",
+             gain_shift, base_shift, STABLE_START_BASE, keep, lag);
 
     // Repeat five blocks that hold every level of the nominal target and sum to zero each
-    for (int n = 0; n < STABLE_BLOCKS; n++) begin
+    for (int n = 0; n < blocks; n++) begin
       pulse[n] = n == 0;
       bank[n] = 1'b0;
       mode[n] = ERR_CLOSED;
@@ -661,15 +693,26 @@ module sol_fe_tb;
       end
     end
 
-    play_loop(stim, level, pulse, bank, mode, 0, lag, out_x, gain_trace, base_trace);
+    play_loop(stim, level, pulse, bank, mode, 0, lag, keep, out_x, gain_trace, base_trace);
+  endtask
 
-    // Measure the overshoot past the goals and the last block outside the bands
+  // Measure the overshoot past the goals and the last block outside the bands
+  // A swing is a change of side of the baseline error outside the band.
+  function automatic void settling(input real gain_trace[], input real base_trace[], input int hold,
+                                   output real gain_peak, output real base_peak, output real base_worst,
+                                   output int gain_settle, output int base_settle, output int swings);
+    real gain_goal;
+    int blocks, side;
+    blocks = gain_trace.size();
+    gain_goal = 4096.0 / 3.0;
     gain_peak = 0.0;
     base_peak = 0.0;
     base_worst = 0.0;
     gain_settle = 0;
     base_settle = 0;
-    for (int n = 0; n < STABLE_BLOCKS; n++) begin
+    swings = 0;
+    side = 0;
+    for (int n = 0; n < blocks; n++) begin
       real gain_error, base_error;
       gain_error = gain_trace[n] - gain_goal;
       base_error = base_trace[n] - STABLE_OFFSET * gain_trace[n] / 1024.0;
@@ -677,9 +720,23 @@ module sol_fe_tb;
       if (base_error > base_peak) base_peak = base_error;
       if (gain_error > 0.01 * gain_goal || gain_error < -0.01 * gain_goal) gain_settle = n + 1;
       if (base_error > 1.0 || base_error < -1.0) base_settle = n + 1;
-      if (n >= STABLE_BLOCKS - STABLE_HOLD && (base_error > base_worst || -base_error > base_worst))
+      if (base_error > 1.0 && side < 0 || base_error < -1.0 && side > 0) swings++;
+      if (base_error > 1.0) side = 1;
+      if (base_error < -1.0) side = -1;
+      if (n >= blocks - hold && (base_error > base_worst || -base_error > base_worst))
         base_worst = (base_error > 0.0) ? base_error : -base_error;
     end
+  endfunction
+
+  // Close both loops at the reset shifts, errors one per sample
+  task automatic run_stability(input int lag);
+    real gain_trace[], base_trace[];
+    real gain_goal, gain_peak, base_peak, base_worst;
+    int gain_settle, base_settle, swings;
+    gain_goal = 4096.0 / 3.0;
+    close_loops(RESET_SHIFT, RESET_SHIFT, lag, 16, STABLE_BLOCKS, gain_trace, base_trace);
+    settling(gain_trace, base_trace, STABLE_HOLD, gain_peak, base_peak, base_worst, gain_settle,
+             base_settle, swings);
     $display("sol_fe_tb: gain %0.0f to %0.0f (goal %0.2f), within 1%% from block %0d, overshoot %0.2f",
              gain_trace[0], gain_trace[STABLE_BLOCKS-1], gain_goal, gain_settle, gain_peak);
     $display("sol_fe_tb: baseline %0.0f to %0.0f, within 1 of 12 * g / 1024 from block %0d, overshoot %0.2f, last %0d blocks within %0.2f",
@@ -690,6 +747,29 @@ module sol_fe_tb;
     end else begin
       failed++;
       $error("sol_fe_tb: the loops did not settle at lag %0d", lag);
+    end
+  endtask
+
+  // Close the baseline loop at shift 6 with the errors of the top level at a rate
+  // Without the rebase the loop carries the delay line and is unstable at this shift.
+  task automatic run_fast_baseline(input int lag, input int keep);
+    real gain_trace[], base_trace[];
+    real gain_peak, base_peak, base_worst;
+    int gain_settle, base_settle, swings;
+    close_loops(FAST_GAIN_SHIFT, FAST_BASE_SHIFT, lag, keep, FAST_BLOCKS, gain_trace, base_trace);
+    settling(gain_trace, base_trace, FAST_BLOCKS - FAST_SETTLE, gain_peak, base_peak, base_worst,
+             gain_settle, base_settle, swings);
+    $display("sol_fe_tb: baseline %0.0f to %0.0f, within 1 of 12 * g / 1024 from block %0d, overshoot %0.2f, %0d swings past the band, within %0.2f from block %0d on",
+             base_trace[0], base_trace[FAST_BLOCKS-1], base_settle, base_peak, swings, base_worst,
+             FAST_SETTLE);
+    $display("sol_fe_tb: gain %0.0f to %0.0f, within 1%% from block %0d", gain_trace[0],
+             gain_trace[FAST_BLOCKS-1], gain_settle);
+    if (base_settle < FAST_SETTLE && base_peak < FAST_OVERSHOOT && swings <= FAST_SWINGS) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("sol_fe_tb: the baseline loop at shift %0d rang or did not settle by block %0d (lag %0d)",
+             FAST_BASE_SHIFT, FAST_SETTLE, lag);
     end
   endtask
 
@@ -730,6 +810,11 @@ module sol_fe_tb;
     end
     $display("sol_fe_tb: %0d of %0d bursts flagged from their first sample", edges_flagged, edges);
     $display("sol_fe_tb: %0d flagged samples left as zero, %0d kept their value", replaced, kept);
+    $display("sol_fe_tb: %0d blocks checked with a rebase other than 0", rebase_moved);
+    if (rebase_moved == 0) begin
+      failed++;
+      $error("sol_fe_tb: the stimulus never moved the baseline within the rebase span");
+    end
     if (edges == 0 || edges_flagged != edges || replaced == 0 || kept != 0) begin
       failed++;
       $error("sol_fe_tb: a burst's first sample went unflagged or a flagged sample kept its value");
@@ -743,6 +828,8 @@ module sol_fe_tb;
     run_preset_restart(LAG_MAX);
     run_stability(LAG_MIN);
     run_stability(LAG_MAX);
+    run_fast_baseline(FAST_LAG_HIGH, FAST_KEEP_HIGH);
+    run_fast_baseline(FAST_LAG_LOW, FAST_KEEP_LOW);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("sol_fe_tb: %0d checks failed", failed);
