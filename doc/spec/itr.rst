@@ -94,6 +94,12 @@ front-end specification, Rebase). A sample that the front end saturated is
 saturated a second time, and the formula above is the definition. The
 look-ahead reads stages 0 to 2 and ``in``, which the change does not reach.
 
+``make unit-itr`` sends 2,000 random blocks straight into the delay line, with
+a new ``rebase`` in every clock, and compares stage ``D - 1`` and the stage
+after it with this rule in every clock. In that run 5,775 samples change,
+1,268 of them saturate, and 1,881 flagged samples meet a ``rebase`` other than
+0 and keep their value.
+
 NCO
 ---
 
@@ -655,17 +661,17 @@ Ratio  Offset   Acquired  Worst        Error at ``J``  ``J`` to 100    Worst RMS
                           acquisition
 =====  =======  ========  ===========  ==============  ==============  ==========
 0.5    -0.5 %   16 of 16  72 bits      0.0177 bit      0.0304 bit      0.0100 bit
-0.5    +0.5 %   16 of 16  72 bits      0.0158 bit      0.0256 bit      0.0105 bit
-0.94   -0.5 %   16 of 16  57 bits      0.0168 bit      0.0375 bit      0.0125 bit
-0.94   +0.5 %   16 of 16  57 bits      0.0105 bit      0.0258 bit      0.0171 bit
+0.5    +0.5 %   16 of 16  72 bits      0.0158 bit      0.0256 bit      0.0113 bit
+0.94   -0.5 %   16 of 16  57 bits      0.0168 bit      0.0375 bit      0.0131 bit
+0.94   +0.5 %   16 of 16  57 bits      0.0105 bit      0.0258 bit      0.0178 bit
 =====  =======  ========  ===========  ==============  ==============  ==========
 
 Every run is acquired at the first bit of block ``J`` (bit 72 at 0.5 and bit
 57 at 0.94) or earlier. The frequency preset lies between 0.88 and 1.11 times
 the true offset. No decision from bit 128 on is wrong outside the 24 bits
-after the upset. The RMS phase error from bit 400 on spreads from 0.0031 to
-0.0105 bit at 0.5 and from 0.0058 to 0.0171 bit at 0.94. The restart is
-acquired at bit 57 with an RMS phase error of 0.0100 bit.
+after the upset. The RMS phase error from bit 400 on spreads from 0.0030 to
+0.0113 bit at 0.5 and from 0.0052 to 0.0178 bit at 0.94. The restart is
+acquired at bit 57 with an RMS phase error of 0.0105 bit.
 
 Spread over stimulus seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -44,6 +44,7 @@ module sol_itr_tb;
   localparam real LATE_LIMIT = 0.1;
   localparam int LEND_FREQ = 200000;
   localparam int unsigned LEND_CLOCKS = 16;
+  localparam int unsigned REBASE_CLOCKS = 2000;
 
   logic                                 clk;
   logic                                 rst_n;
@@ -55,6 +56,9 @@ module sol_itr_tb;
   sol_itr_set_t                         itr_set      [         2];
   sol_loop_err_t                        loop_err;
   sol_fe_out_t                          fe_out;
+  sol_fe_out_t                          itr_in;
+  sol_fe_out_t                          direct_in;
+  bit                                   direct;
   sol_bits_t                            bits;
 
   int                                   passed;
@@ -130,10 +134,13 @@ module sol_itr_tb;
   sol_itr_corr_t corr;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Drive the unit from the front end, or directly for the delay line run
+  assign itr_in = direct ? direct_in : fe_out;
+
   sol_itr u_itr (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in      (fe_out),
+      .in      (itr_in),
       .set_bank(itr_set),
       .peer    (peer),
       .corr    (corr),
@@ -895,6 +902,82 @@ module sol_itr_tb;
     peer = '{default: '0};
   endtask
 
+  // Send random blocks straight into the delay line and follow them to its output
+  // Every clock carries another rebase, and flagged samples are 0 as the front end sends them, so a
+  // rebase that is dropped, taken a clock off or applied to a flagged sample changes in_d.
+  task automatic rebase_run();
+    sol_fe_out_t model[ITR_LOOKAHEAD+1];
+    sol_fe_out_t next[ITR_LOOKAHEAD+1];
+    int rebased, saturated, flagged, markers, wrong;
+
+    $display("delay line: %0d random blocks with random rebase, flags and markers", REBASE_CLOCKS);
+    configure(0.94, 4, 4, 3, 2);
+    direct = 1'b1;
+    direct_in = '0;
+    model = '{default: '0};
+    reset_with_gate();
+    @(negedge clk);
+    rebased = 0;
+    saturated = 0;
+    flagged = 0;
+    markers = 0;
+    wrong = 0;
+    for (int c = 0; c < REBASE_CLOCKS; c++) begin
+      sol_fe_out_t block;
+
+      // Draw the next block, with large samples and rebases now and then
+      block = '0;
+      for (int j = 0; j < LANES; j++) begin
+        block.erase[j] = draw(rng_state, 0, 3) == 0;
+        if (!block.erase[j])
+          block.x[j] = FE_W'(draw(rng_state, 0, 3) == 0 ? (draw(rng_state, 0, 1) ? 127 : -128)
+                                                         : int'(draw(rng_state, 0, 255)) - 128);
+      end
+      block.marker.start = draw(rng_state, 0, 63) == 0;
+      block.marker.fall = draw(rng_state, 0, 63) == 0;
+      block.marker.bank = 1'(draw(rng_state, 0, 1));
+      block.rebase = REBASE_W'(draw(rng_state, 0, 3) == 0 ? int'(draw(rng_state, 0, 511)) - 256
+                                                          : int'(draw(rng_state, 0, 16)) - 8);
+      direct_in = block;
+      @(negedge clk);
+
+      // Follow the edge that took the block
+      next[0] = direct_in;
+      for (int k = 1; k <= ITR_LOOKAHEAD; k++) next[k] = model[k-1];
+      for (int j = 0; j < LANES; j++) begin
+        int shifted;
+        if (model[ITR_LOOKAHEAD-2].erase[j]) begin
+          if (direct_in.rebase != '0) flagged++;
+          continue;
+        end
+        shifted = int'($signed(model[ITR_LOOKAHEAD-2].x[j])) - int'($signed(direct_in.rebase));
+        if (shifted != int'($signed(model[ITR_LOOKAHEAD-2].x[j]))) rebased++;
+        if (shifted > 127 || shifted < -128) saturated++;
+        if (shifted > 127) shifted = 127;
+        if (shifted < -128) shifted = -128;
+        next[ITR_LOOKAHEAD-1].x[j] = FE_W'(shifted);
+      end
+      model = next;
+      if (model[ITR_LOOKAHEAD-1].marker.start || model[ITR_LOOKAHEAD-1].marker.fall) markers++;
+
+      // Compare the last stage and the one after it
+      if (u_itr.in_d != model[ITR_LOOKAHEAD-1] || u_itr.in_q != model[ITR_LOOKAHEAD]) begin
+        wrong++;
+        if (wrong <= 5)
+          $display("ERROR: delay line clock %0d: in_d x %h erase %b marker %h, expected x %h erase %b marker %h",
+                   c, u_itr.in_d.x, u_itr.in_d.erase, u_itr.in_d.marker,
+                   model[ITR_LOOKAHEAD-1].x, model[ITR_LOOKAHEAD-1].erase,
+                   model[ITR_LOOKAHEAD-1].marker);
+      end
+    end
+    direct = 1'b0;
+    $display("delay line: %0d samples rebased, %0d of them saturated, %0d flagged samples left with a rebase on in, %0d markers, %0d clocks wrong",
+             rebased, saturated, flagged, markers, wrong);
+    check(wrong == 0, $sformatf("delay line: %0d clocks with a wrong block at the output", wrong));
+    check(rebased > 0 && saturated > 0 && flagged > 0 && markers > 0,
+          "delay line: the stimulus missed a rebase, a saturation, a flagged sample or a marker");
+  endtask
+
   initial begin
     automatic real ratios[2] = '{0.5, 0.94};
     automatic real offsets[2] = '{-0.005, 0.005};
@@ -1010,6 +1093,7 @@ module sol_itr_tb;
     // Run the collisions last, so that their draws leave the stimulus of the runs above alone
     collision_runs();
     follow_runs();
+    rebase_run();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
