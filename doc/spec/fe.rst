@@ -175,9 +175,12 @@ marker), block ``n`` leaves with
 ``rebase = bl(n) - bl(n - 19)``
 
 The difference is exact in 9 bits and is registered into ``out`` with the
-block's ``x``. 19 is ``D - 1``. Blocks before block 0 take ``bl = 0``, so the
-first 19 blocks after reset give ``rebase = bl(n)``. ``rebase`` does not
-depend on the erasure flags, and a flagged sample still leaves as 0.
+block's ``x``. 19 is ``D - 1``. The first clock after reset is clock 0, so
+blocks -9 to -1 are the pipeline's fill blocks, whose ``x`` is computed in
+clocks 0 to 8 (see Reset). Their ``bl`` is the baseline in use in that clock,
+which is 0 unless ``B`` has moved since reset. Blocks before block -9 take
+``bl = 0``. ``rebase`` does not depend on the erasure flags, and a flagged
+sample still leaves as 0.
 
 ``sol_itr`` subtracts the ``rebase`` of the block on its input from the
 unflagged samples of the block that entered its delay line 19 clocks earlier,
@@ -207,9 +210,10 @@ up to six blocks of errors after each restart, which ``sol_itr`` sends with
 of ``sol_itr`` changes, ``a`` must change with it.
 
 An error of block ``a`` was measured with the gain of block ``a`` and, through
-the rebase, with the baseline of block ``a + 19``. Both blocks come no later
-than block ``m - 27``, so the rule above still drops every error that was
-measured before the latest restart.
+the rebase, with the baseline of block ``a + 19``. The errors of clock ``m``
+therefore rest on the baselines of blocks ``m - 27`` to ``m - 21``, and a
+restart after any of these blocks lies in the range that the rule checks, so
+the rule still drops every error that was measured before the latest restart.
 
 A block's errors reach the gain update 33 to 39 clocks after its ``p`` was
 computed. With ``d`` the loop latency in blocks, the update that first changes
