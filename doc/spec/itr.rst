@@ -697,34 +697,40 @@ that miss any target.
 Aided shifts    Late, no    Late, with  Late       Latest, no      RMS of 0.02   Missed
 at 0.94         upset       an upset    restarts   upset           bit or more
 ==============  ==========  ==========  =========  ==============  ============  ==========
-4 and 3         75          11          2          bit 263         8             91
-4 and 4         31          8           1          bit 382         8             44
-5 and 3         24          6           0          bit 310         5             31
-5 and 4         15          8           0          bit 265         7             25
-5 and 5         20          10          0          bit 371         8             33
-6 and 3         53          10          0          bit 386         7             65
+4 and 3         75          12          2          bit 263         9             93
+4 and 4         31          11          1          bit 382         9             47
+5 and 3         24          10          0          bit 306         6             36
+5 and 4         15          9           0          bit 265         8             27
+5 and 5         20          12          0          bit 303         10            35
+6 and 3         53          7           1          bit 386         7             63
 ==============  ==========  ==========  =========  ==============  ============  ==========
+
+The tables of this section were measured with the rebase in the delay line
+(see Delay line). The figures of the next paragraph come from the RTL before
+the rebase, except where it says otherwise.
 
 A first pass over 64 seeds (``--seeds 64`` with ``kp_pre_shift`` 3 to 7 and
 ``ki_pre_shift`` 1 to 8) found nothing better. At 0.94 an integral shift of 1
 or 2 leaves 10 to 57 % of the runs without an upset late, and a proportional
-shift of 3 leaves at least a quarter of them late. At 0.5,
-from ``--pre-low``, the former shifts 3 and 1 leave 45 runs without an upset
-and 4 with one late (latest bit 327 and 671). With 3 and 2 one run is late,
-at bit 109, and so it is with 4 and 2, while 3 and 3 and 5 and 2 give two
-late runs and 6 and 2 give seven. No run at 0.5 reaches 0.02 bit RMS with
-any of these.
+shift of 3 leaves at least a quarter of them late. At 0.5, from
+``--pre-low``, the former shifts 3 and 1 leave 45 runs without an upset and 4
+with one late (latest bit 327 and 671). With 3 and 2 one run is late, at bit
+109 (two with the rebase, at bit 109 and 163), and so it is with 4 and 2,
+while 3 and 3 and 5 and 2 give two late runs and 6 and 2 give seven. No run
+at 0.5 reaches 0.02 bit RMS with any of these.
 
 The runs that remain late have a poor frequency preset rather than a noisy
 aided loop. ``make itr-seeds`` also counts the runs whose preset is 8 % or
-more off the true offset (about 4 % of the runs). With the former shifts 50
-of the 75 late runs at 0.94 without an upset had a good preset, and with 5
-and 4 none has. All 15 lie among the 338 runs with a poor preset (0.84 to
+more off the true offset (about 4 % of the runs). With the former shifts 52
+of the 75 late runs at 0.94 without an upset have a good preset, and with 5
+and 4 none has. All 15 lie among the 340 runs with a poor preset (0.84 to
 0.90 or 1.08 to 1.14 times the offset, shown by ``--list``), and their
 phase leaves 0.05 bit around the end of the aided bits and is back within
-it for good by bit 265. At 0.5 the one late run has a poor preset too. Seven
-of the eight late runs at 0.94 with an upset are late because of the upset,
-after bit 600.
+it for good by bit 265. At 0.5 one of the two late runs has a poor preset
+too. The other (seed 253, a preset of 1.04 times the offset) peaks at 0.0511
+bit between bits 157 and 162, and stays within 0.05 bit without the rebase.
+Eight of the nine late runs at 0.94 with an upset are late because of the
+upset, after bit 600.
 
 The table below comes from ``make itr-seeds ITR_SEEDS_ARGS="--seeds 256
 --high 5,4 --high 5,5 --high 5,6 --high 6,5 --high 6,6"``, with 4 and 4 at
@@ -738,23 +744,23 @@ Shifts at 0.94  99th            Worst RMS,     Worst RMS,     RMS of 0.02   Late
                 percentile,     no upset       all runs       bit or more
                 no upset
 ==============  ==============  =============  =============  ============  ============
-5 and 4         0.0192 bit      0.0260 bit     0.0332 bit     127           68
-5 and 5         0.0140 bit      0.0197 bit     0.0228 bit     7             23
-5 and 6         0.0146 bit      0.0202 bit     0.0208 bit     4             23
-6 and 5         0.0171 bit      0.0251 bit     0.0287 bit     47            34
-6 and 6         0.0174 bit      0.0275 bit     0.0275 bit     31            61
+5 and 4         0.0192 bit      0.0259 bit     0.0340 bit     130           73
+5 and 5         0.0140 bit      0.0196 bit     0.0233 bit     8             24
+5 and 6         0.0146 bit      0.0203 bit     0.0213 bit     6             24
+6 and 5         0.0172 bit      0.0247 bit     0.0293 bit     46            35
+6 and 6         0.0175 bit      0.0271 bit     0.0271 bit     32            61
 ==============  ==============  =============  =============  ============  ============
 
 The shifts 5 and 5 and 5 and 6 are alike within the spread of the seeds, and
 the test takes 5 and 5, whose integral path follows a frequency error twice
 as fast. At 0.5 the shifts 4 and 4 keep every one of the 8,192 runs under
 0.02 bit (worst 0.0179 bit, in a run with an upset), where 4 and 3 reach
-0.02 bit in 9 runs with an upset (worst 0.0243 bit). No setting at 0.94
-meets the RMS target in every run. Of the seven runs with 5 and 5 at 0.02
-bit or more, six have an upset, and in five of these the upset also carries
-the phase more than 0.05 bit off. The seventh is a restart (0.0208 bit).
+0.02 bit in 10 runs with an upset (worst 0.0244 bit). No setting at 0.94
+meets the RMS target in every run. Of the eight runs with 5 and 5 at 0.02
+bit or more, seven have an upset, and in five of these the upset also carries
+the phase more than 0.05 bit off. The eighth is a restart (0.0205 bit).
 
 On 111000 data (16 seeds) no run with 5 and 5 decides a bit wrong, and the
-worst RMS is 0.036 bit, against 0.055 bit with 5 and 4 and 0.029 bit with
-5 and 6. With 4 and 3 at 0.94 (``--high 4,3``) 496 of the 528 runs decide
+worst RMS is 0.037 bit, against 0.054 bit with 5 and 4 and 0.030 bit with
+5 and 6. With 4 and 3 at 0.94 (``--high 4,3``) 502 of the 528 runs decide
 bits wrong.
