@@ -280,12 +280,14 @@ Preamble acquisition
 
 The loops alone cannot remove a large gain or baseline error within the
 preamble. Their error comes back through ``sol_itr`` 32 to 38 clocks after
-its block has passed the gain stage (see Loop latency), so no loop step makes
-the error fall faster than about e-fold in 35 clocks. The errors of the first
-tracked bits return only that long after timing is locked, and a gain error
-of 3 dB would be almost unchanged at the sync mark. The unit therefore
-measures the preamble itself and sets ``G`` and ``B`` once per sector from
-that measurement. The loops then continue from there.
+its block has passed the gain stage (see Loop latency), so no step of the
+gain loop makes the error fall faster than about e-fold in 35 clocks, and no
+step of the baseline loop, whose latency is 14 to 17 blocks, faster than
+about e-fold in 15 to 18 blocks. The errors of the first tracked bits return
+only that long after timing is locked, and a gain error of 3 dB would be
+almost unchanged at the sync mark. The unit therefore measures the preamble
+itself and sets ``G`` and ``B`` once per sector from that measurement. The
+loops then continue from there.
 
 The measurement takes the 16 blocks that begin with the block carrying the
 start marker (block ``s`` to ``s + 15``, 64 samples) and forms, over the ``u``
