@@ -37,8 +37,9 @@ class FixedFrontEnd(fe.FrontEnd):
 
 
 class FixedTiming(itr.TimingRecovery):
-    def block(self, block, window, erase_window, start, fall, settings):
-        return super().block(block, [to_sample(v) for v in window], erase_window, start, fall, settings)
+    def block(self, block, window, erase_window, start, fall, settings, rebase=0):
+        return super().block(block, [to_sample(v) for v in window], erase_window, start, fall, settings,
+                             to_sample(rebase, fe.REBASE_W))
 
 
 class FixedEqualizer(eq2d.Equalizer):

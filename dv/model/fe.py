@@ -1,5 +1,7 @@
 """Reader front end model"""
 
+from collections import deque
+
 from . import rnd
 
 FE_W = 8
@@ -20,6 +22,9 @@ PREAMBLE_GAIN_MAX = 4095
 # Loop errors of the update in which a block has its p computed belong to the block this many earlier
 # (20 blocks of delay line in the timing recovery, its output pipeline and the 14-bit decision delay)
 ERROR_AGE = 39
+# A block's rebase acts on the block this many earlier, one less than the timing recovery's delay line
+REBASE_SPAN = 19
+REBASE_W = FE_W + 1
 
 
 def sat_int(value, width):
@@ -110,6 +115,9 @@ class FrontEnd:
         self.preamble = None
         self.history = []
         self.restarts = []
+        self.baselines = deque([0] * REBASE_SPAN, maxlen=REBASE_SPAN)
+        self.baseline = 0
+        self.rebase = 0
 
     def _source(self, index):
         """Settings and erasure of the block that the errors of an update belong to, the first block's settings
@@ -140,7 +148,9 @@ class FrontEnd:
 
         gain_sums and base_sums are the registered loop-error sums that the
         gain and baseline updates of this block use (Sg, Sb). The detector
-        must have seen this block and the two after it.
+        must have seen this block and the two after it. The block's baseline
+        and its rebase (bl of this block less bl of the block REBASE_SPAN
+        before it, 0 before reset) are left in baseline and rebase.
         """
         asym = to_signed(int(settings["asym"]), 8)
 
@@ -202,6 +212,11 @@ class FrontEnd:
         # Subtract baseline, then update the baseline loop
         base = to_signed(int(settings["baseline"]), 8) if start else self.base_acc >> 8
         x = [0 if flag else sat_int(rnd(p, 10) - base, FE_W) for p, flag in zip(products, erase)]
+
+        # Keep the change of baseline since the block that the delay line rebases with it
+        self.baseline = base
+        self.rebase = base - self.baselines[0]
+        self.baselines.append(base)
         if start:
             self.base_acc = to_signed(int(settings["baseline"]), 8) * 256
         elif apply:

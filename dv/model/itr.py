@@ -3,6 +3,7 @@
 from collections import deque
 
 from . import rnd
+from .fe import FE_W
 
 Y_W = 8
 ERR_W = 8
@@ -79,6 +80,19 @@ def angle(re, im):
     w = rnd(t * (1024 - t), 10)
     th = rnd(512 * t + 178 * w, 10)
     return (-th if b < 0 else th), turn
+
+
+def rebase_line(line, rebase, subtract):
+    """Rebase the unflagged samples of the block second from the delay line's output, in every window that
+    holds them: the last two of the window before, the middle four of its own and the first of the next."""
+    if not rebase or len(line) < 2:
+        return
+    for index, lanes in ((0, (5, 6)), (1, (1, 2, 3, 4)), (2, (0,))):
+        if index < len(line):
+            window, erase_window = line[index][0], line[index][1]
+            for lane in lanes:
+                if not erase_window[lane]:
+                    window[lane] = subtract(window[lane], rebase)
 
 
 def preamble_symbol(x):
@@ -417,18 +431,21 @@ class TimingRecovery:
             self.previous = (y, level, usable)
         return ted
 
-    def block(self, block, window, erase_window, start, fall, settings):
+    def block(self, block, window, erase_window, start, fall, settings, rebase=0):
         """Take the block on in, and resample the block that leaves the delay line in this clock.
 
         block counts clocks, window holds the seven samples at times
         4*block-1 .. 4*block+5 and erase_window their erasure flags. The
-        bits sent and their instants belong to block - delay.
+        bits sent and their instants belong to block - delay. rebase is the
+        front end's rebase of the block on in, which the unflagged samples of
+        the block delay - 1 clocks older take on their way to the last stage.
         """
         # Measure the undelayed block, and start the delay line with zero blocks of the bank at reset
         self.ahead.block(block, window, erase_window, bool(start and settings["acq_enable"]), settings)
         if self.line is None:
-            self.line = deque([([0] * 7, [False] * 7, False, False, settings)] * self.delay)
-        self.line.append((window, erase_window, start, fall, settings))
+            self.line = deque(([0] * 7, [False] * 7, False, False, settings) for _ in range(self.delay))
+        self.line.append((list(window), list(erase_window), start, fall, settings))
+        rebase_line(self.line, rebase, lambda x, r: sat_int(x - r, FE_W))
         window, erase_window, start, fall, settings = self.line.popleft()
         return self._resample(block, window, erase_window, start, fall, settings)
 

@@ -139,6 +139,8 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     fe_erase = np.zeros((clocks, readers, LANES), dtype=bool)
     gain_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
     base_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
+    rebases = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
+    fe_baseline = np.zeros((clocks, readers), dtype=value)
     itr_blocks = [[None] * readers for _ in range(clocks)]
     flat_x = [[0] * (1 + LANES * FILL_BLOCKS) for _ in range(readers)]
     flat_e = [[False] * (1 + LANES * FILL_BLOCKS) for _ in range(readers)]
@@ -185,7 +187,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     fill_blocks = [[None] * readers for _ in range(FILL_BLOCKS)]
     for c in range(-FILL_BLOCKS, -2):
         _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
-                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
+                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, rebases, 0)
 
     # Update the loops in the clocks whose stages hold no block yet, because the first loop errors can
     # reach the front end before the input register's block does
@@ -198,8 +200,9 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         x, erase = fronts[r].block(held[r], False, fill_settings["fe"], *loop_sums(-1, r))
         flat_x[r][-LANES:] = x
         flat_e[r][-LANES:] = erase
+        rebases[FILL_BLOCKS - 1, r] = fronts[r].rebase
     _itr_block(-2, readers, timers, flat_x, flat_e, False, False, fill_settings,
-               fill_blocks[-2 + FILL_BLOCKS], gain_sums, base_sums, 0)
+               fill_blocks[-2 + FILL_BLOCKS], gain_sums, base_sums, rebases, 0)
 
     for n in range(clocks):
         settings = block_settings[n]
@@ -209,6 +212,8 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
             x, erase = fronts[r].block(adc[n, r], bool(pulse[n]), settings["fe"], *loop_sums(n, r))
             fe_x[n, r] = x
             fe_erase[n, r] = erase
+            fe_baseline[n, r] = fronts[r].baseline
+            rebases[n + FILL_BLOCKS, r] = fronts[r].rebase
             flat_x[r] += x
             flat_e[r] += erase
 
@@ -216,10 +221,10 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         c = n - 1
         if c >= 0:
             _itr_block(c, readers, timers, flat_x, flat_e, bool(pulse[c]), bool(fall[c]),
-                       block_settings[c], itr_blocks[c], gain_sums, base_sums, delayed_bank(c), raised)
+                       block_settings[c], itr_blocks[c], gain_sums, base_sums, rebases, delayed_bank(c), raised)
         else:
             _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
-                       fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, 0)
+                       fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, rebases, 0)
 
     # Raise no_estimate on the output clock after each block J without an estimate
     for index, r in raised:
@@ -255,14 +260,15 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     aligned = [dict(entry, clock=entry["clock"] + offset) for entry in sync.out]
     events = [(clock + offset, index, outcome) for clock, index, outcome in sync.events]
     return records, dict(
-        fe_x=fe_x, fe_erase=fe_erase, fall=fall, bank=block_bank,
+        fe_x=fe_x, fe_erase=fe_erase, fe_baseline=fe_baseline, rebase=rebases[FILL_BLOCKS:].copy(),
+        fall=fall, bank=block_bank,
         itr=itr_blocks, fill=fill_blocks, aligned=aligned, events=events,
         latency=dict(fe=FE_LAT, itr=offset),
     )
 
 
 def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, block_out,
-               gain_sums, base_sums, bank, raised=None):
+               gain_sums, base_sums, rebases, bank, raised=None):
     settings = block_settings["itr"]
     first = LANES * (c + FILL_BLOCKS)
     row = c + FILL_BLOCKS
@@ -275,7 +281,8 @@ def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, 
         # Take the window from the last sample of block c - 1 to the second of block c + 1
         window = flat_x[r][first:first + 7]
         erase_window = flat_e[r][first:first + 7]
-        bits, (start, fall_mark) = timers[r].block(c, window, erase_window, pulse, fall, settings)
+        bits, (start, fall_mark) = timers[r].block(c, window, erase_window, pulse, fall, settings,
+                                                   rebases[row, r].item())
         for i, bit in enumerate(bits):
             bit.setdefault("start", start and i == 0)
             bit.setdefault("fall", fall_mark and i == 0)

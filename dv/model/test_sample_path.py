@@ -11,7 +11,7 @@ if __package__ in (None, ""):
 
 from model import chan, float_path, lifecycle, sample_path, selftest  # noqa: E402
 from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
-from model.fe import FrontEnd  # noqa: E402
+from model.fe import FE_W, REBASE_SPAN, REBASE_W, FrontEnd  # noqa: E402
 from model.itr import ITR_LOOKAHEAD, RESET_CORR, LookAhead, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
 from model.sync import Sync, near_phase, preamble_phase  # noqa: E402
@@ -182,6 +182,50 @@ def test_delay_line_holds_blocks_back():
         assert got == want, c
         assert delayed.phase == direct.phase
     assert sum(bit["start"] for bit in got) <= 1
+
+
+def rebased_window(blocks, rebases, k, saturate=True, delay=ITR_LOOKAHEAD):
+    """Window of block k as it leaves the delay line: every unflagged sample of block b less the rebase of block
+    b + delay - 1, saturated, and the zero blocks of the reset in place of the blocks before block 0."""
+    window, erase = (list(blocks[k][0]), list(blocks[k][1])) if k >= 0 else ([0] * 7, [False] * 7)
+    for i in range(7):
+        late = (4 * k - 1 + i) // 4 + delay - 1
+        rebase = rebases[late] if 0 <= late < len(rebases) else 0
+        if not erase[i]:
+            window[i] -= rebase
+            if saturate:
+                window[i] = max(-(1 << (FE_W - 1)), min((1 << (FE_W - 1)) - 1, window[i]))
+    return window, erase
+
+
+def test_delay_line_rebases_the_block_entering_its_last_stage():
+    # Each block leaves with the baseline of the block D - 1 behind it, its flagged samples untouched, and
+    # the look-ahead still sees the samples as they arrived
+    rng = np.random.default_rng(22)
+    clocks = 90
+    samples = rng.integers(-120, 120, 4 * (clocks + 2)).tolist()
+    erase = [bool(v) for v in rng.random(4 * (clocks + 2)) < 0.1]
+    rebases = rng.integers(-(1 << (REBASE_W - 1)), 1 << (REBASE_W - 1), clocks).tolist()
+    settings = dict(ITR_SET, step=0x12345, nominal=[16, 32, 16])
+    blocks = [(samples[4 * c:4 * c + 7], erase[4 * c:4 * c + 7], False, False, settings) for c in range(clocks)]
+    delayed = TimingRecovery()
+    direct = TimingRecovery(0)
+    looked = []
+    delayed.ahead.block = lambda clock, window, *rest: looked.append(list(window))
+    saturated = 0
+    for c in range(clocks):
+        got, _ = delayed.block(c, *blocks[c], rebase=rebases[c])
+        window, flags = rebased_window(blocks, rebases, c - ITR_LOOKAHEAD)
+        saturated += sum(abs(v) in (127, 128) for v in window)
+        want, _ = direct.block(c, window, flags, False, False, settings)
+        for bit in want:
+            for key in ("instant", "nco_instant"):
+                if bit[key] is not None:
+                    bit[key] -= ITR_LOOKAHEAD << 18
+        assert got == want, c
+        assert delayed.phase == direct.phase
+        assert looked[c] == blocks[c][0]
+    assert saturated > 20
 
 
 def test_delay_line_starts_the_nco_at_the_marker():
@@ -834,6 +878,29 @@ def test_fe_baseline_loop_step():
     assert front.base_acc == -3 * 256 + 512
     x, _ = front.block([0] * 4, False, FE_SET, 0, 0)
     assert x == [1] * 4
+
+
+def test_fe_rebase_spans_the_delay_line():
+    # The rebase of block n is bl(n) - bl(n - 19), with bl 0 before reset and the bank's start baseline on a
+    # block with a start marker, and flagged samples do not change it
+    assert REBASE_SPAN == ITR_LOOKAHEAD - 1
+    front = FrontEnd()
+    baselines = []
+    for n in range(60):
+        front.block([0] * 4, n == 45, dict(FE_SET, baseline=-100), 0, 256)
+        baselines.append(front.baseline)
+        earlier = baselines[n - REBASE_SPAN] if n >= REBASE_SPAN else 0
+        assert front.rebase == baselines[n] - earlier, n
+    assert baselines[:45] == list(range(45)) and baselines[45] == -100
+    assert front.rebase == -100 - 40
+
+    # The full swing of bl needs all nine bits
+    front = FrontEnd()
+    front.block([0] * 4, True, dict(FE_SET, baseline=127), 0, 0)
+    for _ in range(REBASE_SPAN - 1):
+        front.block([0] * 4, False, dict(FE_SET, baseline_freeze=1), 0, 0)
+    front.block([0] * 4, True, dict(FE_SET, baseline=-128), 0, 0)
+    assert front.rebase == -255 and -(1 << (REBASE_W - 1)) <= front.rebase
 
 
 def fe_run(blocks, settings, starts=(), gain_sums=0, base_sums=0):
@@ -1614,10 +1681,10 @@ def test_chan_baseline_gain_and_slip():
 
 # Whole sample path
 def path_stimulus(rate=0.9375, offset=0.0, phase=0.3, skew=(0, 20, 40), n_bits=1024, snr=30.0, seed=3,
-                  data=None):
+                  data=None, **channel):
     # Draw one sector and the settings matched to its channel
     c = chan.Channel(readers=len(skew), tracks=3, skew=list(skew), snr_db=snr, rate=rate,
-                     offset=offset, phase=phase)
+                     offset=offset, phase=phase, **channel)
     stimulus = chan.generate(c, [chan.Sector(n=n_bits, data=data)], seed=seed)
     cfg = sample_path.make_cfg(READERS=len(skew))
     settings = chan.matched_settings(c, mem=cfg["ISI_MEM"])
@@ -1730,6 +1797,56 @@ def test_path_front_end_loop_delays():
                     base_acc = min(max(base_acc + ((fb[n - 9 + fill] * 256) >> fe["baseline_shift"]), -32768), 32767)
                 if used(n - 38, n + 1, r) and n >= 9:
                     base_acc = min(max(base_acc + ((sb[n - 9] * 256) >> fe["baseline_shift"]), -32768), 32767)
+
+
+class UnrebasedFrontEnd(FrontEnd):
+    def block(self, *args):
+        out = super().block(*args)
+        self.rebase = 0
+        return out
+
+
+def test_path_rebase_reaches_the_delay_line_output():
+    # Under baseline wander at baseline_shift 6 every sample leaves the delay line with the baseline of the
+    # block 19 behind it, and the tentative decisions are right only with the rebase
+    stimulus, cfg, settings = path_stimulus(n_bits=2048, baseline=-2.0, wander=[[2.0, 1500]], seed=11)
+    settings["fe"].update(gain_shift=4, baseline_shift=6)
+    seen = {}
+    original = TimingRecovery._resample
+
+    def resample(self, block, window, erase_window, *rest):
+        seen[self.reader, block - self.delay] = list(window)
+        return original(self, block, window, erase_window, *rest)
+
+    TimingRecovery._resample = resample
+    try:
+        records, trace = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],
+                                                     [settings], trace=True)
+    finally:
+        TimingRecovery._resample = original
+    rebase, baseline, x, flags = trace["rebase"], trace["fe_baseline"], trace["fe_x"], trace["fe_erase"]
+    clocks = x.shape[0]
+    assert np.array_equal(rebase[REBASE_SPAN:], baseline[REBASE_SPAN:] - baseline[:-REBASE_SPAN])
+    assert np.count_nonzero(rebase) > clocks // 4
+
+    def leaving(k, r):
+        late = rebase[k + REBASE_SPAN, r]
+        return [v if flag else min(max(v - late, -128), 127) for v, flag in zip(x[k, r], flags[k, r])]
+
+    for r in range(3):
+        for k in range(1, clocks - ITR_LOOKAHEAD - 1):
+            window = leaving(k - 1, r)[3:] + leaving(k, r) + leaving(k + 1, r)[:2]
+            assert seen[r, k] == window, (r, k)
+
+    truth = stimulus["sectors"][0]["data"]
+    wrong = [int(np.sum(records[0]["decisions"][t][8:-8] != truth[t][8:-8])) for t in range(3)]
+    assert wrong == [0, 0, 0], wrong
+    units = dict(sample_path.FIXED_UNITS, front_end=UnrebasedFrontEnd)
+    records = sample_path.run_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"], [settings],
+                                          units=units)
+    wrong = [int(np.sum(records[0]["decisions"][t][8:-8] != truth[t][8:-8])) for t in range(3)]
+    print(f"test_path_rebase_reaches_the_delay_line_output: {wrong} wrong tentative decisions without the rebase")
+    assert sum(wrong) > 0
 
 
 def test_path_timing_targets():
