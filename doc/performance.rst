@@ -155,11 +155,12 @@ No sector was lost and no track misaligned. The fixed-point chain reaches
 BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of
 0.14 dB, within the target of 0.3 dB. On revision 8addd8d, with the former
 tracking shifts of 5 and 4, the same run gave 19.73 and 19.59 dB, and on
-40c7299, before the look-ahead, 19.74 and 19.59 dB. The double-precision
-front end does not drop the loop errors of blocks before a restart, as the
-fixed-point one does since the look-ahead, and its model has no kick from
-window 1 for a reader whose window 2 is lost, because the accuracy channel
-has no asperity.
+40c7299, before the look-ahead, 19.74 and 19.59 dB. In these runs the
+double-precision front end did not yet drop the loop errors of blocks before a
+restart, and neither chain moved the baseline of the samples in the timing
+recovery's delay line. Both chains now do, and ``make accuracy`` has not been
+run since. The double-precision model has no kick from window 1 for a reader
+whose window 2 is lost, because the accuracy channel has no asperity.
 
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~

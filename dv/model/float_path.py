@@ -7,10 +7,10 @@ import numpy as np
 
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
-from .fe import GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, AsperityDetector
+from .fe import ERROR_AGE, GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, REBASE_SPAN, AsperityDetector
 from .itr import (ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, DECISION_DELAY, ESTIMATE_FLOOR,
                   ITR_LOOKAHEAD, KICK_DELAY, LATE_FREQ_BLOCKS, LATE_KICK_BLOCKS, PEER_DELAY, WINDOW_1, WINDOW_2,
-                  preamble_symbol, to_signed)
+                  preamble_symbol, rebase_line, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -37,6 +37,19 @@ class FloatFrontEnd:
         self.detector = AsperityDetector()
         self.blocks = 0
         self.preamble = None
+        self.history = []
+        self.restarts = []
+        self.baselines = deque([0.0] * REBASE_SPAN, maxlen=REBASE_SPAN)
+        self.baseline = 0.0
+        self.rebase = 0.0
+
+    def _source(self, index):
+        if index < 0:
+            return self.history[0][0], False
+        return self.history[index]
+
+    def _restarted(self, after, until):
+        return any(after < block <= until for block in self.restarts[-2:])
 
     def detect(self, samples, settings):
         self.detector.block([float(a) for a in samples], settings)
@@ -54,9 +67,13 @@ class FloatFrontEnd:
         corrected = [4.0 * a + asym * a * a / 1024.0 for a in (float(v) for v in samples)]
 
         # Flag thermal asperities as the fixed-point unit does
-        erase = self.detector.flags(self.blocks)
+        index = self.blocks
+        erase = self.detector.flags(index)
         self.blocks += 1
         erased = any(erase)
+        self.history.append((settings, erased))
+        if start:
+            self.restarts.append(index)
 
         # Measure the preamble as the fixed-point unit does
         if start:
@@ -76,10 +93,12 @@ class FloatFrontEnd:
                 estimate = GAIN_MAX
                 if apply and preamble["magnitude"] > 0:
                     estimate = min(PREAMBLE_SAMPLES * preamble["level"] / preamble["magnitude"], GAIN_MAX)
+                if apply:
+                    self.restarts.append(index + 1)
             else:
                 preamble["blocks"] += 1
 
-        # Gain
+        # Gain, from errors of blocks since the latest restart, at the settings of their own block
         gain = int(settings["gain"]) / 1024.0 if start else self.gain
         products = [u * gain for u in corrected]
         if start:
@@ -87,11 +106,14 @@ class FloatFrontEnd:
         elif apply:
             if not settings["gain_freeze"]:
                 self.gain = estimate
-        elif not settings["gain_freeze"] and not erased:
-            step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
-            self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
+        else:
+            source, flagged = self._source(index - ERROR_AGE)
+            used = not flagged and not self._restarted(index - ERROR_AGE, index)
+            if used and not source["gain_freeze"]:
+                step = gain_sums * 2.0 ** (8 - int(source["gain_shift"])) / float(1 << 18)
+                self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
 
-        # Baseline
+        # Baseline, by the same rule one block later
         start_base = float(to_signed(int(settings["baseline"]), 8))
         base = start_base if start else self.base
         x = [0.0 if flag else p - base for p, flag in zip(products, erase)]
@@ -100,9 +122,17 @@ class FloatFrontEnd:
         elif apply:
             if not settings["baseline_freeze"]:
                 self.base = preamble["total"] * self.gain / PREAMBLE_SAMPLES
-        elif not settings["baseline_freeze"] and not erased:
-            self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
-                            BASE_LIMIT)
+        else:
+            source, flagged = self._source(index + 1 - ERROR_AGE)
+            used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
+            if used and not source["baseline_freeze"]:
+                self.base = min(max(self.base + base_sums / 2.0 ** int(source["baseline_shift"]), -BASE_LIMIT),
+                                BASE_LIMIT)
+
+        # Keep the change of baseline since the block that the delay line rebases with it
+        self.baseline = base
+        self.rebase = base - self.baselines[0]
+        self.baselines.append(base)
         return x, erase
 
 
@@ -408,12 +438,13 @@ class FloatTimingRecovery:
         self.freq = min(max(self.freq - ted * 16.0 / 2.0 ** int(ki) / Q24, -F_LIMIT), F_LIMIT)
         return kick, None
 
-    def block(self, block, window, erase_window, start, fall, settings):
-        # Measure the undelayed block, and resample the one that leaves the delay line
+    def block(self, block, window, erase_window, start, fall, settings, rebase=0.0):
+        # Measure the undelayed block, rebase the one entering the last stage and resample the one that leaves
         self.ahead.block(block, window, erase_window, bool(start and settings["acq_enable"]), settings)
         if self.line is None:
-            self.line = deque([([0.0] * 7, [False] * 7, False, False, settings)] * self.delay)
-        self.line.append((window, erase_window, start, fall, settings))
+            self.line = deque(([0.0] * 7, [False] * 7, False, False, settings) for _ in range(self.delay))
+        self.line.append((list(window), list(erase_window), start, fall, settings))
+        rebase_line(self.line, rebase, lambda x, r: x - r)
         window, erase_window, start, fall, settings = self.line.popleft()
 
         step = int(settings["step"]) / Q16

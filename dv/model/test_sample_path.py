@@ -2006,6 +2006,60 @@ def test_float_acquisition_places_block_j():
         assert len(errors) > 100 and max(abs(e) for e in errors) < 0.01, scale
 
 
+def test_float_delay_line_rebases_without_saturation():
+    rng = np.random.default_rng(23)
+    clocks = 90
+    samples = (rng.random(4 * (clocks + 2)) * 240.0 - 120.0).tolist()
+    erase = [bool(v) for v in rng.random(4 * (clocks + 2)) < 0.1]
+    rebases = (rng.random(clocks) * 500.0 - 250.0).tolist()
+    settings = dict(ITR_SET, step=0x12345, nominal=[16, 32, 16])
+    blocks = [(samples[4 * c:4 * c + 7], erase[4 * c:4 * c + 7], False, False, settings) for c in range(clocks)]
+    delayed = float_path.FloatTimingRecovery()
+    direct = float_path.FloatTimingRecovery(0)
+    for c in range(clocks):
+        got, _ = delayed.block(c, *blocks[c], rebase=rebases[c])
+        window, flags = rebased_window(blocks, rebases, c - ITR_LOOKAHEAD, saturate=False)
+        want, _ = direct.block(c, window, flags, False, False, settings)
+        # Compare the instants to a millionth of a sample, because their origins differ by D blocks
+        for bits, origin in ((got, ITR_LOOKAHEAD * 4), (want, 0)):
+            for bit in bits:
+                for key in ("instant", "nco_instant"):
+                    if bit[key] is not None:
+                        bit[key] = round(bit[key] / 65536.0 + origin, 6)
+        assert got == want, c
+
+
+def test_float_fe_loops_follow_the_fixed_point_rules():
+    # At shifts of 8 and below every update is exact in both models, so the accumulators agree block by block
+    # only if the double-precision front end drops the same errors and reads the same settings: errors of
+    # blocks before a restart or with a flag are dropped, and shifts and freezes come from the error's block
+    rng = np.random.default_rng(24)
+    settings = [dict(FE_SET, gain_shift=6, baseline_shift=7, ta_enable=1, ta_threshold=100, ta_hangover=2)]
+    for n in range(1, 400):
+        settings.append(settings[-1])
+        if n in (60, 140, 230):
+            settings[-1] = dict(settings[-1], gain_shift=int(rng.integers(5, 9)), baseline_shift=int(rng.integers(5, 9)),
+                                gain_freeze=int(n == 140), baseline_freeze=int(n == 230), gain=900, baseline=-7)
+    starts = (60, 140, 230)
+    blocks = [[int(v) for v in rng.integers(-6, 7, 4)] for _ in range(400)]
+    blocks[100] = [60, 60, 60, 60]
+    blocks[300] = [-60, -60, -60, -60]
+    fixed, double = FrontEnd(), float_path.FloatFrontEnd()
+    for front in (fixed, double):
+        for block, bank in zip(blocks, settings):
+            front.detect(block, bank)
+    baselines = []
+    for n, (block, bank) in enumerate(zip(blocks, settings)):
+        sums = int(rng.integers(-60, 61)), int(rng.integers(-60, 61))
+        _, erase = fixed.block(block, n in starts, bank, *sums)
+        double.block(block, n in starts, bank, *sums)
+        assert fixed.gain_acc == double.gain * (1 << 18), n
+        assert fixed.base_acc == double.base * 256, n
+        baselines.append(double.baseline)
+        assert double.rebase == baselines[n] - (baselines[n - REBASE_SPAN] if n >= REBASE_SPAN else 0.0)
+    assert fixed.history[100][1] and fixed.history[300][1]
+
+
 def test_float_path_records():
     stimulus, cfg, settings = path_stimulus(snr=40.0)
     records = float_path.run_float_sample_path(cfg, stimulus["adc"], stimulus["gate"], stimulus["pulse"],

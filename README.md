@@ -216,9 +216,6 @@ Limitations:
 - A missing reader whose phase window before its predicted start holds two
   or more flagged bits falls back on its first 8 decisions, which at rate
   0.94 lie inside acquisition.
-- The double-precision front end does not drop the loop errors of blocks
-  before a restart, as the fixed-point one does, so the accuracy comparison
-  differs there between the models.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in
   CI, because each build takes several minutes.
