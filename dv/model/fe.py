@@ -135,7 +135,9 @@ class FrontEnd:
         self.detector.block([int(a) for a in samples], settings)
 
     def idle(self, settings, gain_sums, base_sums):
-        """Update the loops in a clock whose stages hold no block since reset."""
+        """Update the loops in a clock whose stages hold no block since reset, whose fill block takes the
+        baseline in use into the rebase history."""
+        self.baselines.append(self.base_acc >> 8)
         if not settings["gain_freeze"]:
             update = (gain_sums * 256) >> int(settings["gain_shift"])
             self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)

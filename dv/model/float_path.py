@@ -55,6 +55,7 @@ class FloatFrontEnd:
         self.detector.block([float(a) for a in samples], settings)
 
     def idle(self, settings, gain_sums, base_sums):
+        self.baselines.append(self.base)
         if not settings["gain_freeze"]:
             step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
             self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)

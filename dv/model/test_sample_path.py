@@ -894,6 +894,16 @@ def test_fe_rebase_spans_the_delay_line():
     assert baselines[:45] == list(range(45)) and baselines[45] == -100
     assert front.rebase == -100 - 40
 
+    # The pipeline's nine fill blocks after reset take the baseline of their clock
+    front = FrontEnd()
+    for _ in range(9):
+        front.idle(FE_SET, 0, 256)
+    rebases = []
+    for n in range(30):
+        front.block([0] * 4, False, FE_SET, 0, 256)
+        rebases.append(front.rebase)
+    assert rebases == [n + 9 for n in range(10)] + [REBASE_SPAN] * 20
+
     # The full swing of bl needs all nine bits
     front = FrontEnd()
     front.block([0] * 4, True, dict(FE_SET, baseline=127), 0, 0)
