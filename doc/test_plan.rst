@@ -103,9 +103,13 @@ Test                    Where                           What it drives
                                                         0.5
 ``fe_loops``            top                             +3 and -3 dB gain error, baseline offset with
                                                         wander, 12% asymmetry, preamble estimate
-``fe_loops_slow``       top                             the stimulus of ``fe_loops`` at the fastest
-                                                        loop shifts that the longer loop latency
-                                                        allows
+``fe_loops_slow``       top                             the stimulus of ``fe_loops`` at baseline
+                                                        shift 7
+``fe_wander_050``       top                             the loops of ``fe_loops`` at rate 0.5, with
+                                                        baseline shift 6 and the same wander
+``fe_wander_asperity``  top                             the stimulus of ``fe_loops`` with a 200-bit
+                                                        asperity in the -3 dB sector, no wrong
+                                                        decision outside the flagged span
 ``ta_sync_reset``       top                             asperity over one reader's mark after reset
 ``ta_sync_skew``        top                             asperity over one reader's mark after a
                                                         sector that measured the skew
