@@ -129,16 +129,20 @@ and `make accuracy` on 1a075ec, which has the same RTL. The layout,
 equivalence and gate-level figures are those of 211e8bd, whose sector buffer
 and RAM wrapper are those of 1e557f0 and whose other units differ only in
 changes that leave every unit's outputs as they were (settings registers, a
-shared resampler module). `syn/README.rst` gives them in full.
+shared resampler module). `syn/README.rst` gives them in full. The
+`make test-model` and `make test-top` figures are those of the models of
+3cd8035, which move the baseline of the samples in the timing recovery's
+delay line (the rebase), run with the front-end and timing-recovery RTL of
+31c4bb8, which does the same.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 49,600 checks (49,615 under Verilator), row 3,212, itc 968, col 189,063, regs 898, itr 623, fe 3,691, eq2d 202, trellis 16, all passing in the simulator and Verilator |
-| `make test-model` | 13 detection and 108 sample-path model self-tests pass, the timing targets included: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 95 of 97 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` and `fe_loops_slow` fail as listed known issues; the 97 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 23, 24 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 42, 34 and 51 (limit 101), `_low_minus` 72, 52 and 57 (limit 86), and `acq_094_missing`, which the former RTL delivered one bit off, 50, 34 and 52 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-model` | 13 detection and 113 sample-path model self-tests pass, the timing targets included: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
+| `make test-top` | 97 of 99 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `fe_wander_asperity` and `acq_094_missing` fail as listed known issues, with every message matching the model; the 99 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 83, 57 and 62 (limit 86), and `acq_094_missing`, which the former RTL delivered one bit off, 47, 34 and 58 (limit 86) with no reader missing its mark. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
@@ -146,7 +150,7 @@ shared resampler module). `syn/README.rst` gives them in full.
 | `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; one track lost per SNR, where a reader misses its mark in the first sector after reset (a listed limitation) |
 | `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
-| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`) |
+| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.4% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build on 39178e6: 1,946,946 cells and 338,257 registers, 0.94 mm2, 39 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 11 endpoint groups remain worse than -150 ps before repair (worst -226 ps in a row lane's combine, see `syn/README.rst`) |
@@ -163,16 +167,22 @@ below are not met.
 
 Failing tests:
 
-- Front-end loops with fast shifts (`fe_loops`, `fe_loops_slow`). The
-  timing recovery's look-ahead delays the loop errors by 20 more clocks, so
-  they return 33 to 39 blocks after their block. A `baseline_shift` of 6 is
-  then unstable and 7 rings (see the front-end specification, Loop latency).
-  `fe_loops` (gain shift 4, baseline shift 6, a 3 dB gain step and baseline
-  wander) had 75, 49 and 95 wrong bits in the integration run (`make
-  test-top`), and `fe_loops_slow`, the same stimulus at baseline shift 7, had
-  4, 0 and 0. The counts change with the random start state of each run.
-  Baseline shifts of 8 and above do not follow the wander in the model.
-  Compensating the loops for the updates still in flight would be needed.
+- Baseline wander across an asperity (`fe_wander_asperity`). The front end
+  drops the loop errors of flagged blocks, so the baseline stays where it was
+  over the flagged span and for about 14 blocks after it, until the errors of
+  the first unflagged blocks reach the samples through the rebase. The case
+  puts a 200-bit asperity into the -3 dB sector of the `fe_loops` stimulus,
+  whose wander moves on meanwhile. Track 1 then has 7 wrong decisions after
+  the flagged span (bits 1158 to 1234, `make test-top`), where none are
+  allowed. Without the asperity the loops follow the wander: `fe_loops`
+  (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6
+  at rate 0.5) decode without a wrong bit in `make test-top`.
+- A missing reader (`acq_094_missing`). With the rebase no reader misses its
+  sync mark in the 16 sectors of the case, so it no longer reaches the
+  placement of a missing reader from its decisions before its predicted
+  start. Its messages match the model, and its tracks stay aligned and within
+  their limit (47, 34 and 58 wrong bits against 86 in `make test-top`). A
+  seed or sector with a missed mark must be found again.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 26 of 16,640 runs miss one.
