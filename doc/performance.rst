@@ -158,9 +158,25 @@ tracking shifts of 5 and 4, the same run gave 19.73 and 19.59 dB, and on
 40c7299, before the look-ahead, 19.74 and 19.59 dB. In these runs the
 double-precision front end did not yet drop the loop errors of blocks before a
 restart, and neither chain moved the baseline of the samples in the timing
-recovery's delay line. Both chains now do, and ``make accuracy`` has not been
-run since. The double-precision model has no kick from window 1 for a reader
-whose window 2 is lost, because the accuracy channel has no asperity.
+recovery's delay line. Both chains now do. The double-precision model has no
+kick from window 1 for a reader whose window 2 is lost, because the accuracy
+channel has no asperity.
+
+With the rebase, ``make accuracy ACCURACY_ARGS="--jobs 2"`` on the models of
+3cd8035, with the front-end and timing-recovery RTL of 31c4bb8, gave the
+table below. The models took 6.2 minutes on two processes, no sector was lost
+and no track misaligned, and the three replays matched the model's messages.
+
+=======  ===================================  ===================================
+SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
+=======  ===================================  ===================================
+19.0     1.924e-03 (4,042, 0, 0)              1.745e-03 (3,666, 0, 0)
+20.0     7.405e-04 (1,556, 0, 0)              6.101e-04 (1,282, 0, 0)
+21.0     2.646e-04 (556, 0, 0)                2.023e-04 (425, 0, 0)
+=======  ===================================  ===================================
+
+The fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision
+chain at 19.53 dB, a gap of 0.16 dB, within the target of 0.3 dB.
 
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~

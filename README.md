@@ -148,7 +148,7 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 26 of 16,640 runs miss a timing target, 7 at 0.94 on the RMS limit (worst 0.0228 bit, six with a trellis upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, each with a frequency preset 8% or more off, and 8 with an upset), a known issue |
 | `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; one track lost per SNR, where a reader misses its mark in the first sector after reset (a listed limitation) |
-| `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
+| `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`); with the rebase (models of 3cd8035, RTL of 31c4bb8) the same run gives 19.69 and 19.53 dB, a gap of 0.16 dB, with no lost sector or misaligned track and the three replays matching |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
