@@ -16,6 +16,7 @@ RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
 PRESET = re.compile(r"preset ([\d.]+) of the offset")
 RMS_LIMIT = 0.02
 ACQ_LIMIT = 100
+PRESET_OFF = 8
 
 
 def log(message):
@@ -72,9 +73,15 @@ def summary(runs, ratio, kind):
             f"{preset_summary(chosen)}")
 
 
+def preset_off(line):
+    # Compare in hundredths, since 1 - 0.92 is just below 0.08 in floating point
+    found = PRESET.search(line)
+    return bool(found) and abs(round(float(found.group(1)) * 100) - 100) >= PRESET_OFF
+
+
 def preset_summary(chosen):
     """Runs whose frequency preset is 8 % or more off the true offset, and how many of them are late."""
-    off = [r for r in chosen if (found := PRESET.search(r[5])) and abs(float(found.group(1)) - 1.0) >= 0.08]
+    off = [r for r in chosen if preset_off(r[5])]
     if not any(PRESET.search(r[5]) for r in chosen):
         return ""
     late = sum(r[3] > ACQ_LIMIT for r in off)
