@@ -4,10 +4,19 @@
 import argparse
 import concurrent.futures
 import itertools
+import os
 import re
 import subprocess
 import sys
 import time
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, ROOT)
+
+from dv.model.float_path import FloatTimingRecovery  # noqa: E402
+from dv.model.itr import TimingRecovery  # noqa: E402
 
 RUN = re.compile(r"^ratio ([\d.]+) offset ([-\d.]+) phase\s+(\d+)/16: acquired at bit (\d+), "
                  r".*rms ([\d.]+) bit, (\d+) wrong")
@@ -16,7 +25,14 @@ RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
 PRESET = re.compile(r"preset ([\d.]+) of the offset")
 RMS_LIMIT = 0.02
 ACQ_LIMIT = 100
+ACQ_THRESHOLD = 0.05
 PRESET_OFF = 8
+PHASES = 16
+LEAD_BITS = 40
+# The front end's output block of clock c holds the ADC samples of clock c - 11
+FE_LATENCY = 11
+NOMINAL = [16, 32, 16]
+PRE_SHIFTS = {"0.50": (3, 2), "0.94": (5, 4)}
 
 
 def log(message):
@@ -88,6 +104,87 @@ def preset_summary(chosen):
     return f", {len(off)} with a preset 8 % or more off the offset ({late} of them acquired after bit {ACQ_LIMIT})"
 
 
+def dumped_runs(path):
+    """The front end's blocks of every dumped run, with the run's ratio, offset, phase, step, period and preset."""
+    blocks = []
+    with open(path) as dump:
+        for line in dump:
+            fields = line.split()
+            if fields[0] == "fe":
+                blocks.append(dict(clock=int(fields[1]), x=[int(v) for v in fields[2:6]],
+                                   erase=[flag == "1" for flag in reversed(fields[6])], start=fields[7] == "1",
+                                   fall=fields[8] == "1", bank=int(fields[9])))
+            else:
+                yield dict(ratio=fields[1], offset=float(fields[2]), phase=int(fields[3]), step=int(fields[5]),
+                           period=float(fields[7]), preset=int(fields[9])), blocks
+                blocks = []
+
+
+def replay(run, blocks, model, shifts):
+    """Phase error of every bit of one dumped run in a model, from the acquisition's bit 0, and its estimate."""
+    kp, ki, kp_pre, ki_pre = shifts
+    idle = dict(step=run["step"], nominal=NOMINAL, kp_shift=kp, ki_shift=ki, kp_pre_shift=kp_pre,
+                ki_pre_shift=ki_pre, loop_freeze=1, acq_enable=0, source=[0])
+    banks = [idle, dict(idle, loop_freeze=0, acq_enable=1)]
+    timer = model()
+    instants = []
+    for k in range(1, len(blocks) - 1):
+        block = blocks[k]
+        window = [blocks[k - 1]["x"][3]] + block["x"] + blocks[k + 1]["x"][:2]
+        erased = [blocks[k - 1]["erase"][3]] + block["erase"] + blocks[k + 1]["erase"][:2]
+        out, _ = timer.block(block["clock"], window, erased, block["start"], block["fall"], banks[block["bank"]])
+        instants += [(bit["instant"], bit.get("start", False)) for bit in out]
+    begin = next(k for k, (_, start) in enumerate(instants) if start)
+    times = np.array([instant for instant, _ in instants[begin:]]) / 65536.0 - 4.0 * FE_LATENCY
+    first_centre = run["phase"] * run["period"] / PHASES - LEAD_BITS * run["period"]
+    position = (times - first_centre) / run["period"]
+    return position - np.round(position), timer.ahead.last
+
+
+def acquired_at(error):
+    outside = np.nonzero(np.abs(error) > ACQ_THRESHOLD)[0]
+    return int(outside[-1]) + 1 if len(outside) else 0
+
+
+def replay_late(args, seed, late, high, pre_high, extra, folder):
+    """Replay the late runs without an upset of one seed in the bit-exact and the double-precision model."""
+    path = os.path.join(folder, f"seed_{seed}.txt")
+    plusargs = [f"+stimulus_seed={seed}", f"+kp_low={args.low[0]}", f"+ki_low={args.low[1]}",
+                f"+kp_high={high[0]}", f"+ki_high={high[1]}", f"+dump_fe={path}"] + extra
+    pre_low = args.pre_low or PRE_SHIFTS["0.50"]
+    pre_high = pre_high or PRE_SHIFTS["0.94"]
+    plusargs += [f"+kp_pre_low={pre_low[0]}", f"+ki_pre_low={pre_low[1]}", f"+kp_pre_high={pre_high[0]}",
+                 f"+ki_pre_high={pre_high[1]}"]
+    subprocess.run([args.sim] + plusargs, capture_output=True, text=True)
+    results = []
+    for run, blocks in dumped_runs(path):
+        key = (run["ratio"], run["offset"], run["phase"])
+        if key not in late:
+            continue
+        shifts = (args.low + pre_low) if run["ratio"] == "0.50" else (high + pre_high)
+        true_freq = run["period"] - run["step"] / 65536.0
+        fixed_error, fixed = replay(run, blocks, TimingRecovery, shifts)
+        float_error, double = replay(run, blocks, FloatTimingRecovery, shifts)
+        results.append(dict(seed=seed, key=key, design=(run["preset"] / 2 ** 24 / true_freq, late[key]),
+                            fixed=(fixed["F"] / 2 ** 24 / true_freq, acquired_at(fixed_error), fixed["F"]),
+                            double=(double["F"] / true_freq, acquired_at(float_error)), preset=run["preset"]))
+    return results
+
+
+def report_replays(results):
+    for r in results:
+        ratio, offset, phase = r["key"]
+        log(f"replay seed {r['seed']} ratio {ratio} offset {offset:+.3f} phase {phase}: design preset "
+            f"{r['design'][0]:.3f} acquired at bit {r['design'][1]}, bit-exact model {r['fixed'][0]:.3f} at bit "
+            f"{r['fixed'][1]}, double-precision model {r['double'][0]:.3f} at bit {r['double'][1]}")
+    same = sum(r["fixed"][2] == r["preset"] and r["fixed"][1] == r["design"][1] for r in results)
+    late = [r for r in results if r["double"][1] > ACQ_LIMIT]
+    log(f"replayed {len(results)} late runs without an upset: the bit-exact model matches the design's preset and "
+        f"acquisition bit in {same}, and the double-precision model on the same front-end samples is late in "
+        f"{len(late)}")
+    return len(results) - same
+
+
 def main():
     parser = argparse.ArgumentParser(description="RMS phase error and acquisition of unit-itr over stimulus seeds")
     parser.add_argument("--sim", required=True, help="Verilator build of the unit testbench")
@@ -100,6 +197,8 @@ def main():
     parser.add_argument("--pre-low", type=gains, help="kp_pre_shift,ki_pre_shift at 0.5 (the test's own if not given)")
     parser.add_argument("--period-six", action="store_true", help="send 111000 data after the preamble")
     parser.add_argument("--list", action="store_true", help="print the line of every run that misses a target")
+    parser.add_argument("--replay", metavar="FOLDER",
+                        help="dump the late runs without an upset into FOLDER and replay them in both models")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     extra = ["+period_six"] if args.period_six else []
@@ -116,12 +215,14 @@ def main():
         log(f"shifts {args.low[0]}/{args.low[1]} at 0.5 and {high[0]}/{high[1]} at 0.94{aided}, seeds {seeds.start} "
             f"to {seeds.stop - 1}{', 111000 data' if extra else ''}")
         runs = []
+        runs_by_seed = []
         others = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             jobs = {seed: pool.submit(simulate, args.sim, seed, args.low, high, args.pre_low, pre_high, extra) for seed in seeds}
             for done, seed in enumerate(seeds, 1):
                 seed_runs, seed_others = jobs[seed].result()
                 runs += seed_runs
+                runs_by_seed += [(seed, run) for run in seed_runs]
                 if args.list:
                     for run in seed_runs:
                         if missed_target(run):
@@ -143,6 +244,19 @@ def main():
         # Count a run as missed when it misses the RMS or acquisition target or decides a bit wrong
         total += len(runs) + len(others)
         missed += sum(missed_target(r) for r in runs) + len(others)
+
+        # Replay the late runs without an upset, one seed at a time
+        if args.replay:
+            os.makedirs(args.replay, exist_ok=True)
+            late = {}
+            for seed, run in runs_by_seed:
+                if run[1] == "plain" and run[3] > ACQ_LIMIT:
+                    found = RUN.match(run[5])
+                    late.setdefault(seed, {})[(run[0], float(found.group(2)), int(found.group(3)))] = run[3]
+            results = []
+            for seed, chosen in sorted(late.items()):
+                results += replay_late(args, seed, chosen, high, pre_high, extra, args.replay)
+            missed += report_replays(results)
 
     print(f"{total - missed} passed, {missed} failed", flush=True)
     sys.exit(1 if missed else 0)

@@ -43,6 +43,7 @@ module sol_itr_tb;
   localparam int unsigned WINDOW_1_HIT = 2;
   localparam real LATE_LIMIT = 0.1;
   localparam int LEND_FREQ = 200000;
+  localparam int unsigned DUMP_CLOCKS = 300;
   localparam int unsigned LEND_CLOCKS = 16;
 
   logic                                 clk;
@@ -64,6 +65,8 @@ module sol_itr_tb;
   real                                  noise_sigma;
   real                                  jitter_sigma;
   real                                  preset_ratio;
+  logic signed [23:0]                   preset_value;
+  int                                   dump_fd;
   bit                                   skip_upset;
   bit                                   period_six;
   int                                   cycle;
@@ -474,6 +477,20 @@ module sol_itr_tb;
       if (u_itr.acquiring && u_itr.solve_valid) begin
         preset_ratio = real'(u_itr.freq_preset)
             / ((bit_period - real'(itr_set[1].step) / 65536.0) * 16777216.0);
+        preset_value = u_itr.freq_preset;
+      end
+
+      // Write the front end's blocks up to well past block J, so the models can replay them
+      if (dump_fd != 0 && restart_at == 0 && clocks <= DUMP_CLOCKS) begin
+        string line;
+        line = $sformatf("fe %0d", cycle);
+        for (int k = 0; k < LANES; k++) begin
+          int sample;
+          sample = int'($signed(fe_out.x[k]));
+          line = {line, $sformatf(" %0d", sample)};
+        end
+        $fdisplay(dump_fd, "%s %b %b %b %b", line, fe_out.erase, fe_out.marker.start,
+                  fe_out.marker.fall, fe_out.marker.bank);
       end
 
       // The kick must reach block J, JUMP_BLOCKS after window 2's last block less the look-ahead,
@@ -569,6 +586,10 @@ module sol_itr_tb;
     end
     rms   = square_count > 0 ? $sqrt(square_sum / square_count) : 1.0;
     jump_error = jump_first_bit >= 0 && jump_first_bit < errors.size() ? errors[jump_first_bit] : 1.0;
+    if (dump_fd != 0 && restart_at == 0) begin
+      $fdisplay(dump_fd, "run %0.2f %0.3f %0d step %0d period %0.12f preset %0d", ratio, offset,
+                phase_step, itr_set[1].step, bit_period, preset_value);
+    end
 
     // Keep the worst phase error of every bit from block J to the acquisition bound
     jump_worst = 0.0;
@@ -920,6 +941,12 @@ module sol_itr_tb;
       $display("ADC noise %0.2f LSB, jitter %0.3f bit", noise_sigma, jitter_sigma);
     if (rms_limit != RMS_LIMIT) $display("rms phase-error bound %0.4f bit", rms_limit);
     skip_upset = $test$plusargs("no_upset");
+    // Write every run's front-end blocks to a file where asked, for a replay in the models
+    begin
+      string dump_name;
+      dump_fd = 0;
+      if ($value$plusargs("dump_fe=%s", dump_name)) dump_fd = $fopen(dump_name, "w");
+    end
     if (skip_upset) $display("no trellis state upset");
     // Send data of period six (111000), which gives the detector its largest gain, where asked
     period_six = $test$plusargs("period_six");
