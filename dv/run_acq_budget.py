@@ -2,6 +2,7 @@
 """Acquisition budget of the double-precision timing recovery"""
 
 import argparse
+import math
 import os
 import sys
 import time
@@ -32,6 +33,9 @@ RMS_FROM = 400
 RUN_BITS = 1100
 RMS_LIMIT = 0.02
 FIRST_CORRECTION_BLOCKS = 8
+WINDOW_CENTRES = (13.5, 77.5)
+WINDOW_SPACING = 64
+PRESET_STEPS = (0.08, 0.10, 0.12)
 
 # Loop shifts of the unit test as (kp, ki, kp_pre, ki_pre)
 GAINS = {0.5: (4, 4, 3, 2), 0.94: (5, 5, 5, 4)}
@@ -125,7 +129,28 @@ def run(ratio, offset, phase_step, seed, bits, noise, jitter, analog, fixed=Fals
     first_j = estimate["first_j"]
     correction_start = 4.0 * (estimate["c0"] + estimate["J"] + FIRST_CORRECTION_BLOCKS - ITR_LOOKAHEAD)
     first_correction = int(np.argmax(times >= correction_start))
-    return error, first_j, first_correction, bool(estimate["dropped"])
+    errors = estimate_errors(estimate, idle["step"] / 65536.0, period, first_centre, fixed)
+    return error, first_j, first_correction, bool(estimate["dropped"]), errors
+
+
+def wrap_bit(value):
+    return value - math.floor(value + 0.5)
+
+
+def estimate_errors(estimate, step, period, first_centre, fixed):
+    """Errors of the window phases and the drift in bits, and of the frequency preset relative to the offset."""
+    # Look-ahead bit n lies at 4 * PULSE_CLOCK + n * step, and a window's angle reads its centre half a bit on
+    def true_phase(n):
+        return wrap_bit((4.0 * PULSE_CLOCK + n * step - first_centre) / period - 0.5)
+
+    scale = 1024.0 if fixed else 1.0
+    m2 = estimate["m2"] / scale
+    dm = estimate["dm"] / scale
+    drift = WINDOW_SPACING * (step / period - 1.0)
+    freq = estimate["F"] / 2.0 ** 24 if fixed else estimate["F"]
+    return dict(window1=wrap_bit(wrap_bit(m2 - dm) - true_phase(WINDOW_CENTRES[0])),
+                window2=wrap_bit(m2 - true_phase(WINDOW_CENTRES[1])), drift=dm - drift,
+                preset=freq / (period - step) - 1.0)
 
 
 def report(ratio, results):
@@ -138,27 +163,57 @@ def report(ratio, results):
     for n in rows:
         line = f"{n:6d}"
         for offset in OFFSETS:
-            values = np.array([error[n] for error, first_j, _, _ in results[offset] if first_j <= n])
+            values = np.array([error[n] for error, first_j, *_ in results[offset] if first_j <= n])
             magnitude = np.abs(values)
             line += f"  {magnitude.max():.4f} {np.percentile(magnitude, 99):.4f} {np.sqrt(np.mean(values ** 2)):.4f}"
         print(line, flush=True)
     for offset in OFFSETS:
         entries = results[offset]
-        inside = sum(1 for error, first_j, _, _ in entries if np.abs(error[first_j:LAST_BIT + 1]).max() <= THRESHOLD)
-        worst = max(np.abs(error[first_j:LAST_BIT + 1]).max() for error, first_j, _, _ in entries)
+        inside = sum(1 for error, first_j, *_ in entries if np.abs(error[first_j:LAST_BIT + 1]).max() <= THRESHOLD)
+        worst = max(np.abs(error[first_j:LAST_BIT + 1]).max() for error, first_j, *_ in entries)
         first_j = sorted({e[1] for e in entries})
         corrections = sorted({e[2] for e in entries})
         line = (f"ratio {ratio} offset {offset * 100:+.1f} %: block J at bit {first_j}, first correction at bit "
                 f"{corrections}, {inside} of {len(entries)} runs within {THRESHOLD} bit from block J to bit "
                 f"{LAST_BIT}, worst {worst:.4f} bit")
         if len(entries[0][0]) >= RUN_BITS:
-            rms = [np.sqrt(np.mean(error[RMS_FROM:RUN_BITS] ** 2)) for error, _, _, _ in entries]
+            rms = [np.sqrt(np.mean(error[RMS_FROM:RUN_BITS] ** 2)) for error, *_ in entries]
             line += (f", worst RMS of bits {RMS_FROM} to {RUN_BITS - 1} {max(rms):.4f} bit "
                      f"({sum(1 for value in rms if value >= RMS_LIMIT)} runs at {RMS_LIMIT} bit or more)")
         dropped = sum(1 for e in entries if e[3])
         if dropped:
             line += f", {dropped} runs without an estimate"
         log(line)
+
+
+def report_estimates(ratio, results):
+    """Spread of the window phases, the drift and the preset, their Gaussian tail and the runs acquired late."""
+    entries = [e for offset in OFFSETS for e in results[offset]]
+    count = len(entries)
+    errors = {key: np.array([e[4][key] for e in entries]) for key in ("window1", "window2", "drift", "preset")}
+    sigma = errors["preset"].std()
+    log(f"ratio {ratio}: {count} estimates, phase error sd {errors['window1'].std() * 1024:.2f}/1024 bit in window 1 "
+        f"and {errors['window2'].std() * 1024:.2f}/1024 bit in window 2, drift error sd "
+        f"{errors['drift'].std() * 1024:.2f}/1024 bit, preset error sd {sigma * 100:.2f} % of the offset "
+        f"(mean {errors['preset'].mean() * 100:+.2f} %)")
+
+    # Mean preset error of each offset and start phase, over the seeds
+    cells = {}
+    for offset in OFFSETS:
+        for k, e in enumerate(results[offset]):
+            cells.setdefault((offset, k % PHASES), []).append(e[4]["preset"])
+    means = np.array([np.mean(v) for v in cells.values()])
+    log(f"ratio {ratio}: mean preset error of each offset and start phase from {means.min() * 100:+.2f} to "
+        f"{means.max() * 100:+.2f} %, RMS {np.sqrt(np.mean(means ** 2)) * 100:.2f} %")
+    for limit in PRESET_STEPS:
+        seen = int(np.sum(np.abs(errors["preset"]) >= limit))
+        expected = count * math.erfc(limit / sigma / math.sqrt(2.0))
+        log(f"ratio {ratio}: preset {limit * 100:.0f} % or more off in {seen} runs, {expected:.1f} for a Gaussian "
+            f"of that sd")
+    if len(entries[0][0]) > LAST_BIT + 1:
+        late = [e for e in entries if np.nonzero(np.abs(e[0]) > THRESHOLD)[0].max(initial=-1) + 1 > LAST_BIT]
+        log(f"ratio {ratio}: {len(late)} of {count} runs leave {THRESHOLD} bit after bit {LAST_BIT} within "
+            f"{len(entries[0][0])} bits, with presets " + ", ".join(f"{1 + e[4]['preset']:.3f}" for e in late))
 
 
 def main():
@@ -170,6 +225,8 @@ def main():
     parser.add_argument("--analog", action="store_true", help="leave out the ADC quantization")
     parser.add_argument("--ratio", type=float, action="append", choices=sorted(GAINS))
     parser.add_argument("--fixed", action="store_true", help="run the bit-exact model instead, for comparison")
+    parser.add_argument("--estimates", action="store_true",
+                        help="also give the spread of the window phases, the drift and the frequency preset")
     args = parser.parse_args()
     if args.fixed and args.analog:
         parser.error("the bit-exact model takes the quantized samples only")
@@ -191,6 +248,8 @@ def main():
                 log(f"ratio {ratio} offset {offset * 100:+.1f} % seed {seed}: worst phase error from block J to bit "
                     f"{LAST_BIT} {worst:.4f} bit, {time.time() - started:.0f} s")
         report(ratio, results)
+        if args.estimates:
+            report_estimates(ratio, results)
 
 
 if __name__ == "__main__":
