@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import itertools
+import math
 import os
 import re
 import subprocess
@@ -101,7 +102,13 @@ def preset_summary(chosen):
     if not any(PRESET.search(r[5]) for r in chosen):
         return ""
     late = sum(r[3] > ACQ_LIMIT for r in off)
-    return f", {len(off)} with a preset 8 % or more off the offset ({late} of them acquired after bit {ACQ_LIMIT})"
+
+    # Compare with a Gaussian of the presets' own spread, whose values round to 8 % or more off from 7.5 % on
+    errors = [float(found.group(1)) - 1.0 for r in chosen if (found := PRESET.search(r[5]))]
+    sigma = (sum(e * e for e in errors) / len(errors) - (sum(errors) / len(errors)) ** 2) ** 0.5
+    expected = len(errors) * math.erfc((PRESET_OFF - 0.5) / 100.0 / sigma / math.sqrt(2.0)) if sigma else 0.0
+    return (f", {len(off)} with a preset 8 % or more off the offset ({late} of them acquired after bit {ACQ_LIMIT}), "
+            f"preset error sd {sigma * 100:.2f} % ({expected:.0f} runs 8 % or more off for a Gaussian)")
 
 
 def dumped_runs(path):
