@@ -658,8 +658,10 @@ The unit test draws its data, jitter and noise from one fixed seed.
 fails when any run misses a target. It can set the tracking shifts
 (``--high`` and ``--low``), the aided shifts (``--pre-high`` and
 ``--pre-low``) and send 111000 data after the preamble (``--period-six``),
-and ``--list`` prints every run that misses a target. Over 256 seeds there
-are 8,448 runs at 0.94 (7,680 without an upset, 512 with one and 256
+and ``--list`` prints every run that misses a target. ``--replay`` writes the
+front end's blocks of the late runs without an upset (``+dump_fe``) and
+replays them in the bit-exact and the double-precision model. Over 256 seeds
+there are 8,448 runs at 0.94 (7,680 without an upset, 512 with one and 256
 restarts) and 8,192 at 0.5 (7,680 and 512). A run is late below when its
 phase error is not within 0.05 bit for good by bit 100.
 
@@ -693,14 +695,42 @@ any of these.
 
 The runs that remain late have a poor frequency preset rather than a noisy
 aided loop. ``make itr-seeds`` also counts the runs whose preset is 8 % or
-more off the true offset (about 4 % of the runs). With the former shifts 50
-of the 75 late runs at 0.94 without an upset had a good preset, and with 5
-and 4 none has. All 15 lie among the 338 runs with a poor preset (0.84 to
-0.90 or 1.08 to 1.14 times the offset, shown by ``--list``), and their
-phase leaves 0.05 bit around the end of the aided bits and is back within
-it for good by bit 265. At 0.5 the one late run has a poor preset too. Seven
-of the eight late runs at 0.94 with an upset are late because of the upset,
-after bit 600.
+more off the true offset (424 of the 7,680 runs at 0.94 without an upset).
+With the former shifts 50 of the 75 late runs at 0.94 without an upset had a good
+preset, and with 5 and 4 none has. All 15 have a preset from 0.84 to 0.90 or
+1.08 to 1.14 times the offset (shown by ``--list``), and their phase leaves
+0.05 bit around the end of the aided bits and is back within it for good by
+bit 265. At 0.5 the one late run has a poor preset too. Seven of the eight
+late runs at 0.94 with an upset are late because of the upset, after bit 600.
+
+The poor presets are the Gaussian tail of the noise in the two windows. The
+table below gives the spread of the estimates over 8,192 runs per ratio from
+``make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"``, with
+``--fixed`` for the bit-exact model. The window phases and the drift are in
+1/1024 bit and the preset error in percent of the offset, all as standard
+deviations. The last column counts the runs that are not within 0.05 bit for
+good by bit 100.
+
+=================  =====  ==========  ==========  =====  ======  ====
+Model              Ratio  Window 1    Window 2    Drift  Preset  Late
+=================  =====  ==========  ==========  =====  ======  ====
+Double precision   0.5    8.65        9.48        12.74  3.90    0
+Double precision   0.94   8.65        8.98        12.17  3.83    9
+Bit-exact          0.5    8.91        9.59        13.18  4.03    1
+Bit-exact          0.94   8.99        9.21        12.73  3.97    12
+=================  =====  ==========  ==========  =====  ======  ====
+
+A drift of 0.5 % over the 64 bits between the window centres is 326/1024
+bit, so the drift error gives the preset's spread, and the count of presets 8,
+10 and 12 % off follows a Gaussian of that spread in every row. In the design
+the preset error over the 7,680 runs at 0.94 without an upset has a standard
+deviation of 3.97 % (4.02 % at 0.5), and 424 runs are 8 % or more off where
+the Gaussian gives 453. Replayed from the design's front-end samples, the 16
+late runs match the bit-exact model exactly, and the double-precision model is
+late in 8 of them. The fixed-point arithmetic adds little, mostly through the
+angle function. An angle function within 2.7/1024 bit of the exact angle, and
+larger aided gains for the first eight loop updates after block ``J``, did
+not cut the late runs, so neither is used.
 
 The table below comes from ``make itr-seeds ITR_SEEDS_ARGS="--seeds 256
 --high 5,4 --high 5,5 --high 5,6 --high 6,5 --high 6,6"``, with 4 and 4 at
