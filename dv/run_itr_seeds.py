@@ -204,8 +204,8 @@ def main():
     parser.add_argument("--pre-low", type=gains, help="kp_pre_shift,ki_pre_shift at 0.5 (the test's own if not given)")
     parser.add_argument("--period-six", action="store_true", help="send 111000 data after the preamble")
     parser.add_argument("--list", action="store_true", help="print the line of every run that misses a target")
-    parser.add_argument("--replay", metavar="FOLDER",
-                        help="dump the late runs without an upset into FOLDER and replay them in both models")
+    parser.add_argument("--replay", action="store_true",
+                        help="dump the late runs without an upset next to the build and replay them in both models")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     extra = ["+period_six"] if args.period_six else []
@@ -254,7 +254,8 @@ def main():
 
         # Replay the late runs without an upset, one seed at a time
         if args.replay:
-            os.makedirs(args.replay, exist_ok=True)
+            folder = os.path.join(os.path.dirname(os.path.abspath(args.sim)), "replay")
+            os.makedirs(folder, exist_ok=True)
             late = {}
             for seed, run in runs_by_seed:
                 if run[1] == "plain" and run[3] > ACQ_LIMIT:
@@ -262,7 +263,7 @@ def main():
                     late.setdefault(seed, {})[(run[0], float(found.group(2)), int(found.group(3)))] = run[3]
             results = []
             for seed, chosen in sorted(late.items()):
-                results += replay_late(args, seed, chosen, high, pre_high, extra, args.replay)
+                results += replay_late(args, seed, chosen, high, pre_high, extra, folder)
             missed += report_replays(results)
 
     print(f"{total - missed} passed, {missed} failed", flush=True)

@@ -143,7 +143,7 @@ shared resampler module). `syn/README.rst` gives them in full.
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 26 of 16,640 runs miss a timing target, 7 at 0.94 on the RMS limit (worst 0.0228 bit, six with a trellis upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, each with a frequency preset 8% or more off, and 8 with an upset), a known issue. Over the runs without an upset the preset error has a standard deviation of 3.97% of the offset at 0.94 and 4.02% at 0.5, and 424 and 490 runs are 8% or more off, where a Gaussian of that spread gives 453 and 478 |
-| `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay build/itr-replay"` | the 16 late runs without an upset replayed from the design's front-end samples: the bit-exact model matches the design's preset and acquisition bit in all 16, and the double-precision model is late in 8 of them |
+| `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 16 late runs without an upset replayed from the design's front-end samples: the bit-exact model matches the design's preset and acquisition bit in all 16, and the double-precision model is late in 8 of them |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
 | `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; one track lost per SNR, where a reader misses its mark in the first sector after reset (a listed limitation) |
