@@ -696,11 +696,11 @@ any of these.
 The runs that remain late have a poor frequency preset rather than a noisy
 aided loop. ``make itr-seeds`` also counts the runs whose preset is 8 % or
 more off the true offset (424 of the 7,680 runs at 0.94 without an upset).
-With the former shifts 50 of the 75 late runs at 0.94 without an upset had a good
-preset, and with 5 and 4 none has. All 15 have a preset from 0.84 to 0.90 or
-1.08 to 1.14 times the offset (shown by ``--list``), and their phase leaves
-0.05 bit around the end of the aided bits and is back within it for good by
-bit 265. At 0.5 the one late run has a poor preset too. Seven of the eight
+With the former shifts 50 of the 75 late runs at 0.94 without an upset had a
+good preset, and with 5 and 4 none has. All 15 have a preset from 0.84 to
+0.90 or 1.08 to 1.14 times the offset (shown by ``--list``), and their phase
+leaves 0.05 bit around the end of the aided bits and is back within it for
+good by bit 265. At 0.5 the one late run has a poor preset too. Seven of the eight
 late runs at 0.94 with an upset are late because of the upset, after bit 600.
 
 The poor presets are the Gaussian tail of the noise in the two windows. The
@@ -727,10 +727,14 @@ the preset error over the 7,680 runs at 0.94 without an upset has a standard
 deviation of 3.97 % (4.02 % at 0.5), and 424 runs are 8 % or more off where
 the Gaussian gives 453. Replayed from the design's front-end samples, the 16
 late runs match the bit-exact model exactly, and the double-precision model is
-late in 8 of them. The fixed-point arithmetic adds little, mostly through the
-angle function. An angle function within 2.7/1024 bit of the exact angle, and
-larger aided gains for the first eight loop updates after block ``J``, did
-not cut the late runs, so neither is used.
+late in 8 of them (``--replay``). The fixed-point arithmetic adds little,
+mostly through the angle function. In a study without a make target, an
+angle function within 2.7/1024 bit of the exact angle took the bit-exact
+model from 12 to 9 late runs at 0.94, and a proportional aided gain twice as
+large for the first eight loop updates after block ``J`` left it at 12.
+``make itr-seeds`` on a copy of the design with that angle function still
+had 15 late runs at 0.94. Neither change cuts the late runs clearly, so
+neither is used.
 
 The table below comes from ``make itr-seeds ITR_SEEDS_ARGS="--seeds 256
 --high 5,4 --high 5,5 --high 5,6 --high 6,5 --high 6,6"``, with 4 and 4 at

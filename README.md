@@ -179,27 +179,28 @@ Failing tests:
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 26 of 16,640 runs miss one.
-  Without an upset, 15 of 7,680 runs at 0.94 and 1 at 0.5 leave 0.05 bit
-  after bit 100 and are acquired again by bit 265, each with a frequency
-  preset 8% or more off the true offset. These presets are the Gaussian tail
-  of the noise in the two DFT windows, not a flaw of the arithmetic. Each
-  window's phase has a standard deviation of about 9/1024 bit, so the drift
-  over the 64 bits between the windows is off by 12 to 13/1024 bit RMS, which
-  is 3.8 to 4.0% of the drift of a 0.5% offset, and the count of presets 8%
-  or more off matches a Gaussian of that spread (`make acq-budget` with
-  `--estimates`, and `make itr-seeds`). The double-precision model is late in
-  8 of the 16 runs on the design's own front-end samples (`--replay`). The
-  bit-exact model is late in 12 of 8,192 runs at 0.94, which gives 11 for
-  7,680 runs. The fixed-point arithmetic widens the spread of the preset
-  from 3.83% to 3.97% at 0.94, mostly through the angle function, which is up
-  to 6.4/1024 bit off the exact angle in a study without a make target. An
-  angle function within 2.7/1024 bit and larger aided
-  gains for the first eight loop updates after block J were tried in the
-  models, and neither cut the late runs (`make itr-seeds` on a copy of the
-  design with the finer angle function still had 15 late runs at 0.94), so
-  neither was kept. By calculation, a frequency estimate fitted over all 90
-  preamble bits would narrow the spread by only about 7%. Seven runs at
-  0.94 reach the 0.02-bit RMS limit, six of them with a trellis upset.
+  Without an upset, 15 of 7,680 runs at 0.94 and 1 at 0.5 leave 0.05 bit after
+  bit 100 and are acquired again by bit 265, each with a frequency preset 8%
+  or more off the true offset. These presets are the Gaussian tail of the
+  noise in the two DFT windows, not a flaw of the arithmetic. Each window's
+  phase has a standard deviation of about 9/1024 bit, so the drift over the 64
+  bits between the windows is off by 12 to 13/1024 bit RMS, which is 3.8 to
+  4.0% of the drift of a 0.5% offset, and the count of presets 8% or more off
+  matches a Gaussian of that spread (`make acq-budget` with `--estimates`, and
+  `make itr-seeds`). The double-precision model is late in 8 of the 16 runs on
+  the design's own front-end samples (`--replay`). The bit-exact model is late
+  in 12 of 8,192 runs at 0.94, which gives 11 for 7,680 runs. The fixed-point
+  arithmetic widens the spread of the preset from 3.83% to 3.97% at 0.94,
+  mostly through the angle function, which a study without a make target
+  finds up to 6.4/1024 bit off the exact angle. In the same study an angle
+  function within 2.7/1024 bit took the bit-exact model from 12 to 9 late runs of 8,192 at 0.94, and a
+  proportional aided gain twice as large for the first eight loop updates
+  after block J left it at 12. `make itr-seeds` on a copy of the design with
+  the finer angle function still had 15 late runs at 0.94. Neither change cut
+  the late runs clearly, so neither was kept. By calculation, a frequency
+  estimate fitted over all 90 preamble bits would narrow the spread by only
+  about 7%. Seven runs at 0.94 reach the 0.02-bit RMS limit, six of them with
+  a trellis upset.
 
 Not met:
 
