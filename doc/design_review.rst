@@ -499,7 +499,8 @@ Review of the acquisition look-ahead and the reader-count rule
 
 A review of the acquisition timing against the 100-bit target and of the
 reader-count rule found four faults, A1 to A4. A1 to A3 are fixed in the
-specification, both models and the RTL. A4 is accepted.
+specification, both models and the RTL. A4 is accepted. The front-end loop
+case that failed after A3 (``fe_loops``) is A5, fixed in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -555,13 +556,12 @@ specification, both models and the RTL. A4 is accepted.
      - Each update reads its freeze and shift from the bank of the block
        its errors belong to (block ``m - 46``), and errors of blocks before
        the latest restart (a start marker, or the preamble preset) are
-       dropped (front end, Loop latency). The latency narrows the stable
-       shifts: a ``baseline_shift`` of 6 is now unstable, and 7 rings.
+       dropped (front end, Loop latency). The latency of the baseline loop
+       is taken up in A5.
      - ``unit fe`` (a frozen sector followed by an adapting one, and both
        loops closed with the new latency), which fails on the previous RTL,
        and ``fe_restart_frozen``, which matches the model with no wrong bit
-       in the second sector. ``fe_loops`` (shift 6) and ``fe_loops_slow``
-       (shift 7) fail and are listed as known issues.
+       in the second sector.
    * - A4
      - READERS 2 with the other parameters at their defaults (TRACKS 3) no
        longer elaborates. The reviewer noted that this build could pass the
@@ -577,3 +577,26 @@ specification, both models and the RTL. A4 is accepted.
      - ``make lint`` and ``make elab`` over the build list, the top-level
        suite (``readers_2``, ``readers_2_tracks_1``), and the refusal check
        of ``make lint``.
+   * - A5
+     - ``fe_loops``: rate 0.94, ``gain_shift`` 4 and ``baseline_shift`` 6,
+       a gain step of 3 dB each way and a baseline wander of 2 ADC steps
+       over 1,500 bits. Through the delay line the baseline loop's errors
+       return 33 blocks after their block, so shift 6 is unstable and 7
+       rings, and the sector has 49 to 266 wrong bits per track.
+     - medium
+     - The front end sends with each block the change of its baseline over
+       the last 19 blocks (``rebase``), and the timing recovery subtracts it
+       from the unflagged samples of the block that enters the delay line's
+       last stage. A block is then sampled with the baseline of the block
+       that entered 19 clocks after it, so the baseline loop's latency
+       falls to 14 blocks at 0.94 and 17 at 0.5, where shift 6 is stable
+       (front end, Rebase and Loop latency; timing recovery, Delay line).
+       The gain loop keeps its latency. A delay compensation of the loop
+       alone was not used, because it keeps the full latency in the
+       response to a wander.
+     - ``unit fe`` (the rebase of every block, and shift 6 at the top
+       level's error latency, which is unstable on the previous RTL),
+       ``unit itr`` (the delay line's rebase, saturation and flagged
+       samples), and ``fe_loops``, ``fe_loops_slow`` and ``fe_wander_050``
+       with no wrong bit. ``fe_wander_asperity`` still fails and is listed
+       as a known issue.
