@@ -120,7 +120,7 @@ def dumped_runs(path):
             if fields[0] == "fe":
                 blocks.append(dict(clock=int(fields[1]), x=[int(v) for v in fields[2:6]],
                                    erase=[flag == "1" for flag in reversed(fields[6])], start=fields[7] == "1",
-                                   fall=fields[8] == "1", bank=int(fields[9])))
+                                   fall=fields[8] == "1", bank=int(fields[9]), rebase=int(fields[10])))
             else:
                 yield dict(ratio=fields[1], offset=float(fields[2]), phase=int(fields[3]), step=int(fields[5]),
                            period=float(fields[7]), preset=int(fields[9])), blocks
@@ -139,7 +139,8 @@ def replay(run, blocks, model, shifts):
         block = blocks[k]
         window = [blocks[k - 1]["x"][3]] + block["x"] + blocks[k + 1]["x"][:2]
         erased = [blocks[k - 1]["erase"][3]] + block["erase"] + blocks[k + 1]["erase"][:2]
-        out, _ = timer.block(block["clock"], window, erased, block["start"], block["fall"], banks[block["bank"]])
+        out, _ = timer.block(block["clock"], window, erased, block["start"], block["fall"], banks[block["bank"]],
+                             block["rebase"])
         instants += [(bit["instant"], bit.get("start", False)) for bit in out]
     begin = next(k for k, (_, start) in enumerate(instants) if start)
     times = np.array([instant for instant, _ in instants[begin:]]) / 65536.0 - 4.0 * FE_LATENCY

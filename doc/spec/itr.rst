@@ -723,13 +723,17 @@ at 0.5 reaches 0.02 bit RMS with any of these.
 
 The runs that remain late have a poor frequency preset rather than a noisy
 aided loop. ``make itr-seeds`` also counts the runs whose preset is 8 % or
-more off the true offset (424 of the 7,680 runs at 0.94 without an upset).
+more off the true offset (427 of the 7,680 runs at 0.94 without an upset,
+with the rebase).
 With the former shifts 50 of the 75 late runs at 0.94 without an upset had a
 good preset, and with 5 and 4 none has. All 15 have a preset from 0.84 to
 0.90 or 1.08 to 1.14 times the offset (shown by ``--list``), and their phase
 leaves 0.05 bit around the end of the aided bits and is back within it for
-good by bit 265. At 0.5 the one late run has a poor preset too. Seven of the eight
-late runs at 0.94 with an upset are late because of the upset, after bit 600.
+good by bit 265. At 0.5 the one late run has a poor preset too, and with the
+rebase a second one (seed 253, a preset of 1.04 times the offset) peaks at
+0.0511 bit between bits 157 and 162. Seven of the eight late runs at 0.94
+with an upset are late because of the upset, after bit 600 (nine late runs
+with the rebase).
 
 The poor presets are the Gaussian tail of the noise in the two windows. The
 table below gives the spread of the estimates over 8,192 runs per ratio from
@@ -752,16 +756,18 @@ A drift of 0.5 % over the 64 bits between the window centres is 326/1024
 bit, so the drift error gives the preset's spread, and the count of presets 8,
 10 and 12 % off follows a Gaussian of that spread in every row. In the design
 the preset error over the 7,680 runs at 0.94 without an upset has a standard
-deviation of 3.97 % (4.02 % at 0.5), and 424 runs are 8 % or more off where
-the Gaussian gives 453. Replayed from the design's front-end samples, the 16
-late runs match the bit-exact model exactly, and the double-precision model is
-late in 8 of them (``--replay``). The fixed-point arithmetic adds little,
+deviation of 3.98 % (4.02 % at 0.5), and 427 runs are 8 % or more off where
+the Gaussian gives 458 (488 and 475 at 0.5), all with the rebase. Replayed
+from the design's front-end samples and rebases, the 17 late runs match the
+bit-exact model exactly, and the double-precision model is late in 8 of them
+(``--replay``). The two tables of the models were measured before the rebase,
+which leaves the look-ahead's samples as they are. The fixed-point arithmetic adds little,
 mostly through the angle function. In a study without a make target, an
 angle function within 2.7/1024 bit of the exact angle took the bit-exact
 model from 12 to 9 late runs at 0.94, and a proportional aided gain twice as
 large for the first eight loop updates after block ``J`` left it at 12.
-``make itr-seeds`` on a copy of the design with that angle function still
-had 15 late runs at 0.94. Neither change cuts the late runs clearly, so
+``make itr-seeds`` on a copy of the design with that angle function, before
+the rebase, still had 15 late runs at 0.94. Neither change cuts the late runs clearly, so
 neither is used.
 
 The table below comes from ``make itr-seeds ITR_SEEDS_ARGS="--seeds 256

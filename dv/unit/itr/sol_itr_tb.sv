@@ -496,8 +496,9 @@ module sol_itr_tb;
           sample = int'($signed(fe_out.x[k]));
           line = {line, $sformatf(" %0d", sample)};
         end
-        $fdisplay(dump_fd, "%s %b %b %b %b", line, fe_out.erase, fe_out.marker.start,
-                  fe_out.marker.fall, fe_out.marker.bank);
+        line = {line, $sformatf(" %b %b %b %b", fe_out.erase, fe_out.marker.start, fe_out.marker.fall,
+                                fe_out.marker.bank)};
+        $fdisplay(dump_fd, "%s %0d", line, int'($signed(fe_out.rebase)));
       end
 
       // The kick must reach block J, JUMP_BLOCKS after window 2's last block less the look-ahead,

@@ -146,8 +146,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
-| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 26 of 16,640 runs miss a timing target, 7 at 0.94 on the RMS limit (worst 0.0228 bit, six with a trellis upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, each with a frequency preset 8% or more off, and 8 with an upset), a known issue. Over the runs without an upset the preset error has a standard deviation of 3.97% of the offset at 0.94 and 4.02% at 0.5, and 424 and 490 runs are 8% or more off, where a Gaussian of that spread gives 453 and 478 |
-| `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 16 late runs without an upset replayed from the design's front-end samples: the bit-exact model matches the design's preset and acquisition bit in all 16, and the double-precision model is late in 8 of them |
+| `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 29 of 16,640 runs miss a timing target, a known issue. Without an upset, 15 of 7,680 runs at 0.94 and 2 at 0.5 are not acquired by bit 100 (16 of them with a frequency preset 8% or more off, and one at 0.5 with a preset 1.04 times the offset that peaks at 0.0511 bit); with a trellis upset at 0.94, 9 of 512 runs are late and 7 reach the 0.02-bit RMS limit (worst 0.0233 bit); one restart run reaches 0.0205 bit. Over the runs without an upset the preset error has a standard deviation of 3.98% of the offset at 0.94 and 4.02% at 0.5, and 427 and 488 runs are 8% or more off, where a Gaussian of that spread gives 458 and 475 |
+| `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 17 late runs without an upset replayed from the design's front-end samples and rebases: the bit-exact model matches the design's preset and acquisition bit in all 17, and the double-precision model is late in 8 of them |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
 | `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; one track lost per SNR, where a reader misses its mark in the first sector after reset (a listed limitation) |
@@ -188,29 +188,31 @@ Failing tests:
   seed or sector with a missed mark must be found again.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
-  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 26 of 16,640 runs miss one.
-  Without an upset, 15 of 7,680 runs at 0.94 and 1 at 0.5 leave 0.05 bit after
-  bit 100 and are acquired again by bit 265, each with a frequency preset 8%
-  or more off the true offset. These presets are the Gaussian tail of the
+  (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 29 of 16,640 runs miss one.
+  Without an upset, 15 of 7,680 runs at 0.94 and 2 at 0.5 leave 0.05 bit after
+  bit 100 and are acquired again by bit 265. All but one have a frequency
+  preset 8% or more off the true offset, and the one at 0.5 with a good
+  preset peaks at 0.0511 bit. These presets are the Gaussian tail of the
   noise in the two DFT windows, not a flaw of the arithmetic. Each window's
   phase has a standard deviation of about 9/1024 bit, so the drift over the 64
   bits between the windows is off by 12 to 13/1024 bit RMS, which is 3.8 to
   4.0% of the drift of a 0.5% offset, and the count of presets 8% or more off
   matches a Gaussian of that spread (`make acq-budget` with `--estimates`, and
-  `make itr-seeds`). The double-precision model is late in 8 of the 16 runs on
+  `make itr-seeds`). The double-precision model is late in 8 of the 17 runs on
   the design's own front-end samples (`--replay`). The bit-exact model is late
   in 12 of 8,192 runs at 0.94, which gives 11 for 7,680 runs. The fixed-point
   arithmetic widens the spread of the preset from 3.83% to 3.97% at 0.94,
   mostly through the angle function, which a study without a make target
   finds up to 6.4/1024 bit off the exact angle. In the same study an angle
-  function within 2.7/1024 bit took the bit-exact model from 12 to 9 late runs of 8,192 at 0.94, and a
-  proportional aided gain twice as large for the first eight loop updates
+  function within 2.7/1024 bit took the bit-exact model from 12 to 9 late
+  runs of 8,192 at 0.94, and a proportional aided gain twice as large for the first eight loop updates
   after block J left it at 12. `make itr-seeds` on a copy of the design with
-  the finer angle function still had 15 late runs at 0.94. Neither change cut
+  the finer angle function, before the rebase, still had 15 late runs at
+  0.94. Neither change cut
   the late runs clearly, so neither was kept. By calculation, a frequency
   estimate fitted over all 90 preamble bits would narrow the spread by only
-  about 7%. Seven runs at 0.94 reach the 0.02-bit RMS limit, six of them with
-  a trellis upset.
+  about 7%. Eight runs reach the 0.02-bit RMS limit, seven of them at 0.94
+  with a trellis upset and one a restart.
 
 Not met:
 
