@@ -375,10 +375,35 @@ Offset                        Register               Reset   Fields
 Stored skews
 ~~~~~~~~~~~~
 
-Writing 1 to bit 0 of ``SYNC_SKEW_CLEAR`` (offset ``0x14C``, reads as 0)
-clears the valid bits of the stored reader skews at the end of the access.
-Do this after a seek or a zone change, so the next sector measures the skews
-afresh (see the specification of ``sol_sync``).
+The sync unit keeps one stored skew per reader, in bits relative to reader 0,
+with a valid bit (see the specification of ``sol_sync``, Stored skews and the
+reference). These registers are not part of the shadow set or the banks and
+act at once.
+
+===========  ===================  ======  =====  =============================================
+Offset       Register             Access  Reset  Fields
+===========  ===================  ======  =====  =============================================
+``0x14C``    ``SYNC_SKEW_CLEAR``  WO      0      ``[0]`` write 1 to clear every valid bit,
+                                                 reads as 0
+``0x150``    ``SYNC_SKEW``        RW      0      ``[8r+7:8r]`` stored skew of reader ``r``,
+                                                 signed
+``0x154``    ``SYNC_SKEW_VALID``  RO      0      ``[r]`` valid bit of reader ``r``
+===========  ===================  ======  =====  =============================================
+
+Writing 1 to bit 0 of ``SYNC_SKEW_CLEAR`` clears the valid bits at the end of
+the clock after the access. Do this after a seek or a zone change, so the next
+sector measures the skews afresh.
+
+A read of ``SYNC_SKEW`` returns the stored skews as they are, with 0 in byte 0
+and in the bytes of readers the build does not have. A write of ``SYNC_SKEW``
+sets the stored skew of every reader from 1 to READERS - 1 to its byte at the
+end of the access and sets every valid bit, and byte 0 is ignored. If a sector
+stores its skews at the same clock edge, the write wins. A byte whose
+``pstrb`` bit is clear is written with the value that the register held at
+the end of the setup phase. You can read ``SYNC_SKEW`` before a seek and write it back
+after the seek to restore the skews of a zone, or write the head's known
+skews after reset, so that a reader that misses its mark in the first sector
+is still placed right.
 
 Setting banks
 ~~~~~~~~~~~~~

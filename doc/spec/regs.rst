@@ -9,28 +9,32 @@ interface document, and this section gives what the other units see.
 Ports
 -----
 
-====================  =====  ===================================  ==============================================
-Port                  Dir    Type                                 Meaning
-====================  =====  ===================================  ==============================================
+====================  =====  =====================================  ==============================================
+Port                  Dir    Type                                   Meaning
+====================  =====  =====================================  ==============================================
 ``clk``               in     logic
-``rst_n``             in     logic                                asynchronous reset, active low
-APB4 signals          both   as at ``sol_top``                    ``psel`` to ``pslverr``
-``pulse``             in     logic                                sector pulse, registered at the top
-``bank[2]``           out    ``sol_set_t``                        settings of banks 0 and 1, registered
-``start_bank``        out    logic                                bank for a start marker in this clock
-``stat_valid``        in     logic                                push a statistics record
-``stat``              in     ``sol_stat_t``                       the record
-``evt_overrun``       in     logic                                a sector overran
-``evt_sync_fail``     in     logic                                a sector failed sync
-``evt_abort``         in     logic                                a sector was aborted
-``evt_cut``           in     logic                                a sector was cut
-``evt_mismatch``      in     logic                                a verdict did not match
-``verdict``           in     ``logic [NTRACKS-1:0]``              a track consumed a verdict message
-``eq_target_valid``   in     ``logic [NTRACKS-1:0]``              a track's equalizer passed its target on
-``eq_target``         in     per track, ``MEM`` x s8              that target, as adapted
-``skew_clear``        out    logic                                clear the stored skews' valid bits
-``irq``               out    logic                                interrupt
-====================  =====  ===================================  ==============================================
+``rst_n``             in     logic                                  asynchronous reset, active low
+APB4 signals          both   as at ``sol_top``                      ``psel`` to ``pslverr``
+``pulse``             in     logic                                  sector pulse, registered at the top
+``bank[2]``           out    ``sol_set_t``                          settings of banks 0 and 1, registered
+``start_bank``        out    logic                                  bank for a start marker in this clock
+``stat_valid``        in     logic                                  push a statistics record
+``stat``              in     ``sol_stat_t``                         the record
+``evt_overrun``       in     logic                                  a sector overran
+``evt_sync_fail``     in     logic                                  a sector failed sync
+``evt_abort``         in     logic                                  a sector was aborted
+``evt_cut``           in     logic                                  a sector was cut
+``evt_mismatch``      in     logic                                  a verdict did not match
+``verdict``           in     ``logic [NTRACKS-1:0]``                a track consumed a verdict message
+``eq_target_valid``   in     ``logic [NTRACKS-1:0]``                a track's equalizer passed its target on
+``eq_target``         in     per track, ``MEM`` x s8                that target, as adapted
+``skew_clear``        out    logic                                  clear the stored skews' valid bits
+``skew_load``         out    logic                                  load the stored skews from ``skew_value``
+``skew_value``        out    ``logic [NREADERS-1:0][SKEW_W-1:0]``   skews to load, reader ``r`` in element ``r``
+``skew_stored``       in     ``logic [NREADERS-1:0][SKEW_W-1:0]``   stored skews of ``sol_sync``
+``skew_valid``        in     ``logic [NREADERS-1:0]``               their valid bits
+``irq``               out    logic                                  interrupt
+====================  =====  =====================================  ==============================================
 
 Every ``evt_*`` input, ``stat_valid`` and each bit of ``verdict`` counts as one
 event in every clock in which it is high.
@@ -90,3 +94,19 @@ the event wins when both happen in one clock. ``DONE`` and ``SECTORS`` follow
 ``stat_valid``. ``OVERRUNS`` follows ``evt_overrun``, and ``VERDICTS`` grows by
 the number of bits set in ``verdict``. ``irq`` is the OR of the enabled status
 bits, formed from registers without a further stage.
+
+Stored skews
+------------
+
+``SYNC_SKEW`` and ``SYNC_SKEW_VALID`` read ``skew_stored`` and ``skew_valid``
+like every other register, at the clock edge that ends the setup phase.
+``skew_load``         out    logic                                  load the stored skews from ``skew_value``
+access to ``SYNC_SKEW``, and ``skew_value`` carries the merged write data in
+that clock, so ``sol_sync`` takes the new skews at the same edge at which
+other registers take their writes. A write with ``pstrb`` clear for some byte
+lanes merges them as other registers do, so such a byte loads the value that
+the read data held at the end of the setup phase. Only the bytes of readers
+the build has reach ``skew_value``, and byte 0 is ignored by ``sol_sync``.
+
+``skew_clear`` is registered. It is high in the clock after the one that ends
+a write of 1 to bit 0 of ``SYNC_SKEW_CLEAR``.

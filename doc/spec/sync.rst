@@ -19,20 +19,26 @@ resolution, the stored skews, the delivery of words and the events stay in
 Ports
 -----
 
-====================  =====  ==================================  ================================
-Port                  Dir    Type                                Meaning
-====================  =====  ==================================  ================================
+====================  =====  =====================================  ================================
+Port                  Dir    Type                                   Meaning
+====================  =====  =====================================  ================================
 ``clk``               in     logic
-``rst_n``             in     logic                               asynchronous reset, active low
-``bits[NREADERS]``    in     ``sol_bits_t``                      bits of each reader from timing
-                                                                 recovery
-``set_bank[2]``       in     ``sol_sync_set_t``                  sync settings of banks 0 and 1
-``sector_bits_bank``  in     ``logic [POS_W-1:0]`` x 2           ``det.sector_bits`` of each bank
-``skew_clear``        in     logic                               one-clock pulse that clears the
-                                                                 stored skews' valid bits
-``out``               out    ``sol_aligned_t``                   aligned stream, registered
-``evt``               out    ``sol_sync_evt_t``                  sector outcome, registered
-====================  =====  ==================================  ================================
+``rst_n``             in     logic                                  asynchronous reset, active low
+``bits[NREADERS]``    in     ``sol_bits_t``                         bits of each reader from timing
+                                                                    recovery
+``set_bank[2]``       in     ``sol_sync_set_t``                     sync settings of banks 0 and 1
+``sector_bits_bank``  in     ``logic [POS_W-1:0]`` x 2              ``det.sector_bits`` of each bank
+``skew_clear``        in     logic                                  one-clock pulse that clears the
+                                                                    stored skews' valid bits
+``skew_load``         in     logic                                  one-clock pulse that loads the
+                                                                    stored skews
+``skew_value``        in     ``logic [NREADERS-1:0][SKEW_W-1:0]``   skews to load, reader ``r`` in
+                                                                    element ``r``
+``skew_stored``       out    ``logic [NREADERS-1:0][SKEW_W-1:0]``   stored skews ``S_r``, registered
+``skew_valid``        out    ``logic [NREADERS-1:0]``               valid bits ``V_r``, registered
+``out``               out    ``sol_aligned_t``                      aligned stream, registered
+``evt``               out    ``sol_sync_evt_t``                     sector outcome, registered
+====================  =====  =====================================  ================================
 
 Input bits
 ----------
@@ -146,6 +152,22 @@ measured again, after a seek or a zone change for example, so a reader without
 one is used at its own mark. Only differences of stored skews are used, and
 reader 0's stored skew is always zero.
 
+Firmware can also load the stored skews. In a clock with ``skew_load`` high,
+``S_r`` takes element ``r`` of ``skew_value`` at the end of the clock for every
+reader from 1 to READERS - 1, ``S_0`` stays zero and every ``V_r`` is set. The
+load wins over a sector that stores its skews in the same clock and over a
+``skew_clear`` pulse in that clock. You can save the skews of a zone before a
+seek and restore them after it, or load the head's known skews after reset,
+so a reader that misses its mark in the first sector is still placed from a
+known skew. ``skew_stored`` and ``skew_valid`` show ``S_r`` and ``V_r``
+from their registers.
+
+A sector reads ``S_r`` and ``V_r`` in the clock in which its resolution
+condition holds, for the judged readers, ``h_r``, the reference and every
+prediction ``p_r``. The update at the end of this section reads them in its
+own clock, which is clock ``t + 3`` of Timing, so a load between the two
+clocks reaches the update but not the prediction.
+
 The judged readers of a sector are the found readers whose valid bit is set
 in the clock in which the resolution condition holds. For each of them,
 ``h_r = m_r - a_r - S_r`` is the position of reader 0's mark that reader
@@ -200,7 +222,7 @@ update.
 1. Every found reader that is not corrected measures ``S'_r = m_r - a_r - h_k``,
    so the reference keeps its value and the new skews agree with the stored
    skews of the readers that are missing in this sector. Missing and corrected
-   readers take ``S'_r = S_r``.
+   readers take ``S'_r = S_r`` as it stands in the clock of the update.
 2. Every reader stores ``S_r = sat(S'_r - S'_0, SKEW_W)``, which brings
    reader 0 back to zero without changing a difference.
 
@@ -266,27 +288,48 @@ follows.
   phase when ``f >= 25`` and some value of ``P_r`` disagrees with at most 1
   of the 8 decisions. The 2T patterns of two phases differ in at least 4 of 8
   bits, so that value is unique.
-* A missing reader reads it from the 8 decisions at positions ``p_r - 24`` to
-  ``p_r - 17`` when ``p_r >= 24`` and at most one of these bits carries
-  ``erase``. ``p_r`` is its predicted start (see Resolution), so these are
-  the last 8 preamble bits before the place where its mark should begin. A
-  flagged bit is left out, and the reader has a phase when some value of
-  ``P_r`` disagrees with at most 1 of the other decisions. The patterns of two
-  phases still differ in at least 3 of 7 bits, so that value is unique.
-* Any other missing reader reads it from the decisions at positions 0 to 7.
-  The reader has a phase when they are exactly the 2T pattern of one value of
-  ``P_r``.
+* A missing reader reads it from one of nine windows of 8 decisions before
+  its predicted start ``p_r`` (see Resolution). Window ``i``, for ``i`` from 0
+  to 8, holds positions ``p_r - 24 - 4i`` to ``p_r - 17 - 4i``. Window 0 holds
+  the last 8 preamble bits before the place where the reader's mark should
+  begin, and each further window lies one preamble period earlier. A window is
+  usable when at most one of its bits carries ``erase`` and its first position
+  ``p_r - 24 - 4i`` is at least ``max(0, 128 - open)``, which is bit 128 of the
+  reader's stream counted from the start marker. The reader takes the usable
+  window with the smallest ``i``. A flagged bit in it is left out, and the
+  reader has a phase when some value of ``P_r`` disagrees with at most 1 of the
+  other decisions. The patterns of two phases still differ in at least 3 of 7
+  bits, so that value is unique.
 
 Otherwise the reader has no phase. The windows lie just before the mark where
-they can, because timing recovery has settled there. At rate 0.94 the first
-decisions after the search opens still lie inside the timing acquisition, and
-a phase read from them can be one bit off the phase at the mark. A reader is
-most often missing because an asperity hides its mark, and the asperity's
-flags then often cover the bits just before the mark too. Their decisions
-come from replaced samples and say nothing about the phase, so the first 8
-decisions are the better choice there. One flagged bit is allowed, because a
-prediction one bit late brings the first bit of a flagged mark into the
-window.
+they can, because timing recovery has settled there.
+
+A reader is most often missing because an asperity hides its mark, and the
+asperity's flags then often cover the bits just before the mark too, because
+the asperity detector raises its flag 15 samples ahead of the rising edge.
+Those decisions come from replaced samples and say nothing about the phase, so
+the search steps back until a window is clear of them. Window 8 ends 32 bits
+before window 0, which is far enough for an asperity whose rising edge lies
+anywhere from the last bit of the mark to 16 bits before its first bit. Steps
+of one period leave ``p_r - 24 - 4i`` with the same value modulo 4 in every
+window, so every window compares its decisions with the same four patterns.
+One flagged bit is allowed, because a prediction one bit late brings the first
+bit of a flagged mark into window 0.
+
+Bits before bit 128 are never used. Timing recovery aids them, so their
+decisions are the preamble symbols that the acquisition chose and not
+decisions on the samples, and a phase read from them would repeat any bit that
+the acquisition kick dropped or repeated. At both ends of the rate range the
+acquisition is complete well before bit 128: block ``J`` begins at bit 72 at
+rate 0.5 and at bit 57 at rate 0.94, and the phase must stay within 0.05 bit
+from bit 100 on (see the timing recovery specification, Acquisition budget).
+With the default open region of 128 bits every position lies past bit 128, and
+the bound acts only when you set a shorter open region.
+
+A missing reader with no usable window is placed at ``p_r`` without a phase
+correction (``d_r = 0``). Its start then rests on the count offsets, which
+are right to one bit, whereas a phase read from replaced samples or from
+aided bits can be wrong by one bit in either direction.
 
 The window of a found reader is kept as close to the mark as a late
 candidate allows. At rate 0.94 and low SNR the timing loop can still skip a
@@ -337,14 +380,14 @@ quiet gap of at least 16 clocks between sectors.
 Ring
 ----
 
-Each reader's ring holds 172 bit times (``RING_BITS``), each with its sample,
+Each reader's ring holds 204 bit times (``RING_BITS``), each with its sample,
 its ``erase`` flag and its tentative decision. A reader's bit is written into
 the ring when its current sector is past the open region and still needs the
 bit (position below ``m_r + N + 8``, or any position before resolution). Other
 bits are dropped.
 
-Before resolution a ring keeps the most recent 172 bits. After resolution,
-while the sector waits for delivery, a start position that falls more than 172
+Before resolution a ring keeps the most recent 204 bits. After resolution,
+while the sector waits for delivery, a start position that falls more than 204
 bits behind a reader's write position aborts the sector. During delivery, a
 bit that would overwrite a bit that has not been popped aborts the sector.
 Neither case happens when the skews stay within 64 bits.
@@ -360,21 +403,21 @@ earliest mark. That reader's ring then holds the 8 bits before its start, 67
 bits up to the earliest mark, 68 bits up to ``D_r`` and 23 bits past it, 166
 bits in all at four bits per clock.
 
-A missing reader's phase window is read from its ring in the clock in which
-the starts are derived, when up to 11 bits past ``D_r`` have arrived. In the
-same worst case ``p_r`` lies 66 bits before the earliest mark, so the window
-begins 90 bits before it, and the ring must hold 90 bits up to the earliest
-mark, 68 bits up to ``D_r`` and 11 bits past it, 169 bits in all. Two more
+A missing reader's phase windows are read from its ring in the clock in which
+the marks are judged, when up to 11 bits past ``D_r`` have arrived. In the
+same worst case ``p_r`` lies 66 bits before the earliest mark, so window 8
+begins 122 bits before it, and the ring must hold 122 bits up to the earliest
+mark, 68 bits up to ``D_r`` and 11 bits past it, 201 bits in all. Two more
 bits cover the difference in bit count between readers at the same moment.
 Because every limit falls at the same bit time, that difference is at most one
-bit when the readers run at the same bit rate. The ring therefore needs 171
-bits, and 172 leaves one to spare.
+bit when the readers run at the same bit rate. The ring therefore needs 203
+bits, and 204 leaves one to spare.
 
-The window before ``p_r`` can move the start only when ``p_r <= L_r + 1``,
-because a higher start is limited to ``L_r``. The reader has then written the whole window,
-since it has written ``D_r`` bits or found a mark past ``L_r``. An assertion
-in the RTL checks that the window is in the ring whenever it can move the
-start.
+The windows can move the start only when ``p_r <= L_r + 1``, because a higher
+start is limited to ``L_r``. The reader has then written every window, since
+it has written ``D_r`` bits or found a mark past ``L_r``. An assertion in the
+RTL checks that every window at or after position 0 is in the ring whenever
+the windows can move the start.
 
 A write must never pass the first bit still to be delivered from a ring (the
 bit at ``m_r - 8`` of a known mark before delivery, the oldest unpopped bit
@@ -451,13 +494,13 @@ among them is known at the end of ``c + 1``. The bit counts of the count
 offsets include every bit presented in the clock that completes the sector's
 first mark, and no later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
-clock ``t``, the reference reader is chosen in ``t + 1``, the starts are
-derived and judged in ``t + 2``, where the phase windows of missing readers
-are read from the rings, and the outcome is registered at the end of
-``t + 3``, which is the moment of resolution. The first pop is in ``t + 5`` at
-the earliest, and each popped word is on ``out`` one clock after its pop. A
-fall that is handled in clock ``t + 3`` or earlier counts as before
-resolution.
+clock ``t``, the reference reader is chosen in ``t + 1``. In ``t + 2`` the
+marks are judged and the phase windows of missing readers are read from the
+rings, and in ``t + 3`` the starts are derived and the outcome is registered
+at the end of the clock, which is the moment of resolution. The first pop is
+in ``t + 5`` at the earliest, and each popped word is on ``out`` one clock
+after its pop. A fall that is handled in clock ``t + 3`` or earlier counts as
+before resolution.
 
 Reset
 -----
