@@ -13,6 +13,10 @@ module sol_sync #(
     input  set_t                          set_bank        [          2],
     input  logic     [sol_pkg::POS_W-1:0] sector_bits_bank[          2],
     input  logic                          skew_clear,
+    input  logic                          skew_load,
+    input  logic     [CFG.READERS-1:0][sol_pkg::SKEW_W-1:0] skew_value,
+    output logic     [CFG.READERS-1:0][sol_pkg::SKEW_W-1:0] skew_stored,
+    output logic     [CFG.READERS-1:0]                      skew_valid,
     output aligned_t                      out,
     output evt_t                          evt
 );
@@ -20,9 +24,9 @@ module sol_sync #(
   import sol_pkg::*;
 
   localparam int unsigned READERS = CFG.READERS;
-  // Hold a missing reader's phase window from 90 bits before the earliest mark to 11 bits past the
-  // deadline, and two bits of count disagreement
-  localparam int unsigned RING_BITS = 172;
+  // Hold a missing reader's oldest phase window from 122 bits before the earliest mark to 11 bits
+  // past the deadline, and two bits of count disagreement
+  localparam int unsigned RING_BITS = 204;
   localparam int unsigned DIST_W = $clog2(SYNC_W + 1);
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned APOS_W = 12;
@@ -36,7 +40,8 @@ module sol_sync #(
   localparam int unsigned JUDGE_SLACK = 2;
   localparam int unsigned PRE_BITS = 8;
   localparam int unsigned POST_BITS = 8;
-  localparam int unsigned WINDOW_BACK = SYNC_W + 8;
+  // Read no phase window before the first bit that timing recovery leaves unaided
+  localparam int unsigned AIDED_BITS = 128;
   localparam int unsigned PERIOD = 4;
   localparam int unsigned PHASE_W = $clog2(PERIOD);
   localparam int unsigned EXTRA_WORDS = (PRE_BITS + POST_BITS) / LANES;
@@ -81,6 +86,9 @@ module sol_sync #(
   apos_t res_mark[READERS];
   logic [PHASE_W-1:0] res_phase[READERS];
   logic [READERS-1:0] res_phased;
+  logic [READERS-1:0] res_down;
+  logic [READERS-1:0] res_up;
+  apos_t lowest;
 
   // Delivery context
   logic d_active;
@@ -119,7 +127,7 @@ module sol_sync #(
   logic [READERS-1:0] a_tail_phased;
   logic [PHASE_W-1:0] missing_phase[READERS];
   logic [READERS-1:0] missing_phased;
-  logic [READERS-1:0] window_held;
+  logic [READERS-1:0] windows_held;
   logic [READERS-1:0] found_next;
   logic [READERS-1:0] found_kept;
   calc_t bit_count[READERS];
@@ -157,9 +165,11 @@ module sol_sync #(
   logic [READERS-1:0] derived_found;
   logic first_mark;
   logic signed [SKEW_W-1:0] count_offset[READERS];
-  apos_t stage2_mark[READERS];
   logic [READERS-1:0] stage2_fix;
   logic [READERS-1:0] stage2_far;
+  logic [READERS-1:0] stage2_down;
+  logic [READERS-1:0] stage2_up;
+  apos_t start_now[READERS];
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
   calc_t measured[READERS];
@@ -170,6 +180,12 @@ module sol_sync #(
 
   logic [SETTING_W-1:0] window;
   assign window = set_bank[a_bank].window;
+
+  // Show the stored skews to the registers
+  always_comb begin
+    for (int r = 0; r < READERS; r++) skew_stored[r] = stored_skew[r];
+  end
+  assign skew_valid = stored_valid;
 
   function automatic logic signed [SKEW_W-1:0] sat_skew(input calc_t value);
     if (value > calc_t'((1 << (SKEW_W - 1)) - 1)) return SKEW_W'((1 << (SKEW_W - 1)) - 1);
@@ -198,9 +214,10 @@ module sol_sync #(
         .frozen       (a_stage1 || a_stage2 || a_stage3),
         .hold         (hold),
         .place        (place),
-        .start        (res_mark[r]),
+        .start        (start_now[r]),
         .sector_bits  (sector_bits_bank[a_bank]),
         .predicted    (res_predicted[r]),
+        .lowest       (lowest),
         .d_active     (d_active),
         .handover     (handover),
         .pop_ready    (pop_ready),
@@ -220,7 +237,7 @@ module sol_sync #(
         .tail_phased  (a_tail_phased[r]),
         .missing_phase (missing_phase[r]),
         .missing_phased(missing_phased[r]),
-        .window_held  (window_held[r]),
+        .windows_held (windows_held[r]),
         .found_next   (found_next[r]),
         .found_kept   (found_kept[r]),
         .bit_count    (bit_count[r]),
@@ -373,45 +390,49 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) predict_now[r] = chosen ? candidate[ref_now][r] : '0;
   end
 
-  // Predict every start from the reference and judge the marks
+  // Judge the marks and find each reader's step onto the reference's phase
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t predicted;
       calc_t error;
       logic [PHASE_W-1:0] phase;
       logic phased;
       logic [PHASE_W-1:0] residue;
       logic [PHASE_W-1:0] agreement;
-      predicted = res_predicted[r];
 
       // Correct a judged reader off its prediction or off the reference's phase
-      error = calc_t'(res_mark[r]) - predicted;
+      error = calc_t'(res_mark[r]) - res_predicted[r];
       agreement = PHASE_W'(res_mark[r]) + res_phase[r] - reference_anchor;
       stage2_far[r] = res_check && res_judged[r] &&
           (error > calc_t'(JUDGE_SLACK) || error < -calc_t'(JUDGE_SLACK));
       stage2_fix[r] = stage2_far[r] ||
           (res_check && res_judged[r] && res_phased[r] && reference_phased && agreement != '0);
 
-      // Move the prediction by one bit to the reference reader's preamble phase
+      // Step the prediction by one bit onto the reference reader's preamble phase
       phase = res_found[r] ? res_phase[r] : missing_phase[r];
       phased = res_found[r] ? res_phased[r] : missing_phased[r];
-      residue = PHASE_W'(predicted) + phase - reference_anchor;
-      if (phased && reference_phased) begin
-        if (residue == PHASE_W'(1)) predicted = predicted - calc_t'(1);
-        else if (residue == PHASE_W'(PERIOD - 1)) predicted = predicted + calc_t'(1);
-      end
+      residue = PHASE_W'(res_predicted[r]) + phase - reference_anchor;
+      stage2_down[r] = phased && reference_phased && residue == PHASE_W'(1);
+      stage2_up[r] = phased && reference_phased && residue == PHASE_W'(PERIOD - 1);
+    end
+  end
 
-      // Limit the derived start
-      if (predicted > calc_t'(res_limit[r])) predicted = calc_t'(res_limit[r]);
-      if (predicted < calc_t'(PRE_BITS)) predicted = calc_t'(PRE_BITS);
-      stage2_mark[r] = (res_found[r] && !stage2_fix[r]) ? res_mark[r] : apos_t'(predicted);
+  // Derive the starts of missing and corrected readers
+  always_comb begin
+    for (int r = 0; r < READERS; r++) begin
+      calc_t derived;
+      derived = res_predicted[r];
+      if (res_down[r]) derived = derived - calc_t'(1);
+      if (res_up[r]) derived = derived + calc_t'(1);
+      if (derived > calc_t'(res_limit[r])) derived = calc_t'(res_limit[r]);
+      if (derived < calc_t'(PRE_BITS)) derived = calc_t'(PRE_BITS);
+      start_now[r] = (res_found[r] && !res_fix[r]) ? res_mark[r] : apos_t'(derived);
     end
   end
 
   // Measure skews
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      stage3_skew[r] = sat_skew(calc_t'(res_mark[r]) - calc_t'(res_mark[0]));
+      stage3_skew[r] = sat_skew(calc_t'(start_now[r]) - calc_t'(start_now[0]));
       if (res_found[r] && !res_fix[r]) begin
         measured[r] = calc_t'(res_mark[r]) - calc_t'(a_offset[r]) - reference_origin;
       end else begin
@@ -484,6 +505,9 @@ module sol_sync #(
       res_fix <= '0;
       res_far <= '0;
       res_phased <= '0;
+      res_down <= '0;
+      res_up <= '0;
+      lowest <= '0;
       stored_valid <= '0;
       for (int r = 0; r < READERS; r++) begin
         res_phase[r] <= '0;
@@ -499,6 +523,10 @@ module sol_sync #(
       if (first_mark) begin
         for (int r = 0; r < READERS; r++) a_offset[r] <= count_offset[r];
       end
+
+      // Keep the lowest position of a phase window, registered off the bank select
+      if (set_bank[a_bank].open >= SETTING_W'(AIDED_BITS)) lowest <= '0;
+      else lowest <= apos_t'(AIDED_BITS) - apos_t'(set_bank[a_bank].open);
 
       // Keep or replace the sector
       if (|has_start) begin
@@ -539,19 +567,27 @@ module sol_sync #(
       if (a_stage2) begin
         res_fix <= stage2_fix;
         res_far <= stage2_far;
-        for (int r = 0; r < READERS; r++) res_mark[r] <= stage2_mark[r];
+        res_down <= stage2_down;
+        res_up <= stage2_up;
       end
       if (place) begin
         a_missing <= ~res_found;
         a_fix <= res_fix;
         a_skew <= stage3_skew;
+      end
+
+      // Store the measured skews, or the firmware's skews, which win in the same clock
+      if (skew_load) begin
+        for (int r = 0; r < READERS; r++) stored_skew[r] <= (r == 0) ? '0 : skew_value[r];
+      end else if (place) begin
         for (int r = 0; r < READERS; r++) stored_skew[r] <= stage3_net[r];
       end
 
       // Mark measured skews valid, unless firmware clears them in the same clock
       // A reader corrected for distance loses its valid bit, because its stored skew may come from a false
       // mark, and the next sector measures it again at the reader's own mark.
-      if (skew_clear) stored_valid <= '0;
+      if (skew_load) stored_valid <= '1;
+      else if (skew_clear) stored_valid <= '0;
       else if (place) stored_valid <= (stored_valid | (res_found & ~res_fix)) & ~res_far;
     end
   end
@@ -658,10 +694,10 @@ module sol_sync #(
   a_reference :
   assert property (@(posedge clk) disable iff (!rst_n) int'(res_ref) < READERS);
   for (genvar r = 0; r < READERS; r++) begin : g_check
-    a_window_held :
+    a_windows_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      a_stage2 && res_any && !res_found[r] && res_predicted[r] >= calc_t'(WINDOW_BACK) &&
-      res_predicted[r] <= calc_t'(res_limit[r]) + calc_t'(1) |-> window_held[r]);
+      a_stage2 && res_any && !res_found[r] &&
+      res_predicted[r] <= calc_t'(res_limit[r]) + calc_t'(1) |-> windows_held[r]);
   end
 `endif
 

@@ -3,7 +3,7 @@
 module sol_sync_reader #(
     parameter type bits_t = sol_pkg::sol_bits_t,
     parameter type set_t = sol_pkg::sol_sync_set_t,
-    parameter int unsigned RING_BITS = 172,
+    parameter int unsigned RING_BITS = 204,
     parameter int unsigned APOS_W = 12,
     parameter int unsigned PRE_BITS = 8,
     parameter int unsigned POST_BITS = 8,
@@ -28,6 +28,7 @@ module sol_sync_reader #(
     input  logic        [         APOS_W-1:0]                 start,
     input  logic        [ sol_pkg::POS_W-1:0]                 sector_bits,
     input  logic signed [         CALC_W-1:0]                 predicted,
+    input  logic        [         APOS_W-1:0]                 lowest,
     input  logic                                              d_active,
     input  logic                                              handover,
     input  logic                                              pop_ready,
@@ -47,7 +48,7 @@ module sol_sync_reader #(
     output logic                                              tail_phased,
     output logic        [        PHASE_W-1:0]                 missing_phase,
     output logic                                              missing_phased,
-    output logic                                              window_held,
+    output logic                                              windows_held,
     output logic                                              found_next,
     output logic                                              found_kept,
     output logic signed [         CALC_W-1:0]                 bit_count,
@@ -69,9 +70,12 @@ module sol_sync_reader #(
   localparam int unsigned SETTING_W = 10;  // open and window fields of sol_sync_set_t
   localparam int unsigned THRESHOLD_MAX = 2;
   localparam int unsigned BEST_WINDOW = 3;
-  localparam int unsigned WINDOW_BACK = SYNC_W + TAIL_BITS;
-  localparam int unsigned PHASE_BITS = 8;
   localparam int unsigned PERIOD = 4;
+  localparam int unsigned WINDOWS = 9;
+  localparam int unsigned WINDOW_STEP = PERIOD;
+  localparam int unsigned WINDOW_BACK = SYNC_W + TAIL_BITS;
+  localparam int unsigned SPAN_BITS = TAIL_BITS + WINDOW_STEP * (WINDOWS - 1);
+  localparam int unsigned SPAN_BACK = WINDOW_BACK + WINDOW_STEP * (WINDOWS - 1);
   localparam logic [APOS_W-1:0] APOS_MAX = '1;
 
   typedef logic [APOS_W-1:0] apos_t;
@@ -92,8 +96,6 @@ module sol_sync_reader #(
     logic [OWED_W-1:0]    owed;
     lane_t                first_lane;
     lane_t                length;
-    logic [PHASE_W-1:0]   phase;
-    logic                 phased;
     logic [PHASE_W-1:0]   tail_phase;
     logic                 tail_phased;
   } scan_t;
@@ -107,8 +109,6 @@ module sol_sync_reader #(
   apos_t a_pos;
   logic [HIST_W-1:0] a_hist;
   logic [EHIST_W-1:0] a_ehist;
-  logic [PHASE_W-1:0] a_phase;
-  logic a_phased;
   logic [PHASE_W-1:0] a_tail_phase;
   logic a_tail_phased;
   logic a_seen;
@@ -144,11 +144,13 @@ module sol_sync_reader #(
   logic [LANES-1:0] wr_dec;
   logic [RING_W-1:0] wr_idx;
   logic [RING_W-1:0] wr_idx_next;
+  calc_t span_back;
   logic [RING_W-1:0] tap_idx;
-  logic [TAIL_BITS-1:0] tap_dec;
-  logic [TAIL_BITS-1:0] tap_erase;
-  logic [PHASE_W-1:0] window_phase;
-  logic window_phased;
+  logic [SPAN_BITS-1:0] tap_dec;
+  logic [SPAN_BITS-1:0] tap_erase;
+  logic [WINDOWS-1:0] window_usable;
+  logic [WINDOWS-1:0] window_phased;
+  logic [PHASE_W-1:0] window_phase[WINDOWS];
   logic [OCC_W-1:0] d_occ_next;
   logic d_overflow;
   logic mark_kept;
@@ -174,20 +176,6 @@ module sol_sync_reader #(
     wide = (RING_W + 1)'(index) + (RING_W + 1)'(LANES);
     if (wide >= (RING_W + 1)'(RING_BITS)) wide = wide - (RING_W + 1)'(RING_BITS);
     return RING_W'(wide);
-  endfunction
-
-  // Read the 2T phase from the decisions at positions 0 to 7, the newest in bit 0
-  function automatic logic [PHASE_W:0] preamble_phase(input logic [PHASE_BITS-1:0] recent);
-    logic [PHASE_W:0] result;
-    result = '0;
-    for (int phase = 0; phase < PERIOD; phase++) begin
-      logic [PHASE_BITS-1:0] expected;
-      for (int k = 0; k < PHASE_BITS; k++) begin
-        expected[k] = ((PHASE_BITS - 1 - k + phase) % PERIOD) < PERIOD / 2;
-      end
-      if (recent == expected) result = {1'b1, PHASE_W'(phase)};
-    end
-    return result;
   endfunction
 
   // Read the 2T phase from consecutive decisions that are not flagged, the oldest in bit 0
@@ -279,9 +267,6 @@ module sol_sync_reader #(
             result.found = 1'b1;
           end
         end
-        if (here == apos_t'(PHASE_BITS)) begin
-          {result.phased, result.phase} = preamble_phase(candidate[PHASE_BITS-1:0]);
-        end
       end
     end
     result.hist  = HIST_W'(history >> (lane_t'(LANES) - result.length));
@@ -348,8 +333,6 @@ module sol_sync_reader #(
       init.distance = a_dist;
       init.window_end = a_window_end;
       init.owed = a_owed;
-      init.phase = a_phase;
-      init.phased = a_phased;
       init.tail_phase = a_tail_phase;
       init.tail_phased = a_tail_phased;
       init.first_lane = '0;
@@ -388,26 +371,46 @@ module sol_sync_reader #(
     delivery_kill = d_active && (d_fall_kill || d_start_kill || d_overflow);
   end
 
-  // Read the phase window before the predicted start
-  // The window is taken only while the ring holds all of it. Where it can move the start it always
-  // does (a_window_held), and the fallback index keeps the read inside the ring.
+  // Point the tap at the oldest bit of the windows before the predicted start
+  // The span's oldest windows can lie before position 0 and past the ring's oldest entry, so its
+  // index is taken modulo the depth, and a window that the ring does not hold is never usable.
   always_comb begin
-    calc_t back;
-    back = calc_t'(a_pos) + calc_t'(WINDOW_BACK) - predicted;
-    window_held = back >= calc_t'(TAIL_BITS) && back <= calc_t'(RING_BITS);
-    tap_idx = ring_back(wr_idx, window_held ? OCC_W'(back) : OCC_W'(TAIL_BITS));
+    calc_t wrapped;
+    span_back = calc_t'(a_pos) + calc_t'(SPAN_BACK) - predicted;
+    wrapped = span_back;
+    if (wrapped >= calc_t'(RING_BITS)) wrapped = wrapped - calc_t'(RING_BITS);
+    if (wrapped < 0 || wrapped >= calc_t'(RING_BITS)) wrapped = calc_t'(SPAN_BITS);
+    tap_idx = ring_back(wr_idx, OCC_W'(wrapped));
   end
 
-  // Fall back on the first 8 decisions where the window holds two flagged bits or starts before
-  // position 0
+  // Judge every window and read its phase
   always_comb begin
-    {window_phased, window_phase} = phase_from(tap_dec, tap_erase, PHASE_W'(predicted));
-    if (window_held && predicted >= calc_t'(WINDOW_BACK) && $countones(tap_erase) <= 1) begin
-      missing_phase  = window_phase;
-      missing_phased = window_phased;
-    end else begin
-      missing_phase  = a_phase;
-      missing_phased = a_phased;
+    windows_held = 1'b1;
+    for (int i = 0; i < WINDOWS; i++) begin
+      calc_t oldest;
+      calc_t depth;
+      logic held;
+      logic [TAIL_BITS-1:0] flags;
+      oldest = predicted - calc_t'(WINDOW_BACK + WINDOW_STEP * i);
+      depth = span_back - calc_t'(WINDOW_STEP * (WINDOWS - 1 - i));
+      flags = tap_erase[WINDOW_STEP*(WINDOWS-1-i)+:TAIL_BITS];
+      held = depth >= calc_t'(TAIL_BITS) && depth <= calc_t'(RING_BITS);
+      if (oldest >= 0 && !held) windows_held = 1'b0;
+      window_usable[i] = held && oldest >= calc_t'(lowest) && $countones(flags) <= 1;
+      {window_phased[i], window_phase[i]} = phase_from(
+          tap_dec[WINDOW_STEP*(WINDOWS-1-i)+:TAIL_BITS], flags, PHASE_W'(predicted));
+    end
+  end
+
+  // Take the phase of the nearest usable window, or none
+  always_comb begin
+    missing_phase  = '0;
+    missing_phased = 1'b0;
+    for (int i = WINDOWS - 1; i >= 0; i--) begin
+      if (window_usable[i]) begin
+        missing_phase  = window_phase[i];
+        missing_phased = window_phased[i];
+      end
     end
   end
 
@@ -458,10 +461,8 @@ module sol_sync_reader #(
       a_seen <= 1'b0;
       a_found <= 1'b0;
       a_no_estimate <= 1'b0;
-      a_phased <= 1'b0;
       a_tail_phased <= 1'b0;
       a_skip <= '0;
-      a_phase <= '0;
       a_tail_phase <= '0;
       a_pos <= '0;
       a_hist <= '0;
@@ -485,15 +486,12 @@ module sol_sync_reader #(
         a_dist <= scan.distance;
         a_window_end <= scan.window_end;
         a_owed <= scan.owed;
-        a_phase <= scan.phase;
-        a_phased <= scan.phased;
         a_tail_phase <= scan.tail_phase;
         a_tail_phased <= scan.tail_phased;
       end else begin
         a_started <= 1'b0;
         a_seen <= 1'b0;
         a_found <= 1'b0;
-        a_phased <= 1'b0;
         a_tail_phased <= 1'b0;
       end
 
@@ -530,7 +528,8 @@ module sol_sync_reader #(
   sol_sync_ring #(
       .DEPTH(RING_BITS),
       .WIDTH(ENTRY_W),
-      .PORTS(LANES)
+      .PORTS(LANES),
+      .TAPS (SPAN_BITS)
   ) u_ring (
       .clk        (clk),
       .rst_n      (rst_n),

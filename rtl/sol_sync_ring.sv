@@ -1,10 +1,10 @@
 // Deskew ring of one reader
 
 module sol_sync_ring #(
-    parameter  int unsigned DEPTH   = 172,
+    parameter  int unsigned DEPTH   = 204,
     parameter  int unsigned WIDTH   = 9,
     parameter  int unsigned PORTS   = 4,
-    parameter  int unsigned TAPS    = 8,
+    parameter  int unsigned TAPS    = 40,
     localparam int unsigned IDX_W   = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(PORTS + 1)
 ) (

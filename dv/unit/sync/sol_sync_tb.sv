@@ -22,6 +22,9 @@ module sol_sync_tb;
   localparam int PACE = 3;
   localparam int SLIP_AT = 12;
   localparam int LATE_SLIP_AT = 24;
+  localparam int PULSE_LEAD = 208;
+  localparam int AIDED_BITS = 128;
+  localparam int WINDOWS = 9;
 
   typedef enum int {
     FALL_NONE,
@@ -51,6 +54,7 @@ module sol_sync_tb;
     bit fall;
     bit bank;
     bit clear;
+    int load;
     bit no_estimate;
     int at;
   } stream_bit_t;
@@ -69,6 +73,10 @@ module sol_sync_tb;
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    flagged[READERS];
+    bit    garble[READERS];
+    int    load_skew[READERS];
+    bit    load;
+    bit    load_at_store;
     bit    clear;
     bit    smudge;
     int    expect_fix;
@@ -88,6 +96,8 @@ module sol_sync_tb;
     int words;
     int base[READERS];
     int first[READERS];
+    int stored[READERS];
+    bit [READERS-1:0] valid;
     bit bank;
     int n;
     string name;
@@ -100,6 +110,14 @@ module sol_sync_tb;
   sol_sync_set_t set_bank[2];
   logic [POS_W-1:0] sector_bits_bank[2];
   logic skew_clear = 1'b0;
+  logic drive_load = 1'b0;
+  logic store_load = 1'b0;
+  logic [READERS-1:0][SKEW_W-1:0] drive_value = '0;
+  logic [READERS-1:0][SKEW_W-1:0] store_value = '0;
+  logic skew_load;
+  logic [READERS-1:0][SKEW_W-1:0] skew_value;
+  logic [READERS-1:0][SKEW_W-1:0] skew_stored;
+  logic [READERS-1:0] skew_valid;
   sol_aligned_t out;
   sol_sync_evt_t evt;
 
@@ -112,6 +130,10 @@ module sol_sync_tb;
       .set_bank        (set_bank),
       .sector_bits_bank(sector_bits_bank),
       .skew_clear      (skew_clear),
+      .skew_load       (skew_load),
+      .skew_value      (skew_value),
+      .skew_stored     (skew_stored),
+      .skew_valid      (skew_valid),
       .out             (out),
       .evt             (evt)
   );
@@ -138,6 +160,15 @@ module sol_sync_tb;
   int word_sector = 0;
   int word_index = 0;
   int lane_hits[4][4];
+  int store_sector = -1;
+  int farther_windows = 0;
+  int no_window = 0;
+  int stage2_count = 0;
+  int store_loads = 0;
+
+  // Load firmware skews at a start marker or in the clock in which a sector stores its own
+  assign skew_load  = drive_load || store_load;
+  assign skew_value = store_load ? store_value : drive_value;
 
   function automatic void check(input bit condition, input string what);
     if (condition) begin
@@ -151,6 +182,19 @@ module sol_sync_tb;
   // Count clocks in which a resolved sector waits for a start ahead of the writes
   always @(posedge clk) begin
     if (rst_n && u_dut.a_resolved && !(&u_dut.reached)) ahead_waits++;
+  end
+
+  // Load the skews of the armed sector in the clock in which the sector stores its own
+  always @(posedge clk) begin
+    store_load <= 1'b0;
+    if (rst_n && checking && u_dut.a_stage2 && !u_dut.a_kill) begin
+      if (stage2_count == store_sector) begin
+        store_load <= 1'b1;
+        for (int r = 0; r < READERS; r++) store_value[r] <= SKEW_W'(specs[store_sector].load_skew[r]);
+        store_loads++;
+      end
+      stage2_count++;
+    end
   end
 
   // Watchdog
@@ -217,9 +261,9 @@ module sol_sync_tb;
     end
     total = length + 2 * SKEW_LIMIT;
 
-    // Start each sector when the latest reader is 128 bits before its mark
+    // Start each sector when the latest reader is 208 bits before its mark, as the formatter does
     foreach (specs[k]) begin
-      start_time.push_back(base[k] + max_skew(specs[k]) + PREAMBLE - 128 - specs[k].lead);
+      start_time.push_back(base[k] + max_skew(specs[k]) + PREAMBLE - PULSE_LEAD - specs[k].lead);
     end
     track_base = base;
 
@@ -241,6 +285,7 @@ module sol_sync_tb;
         b.fall = 1'b0;
         b.bank = 1'b0;
         b.clear = 1'b0;
+        b.load = -1;
         b.no_estimate = 1'b0;
         b.at = t;
         copies = 1;
@@ -275,6 +320,7 @@ module sol_sync_tb;
         stream[r][first_at[r][start_time[k]]].start = 1'b1;
         stream[r][first_at[r][start_time[k]]].bank  = 1'(specs[k].bank);
         stream[r][first_at[r][start_time[k]]].clear = specs[k].clear && r == 0;
+        stream[r][first_at[r][start_time[k]]].load = (specs[k].load && r == 0) ? k : -1;
         stream[r][first_at[r][start_time[k]]+NO_ESTIMATE_AT].no_estimate = specs[k].no_estimate[r];
         if (specs[k].late[r]) begin
           // Write the mark one bit late, after one more preamble bit
@@ -291,6 +337,13 @@ module sol_sync_tb;
         end
         if (specs[k].flip[r] >= 0) begin
           stream[r][mark_time+specs[k].flip[r]].dec = !stream[r][mark_time+specs[k].flip[r]].dec;
+        end
+        if (specs[k].garble[r]) begin
+          // Move the preamble phase by one bit below bit 128, so a window read there is one bit off
+          int opening = first_at[r][start_time[k]] + int'(set_bank[specs[k].bank].open);
+          for (int q = 0; q < lowest_position(specs[k].bank); q++) begin
+            stream[r][opening+q].dec = stream[r][opening+q+1].dec;
+          end
         end
 
         // Keep the random erasure flags off the mark and its early and late shifts, so that the
@@ -327,35 +380,34 @@ module sol_sync_tb;
     end
   endtask
 
-  // 2T phase of a reader's decisions at positions 0 to 7, or -1 without one
-  function automatic int preamble_phase(input int r, input int base);
-    for (int phase = 0; phase < 4; phase++) begin
-      bit match = 1'b1;
-      for (int q = 0; q < 8; q++) begin
-        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) match = 1'b0;
-      end
-      if (match) return phase;
-    end
-    return -1;
+  // First position of a phase window, at bit 128 of the sector
+  function automatic int lowest_position(input int bank);
+    return (int'(set_bank[bank].open) >= AIDED_BITS) ? 0 : AIDED_BITS - int'(set_bank[bank].open);
   endfunction
 
-  // 2T phase of a missing reader from the 8 decisions before its predicted start, leaving out one
-  // flagged bit, or from its first 8 decisions where that window holds more flagged bits or starts
-  // before position 0
-  function automatic int window_phase(input int r, input int base, input int predicted);
-    int flagged = 0;
-    if (predicted < 24) return preamble_phase(r, base);
-    for (int q = predicted - 24; q < predicted - 16; q++) begin
-      if (stream[r][base+q].erase) flagged++;
-    end
-    if (flagged > 1) return preamble_phase(r, base);
-    for (int phase = 0; phase < 4; phase++) begin
-      int errors = 0;
-      for (int q = predicted - 24; q < predicted - 16; q++) begin
-        if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+  // 2T phase of a missing reader from the nearest window before its predicted start that holds at
+  // most one flagged bit and lies past bit 128, leaving that bit out, or -1 without one
+  function automatic int window_phase(input int r, input int base, input int predicted, input int lowest);
+    for (int i = 0; i < WINDOWS; i++) begin
+      int low = predicted - 24 - 4 * i;
+      int flagged = 0;
+      if (low < lowest) break;
+      for (int q = low; q < low + 8; q++) begin
+        if (stream[r][base+q].erase) flagged++;
       end
-      if (errors <= 1) return phase;
+      if (flagged <= 1) begin
+        if (i > 0) farther_windows++;
+        for (int phase = 0; phase < 4; phase++) begin
+          int errors = 0;
+          for (int q = low; q < low + 8; q++) begin
+            if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+          end
+          if (errors <= 1) return phase;
+        end
+        return -1;
+      end
     end
+    no_window++;
     return -1;
   endfunction
 
@@ -405,6 +457,12 @@ module sol_sync_tb;
     for (int r = 0; r < READERS; r++) base[r] = first_at[r][start_time[k]] + open;
     if (spec.clear) begin
       for (int r = 0; r < READERS; r++) stored_valid[r] = 1'b0;
+    end
+    if (spec.load) begin
+      for (int r = 0; r < READERS; r++) begin
+        stored_skew[r]  = (r == 0) ? 0 : saturate_skew(spec.load_skew[r]);
+        stored_valid[r] = 1'b1;
+      end
     end
     result.bank = 1'(bank);
     result.n = n;
@@ -570,7 +628,7 @@ module sol_sync_tb;
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
 
         // Read a missing reader's phase before its predicted start
-        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r]);
+        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r], lowest_position(bank));
         off_phase = phase_r >= 0 && phase_k >= 0 &&
             ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
         far[r] = judged_count >= 2 && judged[r] && (mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
@@ -638,6 +696,14 @@ module sol_sync_tb;
 
         // Measure a reader corrected for distance again in the next sector
         if (far[r]) stored_valid[r] = 1'b0;
+      end
+
+      // Let a load in the same clock win over the store
+      if (spec.load_at_store) begin
+        for (int r = 0; r < READERS; r++) begin
+          stored_skew[r]  = (r == 0) ? 0 : saturate_skew(spec.load_skew[r]);
+          stored_valid[r] = 1'b1;
+        end
       end
     end
     result.resolved = 1'b1;
@@ -710,6 +776,7 @@ module sol_sync_tb;
       @(posedge clk);
       busy = 1'b0;
       skew_clear <= 1'b0;
+      drive_load <= 1'b0;
       for (int r = 0; r < READERS; r++) begin
         sol_bits_t word;
         int count = 0;
@@ -728,6 +795,10 @@ module sol_sync_tb;
             if (b.start) word.bank = b.bank;
             if (b.no_estimate) word.no_estimate = 1'b1;
             if (b.clear) skew_clear <= 1'b1;
+            if (b.load >= 0) begin
+              drive_load <= 1'b1;
+              for (int j = 0; j < READERS; j++) drive_value[j] <= SKEW_W'(specs[b.load].load_skew[j]);
+            end
           end else begin
             // Unused lanes carry noise, including marker flags, to show they are ignored
             word.y[i] = Y_W'($urandom);
@@ -745,6 +816,7 @@ module sol_sync_tb;
     end
     @(posedge clk);
     skew_clear <= 1'b0;
+    drive_load <= 1'b0;
     for (int r = 0; r < READERS; r++) bits[r] <= '0;
   endtask
 
@@ -824,6 +896,11 @@ module sol_sync_tb;
           check(evt.no_estimate == exp.no_estimate, $sformatf(
                 "sector %0d: no_estimate %b, expected %b", evt_index, evt.no_estimate,
                 exp.no_estimate));
+          for (int r = 0; r < READERS; r++) begin
+            check(skew_stored[r] == SKEW_W'(exp.stored[r]) && skew_valid[r] == exp.valid[r], $sformatf(
+                  "sector %0d: reader %0d stored skew %0d valid %0d, expected %0d valid %0d", evt_index, r,
+                  $signed(skew_stored[r]), skew_valid[r], exp.stored[r], exp.valid[r]));
+          end
           if (exp.reported == OUT_FOUND)
             check(reporting, $sformatf("sector %0d: event not with word 4", evt_index));
           $display("[%0d] sector %0d: %s, missing %b, skew_fix %b", clocks, evt_index, exp.name,
@@ -840,7 +917,17 @@ module sol_sync_tb;
     build_streams();
     plan_drive(mode);
     expected.delete();
-    foreach (specs[k]) expected.push_back(model_sector(k));
+    foreach (specs[k]) begin
+      expect_t exp = model_sector(k);
+      for (int r = 0; r < READERS; r++) begin
+        exp.stored[r] = stored_skew[r];
+        exp.valid[r]  = stored_valid[r];
+      end
+      expected.push_back(exp);
+    end
+    store_sector = -1;
+    foreach (specs[k]) if (specs[k].load_at_store) store_sector = k;
+    stage2_count = 0;
     evt_index = 0;
     word_sector = 0;
     word_index = 0;
@@ -861,6 +948,8 @@ module sol_sync_tb;
     spec.lead = 0;
     spec.fall = FALL_NONE;
     spec.clear = 1'b0;
+    spec.load = 1'b0;
+    spec.load_at_store = 1'b0;
     spec.smudge = 1'b0;
     spec.expect_fix = -1;
     spec.expect_exact = 1'b0;
@@ -877,6 +966,8 @@ module sol_sync_tb;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
       spec.flagged[r] = 1'b0;
+      spec.garble[r] = 1'b0;
+      spec.load_skew[r] = 0;
     end
     return spec;
   endfunction
@@ -1078,20 +1169,111 @@ module sol_sync_tb;
     apply_reset();
     specs.delete();
     for (int shift = -1; shift <= 1; shift += 2) begin
+      for (int flags = 12; flags <= 20; flags += 8) begin
+        spec = plain(0);
+        spec.clear = 1'b1;
+        spec.expect_fix = 0;
+        for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+        specs.push_back(spec);  // measure the skews
+        spec.clear = 1'b0;
+        spec.expect_exact = 1'b1;
+        spec.skew[1] = 10 + shift;
+        spec.errors[1] = 16;
+        spec.flag_before[1] = flags;
+        spec.garble[1] = 1'b1;
+        specs.push_back(spec);  // reader 1 moves by one bit and reads its phase further back
+      end
+    end
+    run_phase("missing readers with flags before their marks", DRIVE_PACED);
+
+    // Missing readers with no window clear of flags, or none past bit 128, have no phase
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+    specs.push_back(spec);  // measure the skews
+    spec.clear = 1'b0;
+    spec.expect_exact = 1'b1;
+    spec.errors[1] = 16;
+    spec.flag_before[1] = 44;
+    spec.garble[1] = 1'b1;
+    specs.push_back(spec);  // every window of reader 1 is flagged, so it stays at its prediction
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    spec.skew[0] = 60;
+    for (int r = 2; r < READERS; r++) spec.skew[r] = 30;
+    specs.push_back(spec);  // measure reader 1, 60 bits ahead of reader 0
+    spec.clear = 1'b0;
+    spec.expect_exact = 1'b1;
+    spec.errors[1] = 16;
+    spec.flag_before[1] = 16;
+    spec.garble[1] = 1'b1;
+    specs.push_back(spec);  // its only windows clear of flags lie before bit 128
+    run_phase("missing readers without a phase window", DRIVE_PACED);
+
+    // A missing reader one bit off its stored skew with no window has no phase to correct it
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
       spec = plain(0);
       spec.clear = 1'b1;
       spec.expect_fix = 0;
       for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
       specs.push_back(spec);  // measure the skews
       spec.clear = 1'b0;
-      spec.expect_exact = 1'b1;
       spec.skew[1] = 10 + shift;
       spec.errors[1] = 16;
-      spec.flag_before[1] = 12;
-      specs.push_back(spec);  // reader 1 moves by one bit and reads its phase from its first decisions
+      spec.flag_before[1] = 44;
+      specs.push_back(spec);  // reader 1 stays at its prediction, one bit off its mark
     end
-    run_phase("missing readers with flags before their marks", DRIVE_PACED);
     check_place = 1'b0;
+    run_phase("a missing reader one bit off without a phase window", DRIVE_PACED);
+
+    // Skews loaded after reset place a reader that misses the first mark
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    spec.load = 1'b1;
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    for (int r = 0; r < READERS; r++) begin
+      spec.skew[r] = 17 * r + 3;
+      spec.load_skew[r] = 17 * r;
+    end
+    spec.errors[1] = 16;
+    specs.push_back(spec);  // reader 1 misses the first mark after reset and is placed from the load
+    spec.load = 1'b0;
+    spec.errors[1] = 0;
+    specs.push_back(spec);  // every reader agrees with the loaded skews
+    spec = plain(1);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 12 * r;
+    spec.load_at_store = 1'b1;
+    for (int r = 0; r < READERS; r++) spec.load_skew[r] = (r % 2) ? 40 - r : 5 * r;
+    specs.push_back(spec);  // a load in the clock in which the sector stores its skews wins
+    spec = plain(0);
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = (r % 2) ? 40 - r : 5 * r;
+    spec.errors[READERS-1] = 16;
+    specs.push_back(spec);  // the next sector is judged and placed from the loaded skews
+    spec.errors[READERS-1] = 0;
+    spec.clear = 1'b1;
+    spec.load = 1'b1;
+    for (int r = 0; r < READERS; r++) spec.load_skew[r] = 64 - 9 * r;
+    spec.expect_fix = -1;
+    spec.expect_exact = 1'b0;
+    specs.push_back(spec);  // a load wins over a clear at the same marker and the marks are judged
+    store_loads = 0;
+    run_phase("stored skews loaded by firmware", DRIVE_FULL);
+    check(store_loads == 1, "one load in the clock of a sector's store");
+    check(farther_windows > 0 && no_window > 0, "missing readers with a farther window and with none");
+    $display("missing readers with a phase window before window 0: %0d, with no window: %0d", farther_windows,
+             no_window);
 
     // Gate falls
     specs.delete();
