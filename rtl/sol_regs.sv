@@ -36,6 +36,10 @@ module sol_regs
     input  logic  [   NTRACKS-1:0] eq_target_valid,
     input  logic  [   NTRACKS-1:0][MEM-1:0][GPR_COEF_W-1:0] eq_target,
     output logic                   skew_clear,
+    output logic                   skew_load,
+    output logic  [  NREADERS-1:0][SKEW_W-1:0] skew_value,
+    input  logic  [  NREADERS-1:0][SKEW_W-1:0] skew_stored,
+    input  logic  [  NREADERS-1:0]             skew_valid,
     output logic                   irq
 );
 
@@ -75,6 +79,8 @@ module sol_regs
   localparam logic [AW-1:0] SYNC_THRESHOLD = 12'h144;
   localparam logic [AW-1:0] SYNC_WINDOW = 12'h148;
   localparam logic [AW-1:0] SYNC_SKEW_CLEAR = 12'h14C;
+  localparam logic [AW-1:0] SYNC_SKEW = 12'h150;
+  localparam logic [AW-1:0] SYNC_SKEW_VALID = 12'h154;
   localparam logic [AW-1:0] DET_SECTOR = 12'h160;
   localparam logic [AW-1:0] DET_LLR = 12'h164;
   localparam logic [AW-1:0] DET_PASSES = 12'h168;
@@ -334,6 +340,10 @@ module sol_regs
         for (int r = 0; r < NREADERS; r++) read_data[2*r+:2] = shadow.itr.source[r];
       end
       SYNC_SKEW_CLEAR: read_data = '0;
+      SYNC_SKEW: begin
+        for (int r = 0; r < NREADERS && r < SKEW_BYTES; r++) read_data[8*r+:SKEW_W] = skew_stored[r];
+      end
+      SYNC_SKEW_VALID: read_data[NREADERS-1:0] = skew_valid;
       SYNC_PATTERN: read_data[SYNC_W-1:0] = shadow.sync.pattern;
       SYNC_THRESHOLD: read_data[1:0] = shadow.sync.threshold;
       SYNC_WINDOW: begin
@@ -523,6 +533,15 @@ module sol_regs
   end
 
   assign skew_clear = skew_clear_q;
+
+  // Load the stored skews at the end of a write access
+  // The load leaves this unit unregistered, so the sync unit takes the skews at the same edge as
+  // any other register takes its write.
+  assign skew_load = write && addr == SYNC_SKEW;
+
+  always_comb begin
+    for (int r = 0; r < NREADERS; r++) skew_value[r] = merged[8*r+:SKEW_W];
+  end
 
   // Keep the target of the last sector that left each equalizer
   always_ff @(posedge clk or negedge rst_n) begin

@@ -54,6 +54,10 @@ module sol_top
   sol_itr_corr_t                                          reader_corr      [NREADERS];
   sol_itr_corr_t                                          reader_corr_q    [NREADERS];
   logic                                                   skew_clear;
+  logic                                                   skew_load;
+  logic            [NREADERS-1:0][ SKEW_W-1:0]            skew_value;
+  logic            [NREADERS-1:0][ SKEW_W-1:0]            skew_stored;
+  logic            [NREADERS-1:0]                         skew_valid;
   logic            [ NTRACKS-1:0]                         eq_target_valid;
   logic            [ NTRACKS-1:0][MEM-1:0][GPR_COEF_W-1:0] eq_target;
   sol_aligned_t                                           aligned;
@@ -157,6 +161,10 @@ module sol_top
       .eq_target_valid(eq_target_valid),
       .eq_target(eq_target),
       .skew_clear(skew_clear),
+      .skew_load(skew_load),
+      .skew_value(skew_value),
+      .skew_stored(skew_stored),
+      .skew_valid(skew_valid),
       .irq(irq)
   );
 
@@ -221,6 +229,10 @@ module sol_top
       .set_bank(sync_bank),
       .sector_bits_bank(sector_bits_bank),
       .skew_clear(skew_clear),
+      .skew_load(skew_load),
+      .skew_value(skew_value),
+      .skew_stored(skew_stored),
+      .skew_valid(skew_valid),
       .out(aligned),
       .evt(sync_evt)
   );

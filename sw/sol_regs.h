@@ -37,6 +37,8 @@
 #define SOL_SYNC_THRESHOLD      0x144u
 #define SOL_SYNC_WINDOW         0x148u
 #define SOL_SYNC_SKEW_CLEAR     0x14Cu
+#define SOL_SYNC_SKEW           0x150u
+#define SOL_SYNC_SKEW_VALID     0x154u
 #define SOL_DET_SECTOR          0x160u
 #define SOL_DET_LLR             0x164u
 #define SOL_DET_PASSES          0x168u
@@ -188,6 +190,12 @@
 #define SOL_SYNC_WINDOW_WINDOW_SHIFT    16
 #define SOL_SYNC_WINDOW_WINDOW_MASK     0x03FF0000u
 #define SOL_SYNC_SKEW_CLEAR_CLEAR_MASK  0x00000001u
+
+/* SYNC_SKEW, signed byte per reader, and SYNC_SKEW_VALID, one bit per reader */
+#define SOL_SYNC_SKEW_SHIFT(r)          (8u * (uint32_t)(r))
+#define SOL_SYNC_SKEW_MASK(r)           (0xFFu << SOL_SYNC_SKEW_SHIFT(r))
+#define SOL_SYNC_SKEW_OF(reg, r)        ((int8_t)(((reg) >> SOL_SYNC_SKEW_SHIFT(r)) & 0xFFu))
+#define SOL_SYNC_SKEW_VALID_MASK(r)     (1u << (uint32_t)(r))
 
 /* DET_SECTOR, DET_LLR and DET_PASSES */
 #define SOL_DET_SECTOR_BITS_SHIFT       0

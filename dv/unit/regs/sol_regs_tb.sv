@@ -83,6 +83,10 @@ module sol_regs_tb;
   logic [NTRACKS-1:0] eq_target_valid = '0;
   logic [NTRACKS-1:0][MEM-1:0][GPR_COEF_W-1:0] eq_target = '0;
   logic skew_clear;
+  logic skew_load;
+  logic [NREADERS-1:0][SKEW_W-1:0] skew_value;
+  logic [NREADERS-1:0][SKEW_W-1:0] skew_stored = '0;
+  logic [NREADERS-1:0] skew_valid = '0;
   logic irq;
 
   int passed = 0;
@@ -115,6 +119,10 @@ module sol_regs_tb;
       .eq_target_valid(eq_target_valid),
       .eq_target(eq_target),
       .skew_clear(skew_clear),
+      .skew_load(skew_load),
+      .skew_value(skew_value),
+      .skew_stored(skew_stored),
+      .skew_valid(skew_valid),
       .irq(irq)
   );
 
@@ -744,6 +752,73 @@ module sol_regs_tb;
     expect_reg("SYNC_SKEW_CLEAR reads zero", 12'h14C, 0);
   endtask
 
+  // Pack per-reader bytes as SYNC_SKEW shows them, with 0 above the build's readers
+  function automatic logic [31:0] skew_word(input logic [NREADERS-1:0][SKEW_W-1:0] skews);
+    logic [31:0] word = '0;
+    for (int r = 0; r < NREADERS; r++) word[8*r+:8] = skews[r];
+    return word;
+  endfunction
+
+  // Read back the stored skews and their valid bits, and load new skews
+  task automatic test_stored_skews();
+    logic [NREADERS-1:0][SKEW_W-1:0] stored;
+    logic [NREADERS-1:0][SKEW_W-1:0] loaded[$];
+    int loads;
+    int load_clock;
+    int access_clock;
+    int clock;
+    $display("test: stored skews");
+    expect_reg("SYNC_SKEW after reset", 12'h150, 0);
+    expect_reg("SYNC_SKEW_VALID after reset", 12'h154, 0);
+
+    // Read back what the sync unit stores
+    for (int r = 0; r < NREADERS; r++) stored[r] = SKEW_W'(r == 0 ? 0 : 8'hC3 - 8'(37 * r));
+    @(posedge clk);
+    #(DRIVE_DELAY);
+    skew_stored = stored;
+    skew_valid = NREADERS'('b1010);
+    expect_reg("SYNC_SKEW reads the stored skews", 12'h150, skew_word(stored));
+    expect_reg("SYNC_SKEW_VALID reads the valid bits", 12'h154, 32'(NREADERS'('b1010)));
+    write_reg(12'h154, 32'hFFFF_FFFF);
+    expect_reg("SYNC_SKEW_VALID read only", 12'h154, 32'(NREADERS'('b1010)));
+
+    // Take every load pulse with its value and clock
+    loads = 0;
+    clock = 0;
+    load_clock = -1;
+    access_clock = -1;
+    fork
+      begin
+        repeat (60) begin
+          @(posedge clk);
+          clock++;
+          if (skew_load) begin
+            loads++;
+            loaded.push_back(skew_value);
+            load_clock = clock;
+          end
+          if (psel && penable && pwrite && paddr == 12'h150) access_clock = clock;
+        end
+      end
+      begin
+        write_reg(12'h150, 32'h11_22_33_44);
+        write_reg(12'h154, 32'h0);
+        write_reg(12'h14C, 32'h1);
+        write_reg(12'h150, 32'h55_66_77_88, 4'b0010);
+      end
+    join
+    check("SYNC_SKEW writes load twice", 32'(loads), 2);
+    check("load in the clock that ends the access", 32'(load_clock), 32'(access_clock));
+    for (int r = 0; r < NREADERS && loaded.size() == 2; r++) begin
+      check($sformatf("full write loads reader %0d", r), 32'(loaded[0][r]), 32'(8'(32'h11_22_33_44 >> (8 * r))));
+      check($sformatf("byte write loads reader %0d", r), 32'(loaded[1][r]),
+            r == 1 ? 32'h77 : 32'(stored[r]));
+    end
+    check("no load after the writes", 32'(skew_load), 0);
+    skew_stored = '0;
+    skew_valid = '0;
+  endtask
+
   initial begin
     $display("sol_regs_tb: READERS %0d TRACKS %0d ISI_MEM %0d", NREADERS, NTRACKS, MEM);
     repeat (3) @(posedge clk);
@@ -761,6 +836,7 @@ module sol_regs_tb;
     test_reset_in_traffic();
     test_read_across_reset();
     test_target_and_skew_clear();
+    test_stored_skews();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_regs_tb failed");
     $finish;
