@@ -100,7 +100,7 @@ Stored skews
 
 ``SYNC_SKEW`` and ``SYNC_SKEW_VALID`` read ``skew_stored`` and ``skew_valid``
 like every other register, at the clock edge that ends the setup phase.
-``skew_load``         out    logic                                  load the stored skews from ``skew_value``
+``skew_load`` is high for one clock, the clock whose ending edge ends a write
 access to ``SYNC_SKEW``, and ``skew_value`` carries the merged write data in
 that clock, so ``sol_sync`` takes the new skews at the same edge at which
 other registers take their writes. A write with ``pstrb`` clear for some byte
