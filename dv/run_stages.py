@@ -32,6 +32,9 @@ def to_sample(value, width=8):
 # Round the input of every fixed-point unit that follows a double-precision one
 
 class FixedFrontEnd(fe.FrontEnd):
+    def idle(self, settings, gain_sums, base_sums):
+        return super().idle(settings, to_sample(gain_sums, 40), to_sample(base_sums, 40))
+
     def block(self, samples, start, settings, gain_sums, base_sums):
         return super().block(samples, start, settings, to_sample(gain_sums, 40), to_sample(base_sums, 40))
 
@@ -89,18 +92,25 @@ def run(job):
     units = dict(dtype=np.float64, front_end=CHOICES["front_end"][chosen["front_end"]],
                  timing=CHOICES["timing"][chosen["timing"]], equalizer=CHOICES["equalizer"][chosen["equalizer"]])
     records = sample_path.run_sample_path(cfg, adc, gate, pulse, settings, units=units)
-    result = dict(snr=snr, index=index, stages=stages, gains=gains, kind=records[0]["kind"] if records else "none")
+
+    # Measure the second sector, after the uncounted lead-in on the same track
+    result = dict(snr=snr, index=index, stages=stages, gains=gains,
+                  kind=records[-1]["kind"] if len(records) == 2 else "none")
     if result["kind"] != "ok":
         return result
 
-    # Detect with either model, rounding float samples into the fixed-point detector
-    record = records[0]
-    if chosen["detector"] == "fixed":
-        record = dict(record, z=np.clip(np.floor(np.asarray(record["z"]) + 0.5), -128, 127).astype(np.int64),
-                      target=np.round(np.asarray(record["target"])).astype(np.int64))
-        out = detect.detect_sector(cfg, run_accuracy.detector_input(cfg, record))
-    else:
-        out = float_detect.detect_sector(cfg, run_accuracy.detector_input(cfg, record))
+    # Detect with either model, rounding float samples into the fixed-point detector, and carry the lead-in's
+    # canceller taps into the measured sector as the accuracy run does
+    def detected(record, running):
+        if chosen["detector"] == "fixed":
+            record = dict(record, z=np.clip(np.floor(np.asarray(record["z"]) + 0.5), -128, 127).astype(np.int64),
+                          target=np.round(np.asarray(record["target"])).astype(np.int64))
+            return detect.detect_sector(cfg, run_accuracy.detector_input(cfg, record), running=running)
+        return float_detect.detect_sector(cfg, run_accuracy.detector_input(cfg, record), running=running)
+
+    running = detected(records[0], None)["running"] if records[0]["kind"] == "ok" else None
+    record = records[-1]
+    out = detected(record, running)
     decided = (np.asarray(out["l_out"]) > 0).astype(np.int64)
     result["errors"] = [int(x) for x in (decided != data).sum(axis=1)]
     result["offsets"] = [bit_offset(decided[t], data[t]) if result["errors"][t] >= LOCK_LOST * len(data[t]) else None
