@@ -379,7 +379,7 @@ in every run, and the known issue ``unit-itr`` gives what remains.
        slack.
      - high
      - The best-match window is 3 bits, the missing-reader deadline is the
-       found limit plus the window, and the rings hold 172 bits. An
+       found limit plus the window, and the rings hold 204 bits. An
        assertion checks that no ring write passes a mark or an unpopped bit.
      - ``skew_limit_window``, ``skew_limit`` and ``unit sync``, with the
        assertion on.

@@ -39,11 +39,11 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
   reader's frequency and flags the sector, and takes its phase from window 1
   when only window 2 is lost.
 - Sync-mark search that tolerates up to two bit errors with a 3-bit
-  best-match window, per-reader skew measurement and deskew rings of 172
+  best-match window, per-reader skew measurement and deskew rings of 204
   bits. A mark candidate that covers an erased bit is refused. Stored skews
-  carry valid bits, a register write clears them, and each mark is judged
-  against a reference reader, so a reader off its stored skew or missing is
-  read from the reference and the sector is flagged.
+  carry valid bits, firmware can clear them, read them and load them, and
+  each mark is judged against a reference reader, so a reader off its stored
+  skew or missing is read from the reference and the sector is flagged.
 - Per track: a READERS-input 10-tap FIR adapted by sign-data LMS toward a
   monic GPR target that adapts too, with 25 fraction bits in the tap and
   target accumulators so small gradients add up, and an erasure flag formed
@@ -213,9 +213,10 @@ Limitations:
   and the missing reader's phase window before its predicted start, the same
   study placed a track one bit off in 1 sector at 19 dB and 2 at 18.5 dB
   (`acq_094_missing` replays one).
-- A missing reader whose phase window before its predicted start holds two
-  or more flagged bits falls back on its first 8 decisions, which at rate
-  0.94 lie inside acquisition.
+- A missing reader whose nine phase windows before its predicted start
+  each hold two or more flagged bits, or lie before bit 128 of the sector,
+  has no phase. It is placed from the count offsets alone, which can leave
+  it one bit off.
 - The double-precision front end does not drop the loop errors of blocks
   before a restart, as the fixed-point one does, so the accuracy comparison
   differs there between the models.
