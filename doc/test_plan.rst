@@ -29,7 +29,11 @@ Test                    Where                           What it drives
 ======================  ==============================  =============================================
 ``unit sync``           ``dv/unit/sync``                mark errors at every lane offset, skews up
                                                         to 66 bits, missing readers, preamble bits
-                                                        dropped or repeated in acquisition, sync
+                                                        dropped or repeated in acquisition, flags
+                                                        before a missing mark over some or all of
+                                                        its phase windows, windows before bit 128,
+                                                        skews loaded after reset, with a clear and
+                                                        in the clock of a sector's store, sync
                                                         failures, resets
 ``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
                                                         at both rate ends, offsets and 16 phases,
@@ -45,7 +49,8 @@ Test                    Where                           What it drives
                                                         overruns, merging, retry rounds, resets
 ``unit regs``           ``dv/unit/regs``                reset values, strobes, errors, banks,
                                                         interrupts, statistics queue, reset,
-                                                        reads held across reset
+                                                        reads held across reset, stored-skew
+                                                        read-back and loads with byte strobes
 ``single``              top, every build of the suite   one sector, one pass
 ``back_to_back``        top                             four sectors with their own settings, sink
                                                         ready 60%
