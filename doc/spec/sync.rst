@@ -295,11 +295,11 @@ follows.
   begin, and each further window lies one preamble period earlier. A window is
   usable when at most one of its bits carries ``erase`` and its first position
   ``p_r - 24 - 4i`` is at least ``max(0, 128 - open)``, which is bit 128 of the
-  reader's stream counted from the start marker. The reader takes the usable
-  window with the smallest ``i``. A flagged bit in it is left out, and the
-  reader has a phase when some value of ``P_r`` disagrees with at most 1 of the
-  other decisions. The patterns of two phases still differ in at least 3 of 7
-  bits, so that value is unique.
+  reader's stream counted from the start marker. A flagged bit in a window is
+  left out, and the window gives a phase when some value of ``P_r`` disagrees
+  with at most 1 of its other decisions. The patterns of two phases still
+  differ in at least 3 of 7 bits, so that value is unique. The reader takes
+  the phase of the usable window with the smallest ``i`` that gives one.
 
 Otherwise the reader has no phase. The windows lie just before the mark where
 they can, because timing recovery has settled there.
@@ -308,13 +308,17 @@ A reader is most often missing because an asperity hides its mark, and the
 asperity's flags then often cover the bits just before the mark too, because
 the asperity detector raises its flag 15 samples ahead of the rising edge.
 Those decisions come from replaced samples and say nothing about the phase, so
-the search steps back until a window is clear of them. Window 8 ends 32 bits
-before window 0, which is far enough for an asperity whose rising edge lies
-anywhere from the last bit of the mark to 16 bits before its first bit. Steps
-of one period leave ``p_r - 24 - 4i`` with the same value modulo 4 in every
-window, so every window compares its decisions with the same four patterns.
-One flagged bit is allowed, because a prediction one bit late brings the first
-bit of a flagged mark into window 0.
+the search steps back until a window is clear of them. The decisions just
+before the flags can be wrong too, although no flag covers them, because the
+tentative decisions look 14 bits ahead into the replaced samples. A usable
+window whose decisions fit no phase is therefore passed over, and the search
+goes on to the next one. Window 8 ends 32 bits before window 0, which is far
+enough for an asperity whose rising edge lies anywhere from the last bit of
+the mark to 16 bits before its first bit. Steps of one period leave
+``p_r - 24 - 4i`` with the same value modulo 4 in every window, so every
+window compares its decisions with the same four patterns. One flagged bit is
+allowed, because a prediction one bit late brings the first bit of a flagged
+mark into window 0.
 
 Bits before bit 128 are never used. Timing recovery aids them, so their
 decisions are the preamble symbols that the acquisition chose and not
@@ -326,10 +330,10 @@ from bit 100 on (see the timing recovery specification, Acquisition budget).
 With the default open region of 128 bits every position lies past bit 128, and
 the bound acts only when you set a shorter open region.
 
-A missing reader with no usable window is placed at ``p_r`` without a phase
-correction (``d_r = 0``). Its start then rests on the count offsets, which
-are right to one bit, whereas a phase read from replaced samples or from
-aided bits can be wrong by one bit in either direction.
+A missing reader with no window that gives a phase is placed at ``p_r``
+without a phase correction (``d_r = 0``). Its start then rests on the count
+offsets, which are right to one bit, whereas a phase read from replaced
+samples or from aided bits can be wrong by one bit in either direction.
 
 The window of a found reader is kept as close to the mark as a late
 candidate allows. At rate 0.94 and low SNR the timing loop can still skip a
