@@ -402,14 +402,14 @@ module sol_sync_reader #(
     end
   end
 
-  // Take the phase of the nearest usable window, or none
+  // Take the phase of the nearest usable window that gives one
   always_comb begin
     missing_phase  = '0;
     missing_phased = 1'b0;
     for (int i = WINDOWS - 1; i >= 0; i--) begin
-      if (window_usable[i]) begin
+      if (window_usable[i] && window_phased[i]) begin
         missing_phase  = window_phase[i];
-        missing_phased = window_phased[i];
+        missing_phased = 1'b1;
       end
     end
   end

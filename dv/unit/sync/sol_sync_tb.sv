@@ -70,6 +70,7 @@ module sol_sync_tb;
     int    flip[READERS];
     int    decoy[READERS];
     int    flag_before[READERS];
+    int    spoil[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    flagged[READERS];
@@ -162,6 +163,7 @@ module sol_sync_tb;
   int lane_hits[4][4];
   int store_sector = -1;
   int farther_windows = 0;
+  int passed_over = 0;
   int no_window = 0;
   int stage2_count = 0;
   int store_loads = 0;
@@ -356,6 +358,13 @@ module sol_sync_tb;
           stream[r][mark_time-i].erase = 1'b1;
           stream[r][mark_time-i].dec = 1'b0;
         end
+        if (specs[k].spoil[r] > 0) begin
+          // Flip unflagged decisions just before the flags, which look ahead into the replaced samples, and
+          // keep random flags off the two windows there
+          int flag_start = mark_time - specs[k].flag_before[r];
+          for (int i = 1; i <= 16; i++) stream[r][flag_start-i].erase = 1'b0;
+          for (int i = 1; i <= specs[k].spoil[r]; i++) stream[r][flag_start-i].dec = !stream[r][flag_start-i].dec;
+        end
         if (specs[k].errors[r] >= SYNC_W) begin
           // Erase and flag the mark and the bits after it, as a thermal asperity would
           for (int i = 0; i < SYNC_W + ERASED; i++) begin
@@ -386,7 +395,7 @@ module sol_sync_tb;
   endfunction
 
   // 2T phase of a missing reader from the nearest window before its predicted start that holds at
-  // most one flagged bit and lies past bit 128, leaving that bit out, or -1 without one
+  // most one flagged bit, lies past bit 128 and fits a phase with that bit left out, or -1 without one
   function automatic int window_phase(input int r, input int base, input int predicted, input int lowest);
     for (int i = 0; i < WINDOWS; i++) begin
       int low = predicted - 24 - 4 * i;
@@ -395,16 +404,23 @@ module sol_sync_tb;
       for (int q = low; q < low + 8; q++) begin
         if (stream[r][base+q].erase) flagged++;
       end
+      if ($test$plusargs("trace_model")) begin
+        string text = "";
+        for (int q = low; q < low + 8; q++) text = {text, $sformatf("%0d%s ", stream[r][base+q].dec, stream[r][base+q].erase ? "*" : "")};
+        $display("window %0d of reader %0d at %0d: %s", i, r, low, text);
+      end
       if (flagged <= 1) begin
-        if (i > 0) farther_windows++;
         for (int phase = 0; phase < 4; phase++) begin
           int errors = 0;
           for (int q = low; q < low + 8; q++) begin
             if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
           end
-          if (errors <= 1) return phase;
+          if (errors <= 1) begin
+            if (i > 0) farther_windows++;
+            return phase;
+          end
         end
-        return -1;
+        passed_over++;
       end
     end
     no_window++;
@@ -963,6 +979,7 @@ module sol_sync_tb;
       spec.flip[r] = -1;
       spec.decoy[r] = 0;
       spec.flag_before[r] = 0;
+      spec.spoil[r] = 0;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
       spec.flagged[r] = 1'b0;
@@ -1185,6 +1202,28 @@ module sol_sync_tb;
       end
     end
     run_phase("missing readers with flags before their marks", DRIVE_PACED);
+
+    // Missing readers whose first window clear of flags holds wrong decisions next to them
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.expect_exact = 1'b1;
+      spec.skew[1] = 10 + shift;
+      spec.errors[1] = 16;
+      spec.flag_before[1] = 20;
+      spec.spoil[1] = 3;
+      spec.garble[1] = 1'b1;
+      specs.push_back(spec);  // reader 1 passes over that window and reads the next one
+    end
+    passed_over = 0;
+    run_phase("missing readers with wrong decisions next to the flags", DRIVE_PACED);
+    check(passed_over > 0, "a usable window that fits no phase is passed over");
 
     // Missing readers with no window clear of flags, or none past bit 128, have no phase
     apply_reset();
