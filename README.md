@@ -213,10 +213,13 @@ Limitations:
   and the missing reader's phase window before its predicted start, the same
   study placed a track one bit off in 1 sector at 19 dB and 2 at 18.5 dB
   (`acq_094_missing` replays one).
-- A missing reader whose nine phase windows before its predicted start
-  each hold two or more flagged bits, or lie before bit 128 of the sector,
-  has no phase. It is placed from the count offsets alone, which can leave
-  it one bit off.
+- A missing reader none of whose nine phase windows before its predicted
+  start gives a phase (each holds two or more flagged bits, lies before bit
+  128 of the sector or fits no 2T phase) is placed from the count offsets
+  alone, which can leave it one bit off. A window next to an asperity's
+  flags can also hold wrong decisions that happen to fit a wrong phase,
+  because the tentative decisions look 14 bits ahead into the replaced
+  samples. No test has shown this.
 - The double-precision front end does not drop the loop errors of blocks
   before a restart, as the fixed-point one does, so the accuracy comparison
   differs there between the models.
