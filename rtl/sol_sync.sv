@@ -88,6 +88,7 @@ module sol_sync #(
   logic [READERS-1:0] res_phased;
   logic [READERS-1:0] res_down;
   logic [READERS-1:0] res_up;
+  apos_t res_start[READERS][3];
   apos_t lowest;
 
   // Delivery context
@@ -169,6 +170,7 @@ module sol_sync #(
   logic [READERS-1:0] stage2_far;
   logic [READERS-1:0] stage2_down;
   logic [READERS-1:0] stage2_up;
+  apos_t stage2_start[READERS][3];
   apos_t start_now[READERS];
   logic [READERS-1:0][SKEW_W-1:0] stage3_skew;
   logic signed [SKEW_W-1:0] stage3_net[READERS];
@@ -214,6 +216,7 @@ module sol_sync #(
         .frozen       (a_stage1 || a_stage2 || a_stage3),
         .hold         (hold),
         .place        (place),
+        .capture      (a_stage2),
         .start        (start_now[r]),
         .sector_bits  (sector_bits_bank[a_bank]),
         .predicted    (res_predicted[r]),
@@ -390,12 +393,10 @@ module sol_sync #(
     for (int r = 0; r < READERS; r++) predict_now[r] = chosen ? candidate[ref_now][r] : '0;
   end
 
-  // Judge the marks and find each reader's step onto the reference's phase
+  // Judge the marks, find the steps of found readers and limit every start a step can give
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       calc_t error;
-      logic [PHASE_W-1:0] phase;
-      logic phased;
       logic [PHASE_W-1:0] residue;
       logic [PHASE_W-1:0] agreement;
 
@@ -407,25 +408,37 @@ module sol_sync #(
       stage2_fix[r] = stage2_far[r] ||
           (res_check && res_judged[r] && res_phased[r] && reference_phased && agreement != '0);
 
-      // Step the prediction by one bit onto the reference reader's preamble phase
-      phase = res_found[r] ? res_phase[r] : missing_phase[r];
-      phased = res_found[r] ? res_phased[r] : missing_phased[r];
-      residue = PHASE_W'(res_predicted[r]) + phase - reference_anchor;
-      stage2_down[r] = phased && reference_phased && residue == PHASE_W'(1);
-      stage2_up[r] = phased && reference_phased && residue == PHASE_W'(PERIOD - 1);
+      // Step a found reader's prediction by one bit onto the reference reader's preamble phase
+      residue = PHASE_W'(res_predicted[r]) + res_phase[r] - reference_anchor;
+      stage2_down[r] = res_phased[r] && reference_phased && residue == PHASE_W'(1);
+      stage2_up[r] = res_phased[r] && reference_phased && residue == PHASE_W'(PERIOD - 1);
+
+      // Limit the start one bit early, unmoved and one bit late
+      for (int d = 0; d < 3; d++) begin
+        calc_t derived;
+        derived = res_predicted[r] + calc_t'(d) - calc_t'(1);
+        if (derived > calc_t'(res_limit[r])) derived = calc_t'(res_limit[r]);
+        if (derived < calc_t'(PRE_BITS)) derived = calc_t'(PRE_BITS);
+        stage2_start[r][d] = apos_t'(derived);
+      end
     end
   end
 
-  // Derive the starts of missing and corrected readers
+  // Derive the starts, stepping missing readers by the phase windows read in the clock before
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
-      calc_t derived;
-      derived = res_predicted[r];
-      if (res_down[r]) derived = derived - calc_t'(1);
-      if (res_up[r]) derived = derived + calc_t'(1);
-      if (derived > calc_t'(res_limit[r])) derived = calc_t'(res_limit[r]);
-      if (derived < calc_t'(PRE_BITS)) derived = calc_t'(PRE_BITS);
-      start_now[r] = (res_found[r] && !res_fix[r]) ? res_mark[r] : apos_t'(derived);
+      logic [PHASE_W-1:0] residue;
+      logic down;
+      logic up;
+      residue = PHASE_W'(res_predicted[r]) + missing_phase[r] - reference_anchor;
+      down = res_found[r] ? res_down[r] :
+          missing_phased[r] && reference_phased && residue == PHASE_W'(1);
+      up = res_found[r] ? res_up[r] :
+          missing_phased[r] && reference_phased && residue == PHASE_W'(PERIOD - 1);
+      if (res_found[r] && !res_fix[r]) start_now[r] = res_mark[r];
+      else if (down) start_now[r] = res_start[r][0];
+      else if (up) start_now[r] = res_start[r][2];
+      else start_now[r] = res_start[r][1];
     end
   end
 
@@ -511,6 +524,7 @@ module sol_sync #(
       stored_valid <= '0;
       for (int r = 0; r < READERS; r++) begin
         res_phase[r] <= '0;
+        res_start[r] <= '{default: '0};
         res_dist[r] <= '0;
         res_implied[r] <= '0;
         res_predicted[r] <= '0;
@@ -569,6 +583,7 @@ module sol_sync #(
         res_far <= stage2_far;
         res_down <= stage2_down;
         res_up <= stage2_up;
+        res_start <= stage2_start;
       end
       if (place) begin
         a_missing <= ~res_found;

@@ -25,6 +25,7 @@ module sol_sync_reader #(
     input  logic                                              frozen,
     input  logic                                              hold,
     input  logic                                              place,
+    input  logic                                              capture,
     input  logic        [         APOS_W-1:0]                 start,
     input  logic        [ sol_pkg::POS_W-1:0]                 sector_bits,
     input  logic signed [         CALC_W-1:0]                 predicted,
@@ -148,6 +149,10 @@ module sol_sync_reader #(
   logic [RING_W-1:0] tap_idx;
   logic [SPAN_BITS-1:0] tap_dec;
   logic [SPAN_BITS-1:0] tap_erase;
+  logic [WINDOWS-1:0] window_open;
+  logic [WINDOWS-1:0] window_open_q;
+  logic [SPAN_BITS-1:0] span_dec_q;
+  logic [SPAN_BITS-1:0] span_erase_q;
   logic [WINDOWS-1:0] window_usable;
   logic [WINDOWS-1:0] window_phased;
   logic [PHASE_W-1:0] window_phase[WINDOWS];
@@ -383,22 +388,44 @@ module sol_sync_reader #(
     tap_idx = ring_back(wr_idx, OCC_W'(wrapped));
   end
 
-  // Judge every window and read its phase
+  // Find the windows that the ring holds at or after the lowest position
   always_comb begin
     windows_held = 1'b1;
     for (int i = 0; i < WINDOWS; i++) begin
       calc_t oldest;
       calc_t depth;
       logic held;
-      logic [TAIL_BITS-1:0] flags;
       oldest = predicted - calc_t'(WINDOW_BACK + WINDOW_STEP * i);
       depth = span_back - calc_t'(WINDOW_STEP * (WINDOWS - 1 - i));
-      flags = tap_erase[WINDOW_STEP*(WINDOWS-1-i)+:TAIL_BITS];
       held = depth >= calc_t'(TAIL_BITS) && depth <= calc_t'(RING_BITS);
       if (oldest >= 0 && !held) windows_held = 1'b0;
-      window_usable[i] = held && oldest >= calc_t'(lowest) && $countones(flags) <= 1;
+      window_open[i] = held && oldest >= calc_t'(lowest);
+    end
+  end
+
+  // Keep the windows for the clock in which the starts are derived
+  // The ring read and the phase match would not fit one clock after the prediction, so the span is
+  // registered between them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_dec_q <= '0;
+      span_erase_q <= '0;
+      window_open_q <= '0;
+    end else if (capture) begin
+      span_dec_q <= tap_dec;
+      span_erase_q <= tap_erase;
+      window_open_q <= window_open;
+    end
+  end
+
+  // Judge every window and read its phase
+  always_comb begin
+    for (int i = 0; i < WINDOWS; i++) begin
+      logic [TAIL_BITS-1:0] flags;
+      flags = span_erase_q[WINDOW_STEP*(WINDOWS-1-i)+:TAIL_BITS];
+      window_usable[i] = window_open_q[i] && $countones(flags) <= 1;
       {window_phased[i], window_phase[i]} = phase_from(
-          tap_dec[WINDOW_STEP*(WINDOWS-1-i)+:TAIL_BITS], flags, PHASE_W'(predicted));
+          span_dec_q[WINDOW_STEP*(WINDOWS-1-i)+:TAIL_BITS], flags, PHASE_W'(predicted));
     end
   end
 
