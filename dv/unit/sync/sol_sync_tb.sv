@@ -22,6 +22,9 @@ module sol_sync_tb;
   localparam int PACE = 3;
   localparam int SLIP_AT = 12;
   localparam int LATE_SLIP_AT = 24;
+  localparam int PULSE_LEAD = 208;
+  localparam int AIDED_BITS = 128;
+  localparam int WINDOWS = 9;
 
   typedef enum int {
     FALL_NONE,
@@ -51,6 +54,7 @@ module sol_sync_tb;
     bit fall;
     bit bank;
     bit clear;
+    int load;
     bit no_estimate;
     int at;
   } stream_bit_t;
@@ -66,9 +70,14 @@ module sol_sync_tb;
     int    flip[READERS];
     int    decoy[READERS];
     int    flag_before[READERS];
+    int    spoil[READERS];
     bit    late[READERS];
     bit    no_estimate[READERS];
     bit    flagged[READERS];
+    bit    garble[READERS];
+    int    load_skew[READERS];
+    bit    load;
+    bit    load_at_store;
     bit    clear;
     bit    smudge;
     int    expect_fix;
@@ -88,6 +97,8 @@ module sol_sync_tb;
     int words;
     int base[READERS];
     int first[READERS];
+    int stored[READERS];
+    bit [READERS-1:0] valid;
     bit bank;
     int n;
     string name;
@@ -100,6 +111,14 @@ module sol_sync_tb;
   sol_sync_set_t set_bank[2];
   logic [POS_W-1:0] sector_bits_bank[2];
   logic skew_clear = 1'b0;
+  logic drive_load = 1'b0;
+  logic store_load = 1'b0;
+  logic [READERS-1:0][SKEW_W-1:0] drive_value = '0;
+  logic [READERS-1:0][SKEW_W-1:0] store_value = '0;
+  logic skew_load;
+  logic [READERS-1:0][SKEW_W-1:0] skew_value;
+  logic [READERS-1:0][SKEW_W-1:0] skew_stored;
+  logic [READERS-1:0] skew_valid;
   sol_aligned_t out;
   sol_sync_evt_t evt;
 
@@ -112,6 +131,10 @@ module sol_sync_tb;
       .set_bank        (set_bank),
       .sector_bits_bank(sector_bits_bank),
       .skew_clear      (skew_clear),
+      .skew_load       (skew_load),
+      .skew_value      (skew_value),
+      .skew_stored     (skew_stored),
+      .skew_valid      (skew_valid),
       .out             (out),
       .evt             (evt)
   );
@@ -138,6 +161,16 @@ module sol_sync_tb;
   int word_sector = 0;
   int word_index = 0;
   int lane_hits[4][4];
+  int store_sector = -1;
+  int farther_windows = 0;
+  int passed_over = 0;
+  int no_window = 0;
+  int stage2_count = 0;
+  int store_loads = 0;
+
+  // Load firmware skews at a start marker or in the clock in which a sector stores its own
+  assign skew_load  = drive_load || store_load;
+  assign skew_value = store_load ? store_value : drive_value;
 
   function automatic void check(input bit condition, input string what);
     if (condition) begin
@@ -151,6 +184,19 @@ module sol_sync_tb;
   // Count clocks in which a resolved sector waits for a start ahead of the writes
   always @(posedge clk) begin
     if (rst_n && u_dut.a_resolved && !(&u_dut.reached)) ahead_waits++;
+  end
+
+  // Load the skews of the armed sector in the clock in which the sector stores its own
+  always @(posedge clk) begin
+    store_load <= 1'b0;
+    if (rst_n && checking && u_dut.a_stage2 && !u_dut.a_kill) begin
+      if (stage2_count == store_sector) begin
+        store_load <= 1'b1;
+        for (int r = 0; r < READERS; r++) store_value[r] <= SKEW_W'(specs[store_sector].load_skew[r]);
+        store_loads++;
+      end
+      stage2_count++;
+    end
   end
 
   // Watchdog
@@ -217,9 +263,9 @@ module sol_sync_tb;
     end
     total = length + 2 * SKEW_LIMIT;
 
-    // Start each sector when the latest reader is 128 bits before its mark
+    // Start each sector when the latest reader is 208 bits before its mark, as the formatter does
     foreach (specs[k]) begin
-      start_time.push_back(base[k] + max_skew(specs[k]) + PREAMBLE - 128 - specs[k].lead);
+      start_time.push_back(base[k] + max_skew(specs[k]) + PREAMBLE - PULSE_LEAD - specs[k].lead);
     end
     track_base = base;
 
@@ -241,6 +287,7 @@ module sol_sync_tb;
         b.fall = 1'b0;
         b.bank = 1'b0;
         b.clear = 1'b0;
+        b.load = -1;
         b.no_estimate = 1'b0;
         b.at = t;
         copies = 1;
@@ -275,6 +322,7 @@ module sol_sync_tb;
         stream[r][first_at[r][start_time[k]]].start = 1'b1;
         stream[r][first_at[r][start_time[k]]].bank  = 1'(specs[k].bank);
         stream[r][first_at[r][start_time[k]]].clear = specs[k].clear && r == 0;
+        stream[r][first_at[r][start_time[k]]].load = (specs[k].load && r == 0) ? k : -1;
         stream[r][first_at[r][start_time[k]]+NO_ESTIMATE_AT].no_estimate = specs[k].no_estimate[r];
         if (specs[k].late[r]) begin
           // Write the mark one bit late, after one more preamble bit
@@ -292,6 +340,13 @@ module sol_sync_tb;
         if (specs[k].flip[r] >= 0) begin
           stream[r][mark_time+specs[k].flip[r]].dec = !stream[r][mark_time+specs[k].flip[r]].dec;
         end
+        if (specs[k].garble[r]) begin
+          // Move the preamble phase by one bit below bit 128, so a window read there is one bit off
+          int opening = first_at[r][start_time[k]] + int'(set_bank[specs[k].bank].open);
+          for (int q = 0; q < lowest_position(specs[k].bank); q++) begin
+            stream[r][opening+q].dec = stream[r][opening+q+1].dec;
+          end
+        end
 
         // Keep the random erasure flags off the mark and its early and late shifts, so that the
         // mark cases stay found, and off the 8 bits before them, so that a missing reader reads
@@ -302,6 +357,13 @@ module sol_sync_tb;
           // Flag the bits before the mark and clear their decisions, as an asperity would
           stream[r][mark_time-i].erase = 1'b1;
           stream[r][mark_time-i].dec = 1'b0;
+        end
+        if (specs[k].spoil[r] > 0) begin
+          // Flip unflagged decisions just before the flags, which look ahead into the replaced samples, and
+          // keep random flags off the two windows there
+          int flag_start = mark_time - specs[k].flag_before[r];
+          for (int i = 1; i <= 16; i++) stream[r][flag_start-i].erase = 1'b0;
+          for (int i = 1; i <= specs[k].spoil[r]; i++) stream[r][flag_start-i].dec = !stream[r][flag_start-i].dec;
         end
         if (specs[k].errors[r] >= SYNC_W) begin
           // Erase and flag the mark and the bits after it, as a thermal asperity would
@@ -327,35 +389,41 @@ module sol_sync_tb;
     end
   endtask
 
-  // 2T phase of a reader's decisions at positions 0 to 7, or -1 without one
-  function automatic int preamble_phase(input int r, input int base);
-    for (int phase = 0; phase < 4; phase++) begin
-      bit match = 1'b1;
-      for (int q = 0; q < 8; q++) begin
-        if (stream[r][base+q].dec != (((q + phase) % 4) < 2)) match = 1'b0;
-      end
-      if (match) return phase;
-    end
-    return -1;
+  // First position of a phase window, at bit 128 of the sector
+  function automatic int lowest_position(input int bank);
+    return (int'(set_bank[bank].open) >= AIDED_BITS) ? 0 : AIDED_BITS - int'(set_bank[bank].open);
   endfunction
 
-  // 2T phase of a missing reader from the 8 decisions before its predicted start, leaving out one
-  // flagged bit, or from its first 8 decisions where that window holds more flagged bits or starts
-  // before position 0
-  function automatic int window_phase(input int r, input int base, input int predicted);
-    int flagged = 0;
-    if (predicted < 24) return preamble_phase(r, base);
-    for (int q = predicted - 24; q < predicted - 16; q++) begin
-      if (stream[r][base+q].erase) flagged++;
-    end
-    if (flagged > 1) return preamble_phase(r, base);
-    for (int phase = 0; phase < 4; phase++) begin
-      int errors = 0;
-      for (int q = predicted - 24; q < predicted - 16; q++) begin
-        if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+  // 2T phase of a missing reader from the nearest window before its predicted start that holds at
+  // most one flagged bit, lies past bit 128 and fits a phase with that bit left out, or -1 without one
+  function automatic int window_phase(input int r, input int base, input int predicted, input int lowest);
+    for (int i = 0; i < WINDOWS; i++) begin
+      int low = predicted - 24 - 4 * i;
+      int flagged = 0;
+      if (low < lowest) break;
+      for (int q = low; q < low + 8; q++) begin
+        if (stream[r][base+q].erase) flagged++;
       end
-      if (errors <= 1) return phase;
+      if ($test$plusargs("trace_model")) begin
+        string text = "";
+        for (int q = low; q < low + 8; q++) text = {text, $sformatf("%0d%s ", stream[r][base+q].dec, stream[r][base+q].erase ? "*" : "")};
+        $display("window %0d of reader %0d at %0d: %s", i, r, low, text);
+      end
+      if (flagged <= 1) begin
+        for (int phase = 0; phase < 4; phase++) begin
+          int errors = 0;
+          for (int q = low; q < low + 8; q++) begin
+            if (!stream[r][base+q].erase && stream[r][base+q].dec != (((q + phase) % 4) < 2)) errors++;
+          end
+          if (errors <= 1) begin
+            if (i > 0) farther_windows++;
+            return phase;
+          end
+        end
+        passed_over++;
+      end
     end
+    no_window++;
     return -1;
   endfunction
 
@@ -405,6 +473,12 @@ module sol_sync_tb;
     for (int r = 0; r < READERS; r++) base[r] = first_at[r][start_time[k]] + open;
     if (spec.clear) begin
       for (int r = 0; r < READERS; r++) stored_valid[r] = 1'b0;
+    end
+    if (spec.load) begin
+      for (int r = 0; r < READERS; r++) begin
+        stored_skew[r]  = (r == 0) ? 0 : saturate_skew(spec.load_skew[r]);
+        stored_valid[r] = 1'b1;
+      end
     end
     result.bank = 1'(bank);
     result.n = n;
@@ -570,7 +644,7 @@ module sol_sync_tb;
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
 
         // Read a missing reader's phase before its predicted start
-        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r]);
+        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r], lowest_position(bank));
         off_phase = phase_r >= 0 && phase_k >= 0 &&
             ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
         far[r] = judged_count >= 2 && judged[r] && (mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
@@ -638,6 +712,14 @@ module sol_sync_tb;
 
         // Measure a reader corrected for distance again in the next sector
         if (far[r]) stored_valid[r] = 1'b0;
+      end
+
+      // Let a load in the same clock win over the store
+      if (spec.load_at_store) begin
+        for (int r = 0; r < READERS; r++) begin
+          stored_skew[r]  = (r == 0) ? 0 : saturate_skew(spec.load_skew[r]);
+          stored_valid[r] = 1'b1;
+        end
       end
     end
     result.resolved = 1'b1;
@@ -710,6 +792,7 @@ module sol_sync_tb;
       @(posedge clk);
       busy = 1'b0;
       skew_clear <= 1'b0;
+      drive_load <= 1'b0;
       for (int r = 0; r < READERS; r++) begin
         sol_bits_t word;
         int count = 0;
@@ -728,6 +811,10 @@ module sol_sync_tb;
             if (b.start) word.bank = b.bank;
             if (b.no_estimate) word.no_estimate = 1'b1;
             if (b.clear) skew_clear <= 1'b1;
+            if (b.load >= 0) begin
+              drive_load <= 1'b1;
+              for (int j = 0; j < READERS; j++) drive_value[j] <= SKEW_W'(specs[b.load].load_skew[j]);
+            end
           end else begin
             // Unused lanes carry noise, including marker flags, to show they are ignored
             word.y[i] = Y_W'($urandom);
@@ -745,6 +832,7 @@ module sol_sync_tb;
     end
     @(posedge clk);
     skew_clear <= 1'b0;
+    drive_load <= 1'b0;
     for (int r = 0; r < READERS; r++) bits[r] <= '0;
   endtask
 
@@ -824,6 +912,11 @@ module sol_sync_tb;
           check(evt.no_estimate == exp.no_estimate, $sformatf(
                 "sector %0d: no_estimate %b, expected %b", evt_index, evt.no_estimate,
                 exp.no_estimate));
+          for (int r = 0; r < READERS; r++) begin
+            check(skew_stored[r] == SKEW_W'(exp.stored[r]) && skew_valid[r] == exp.valid[r], $sformatf(
+                  "sector %0d: reader %0d stored skew %0d valid %0d, expected %0d valid %0d", evt_index, r,
+                  $signed(skew_stored[r]), skew_valid[r], exp.stored[r], exp.valid[r]));
+          end
           if (exp.reported == OUT_FOUND)
             check(reporting, $sformatf("sector %0d: event not with word 4", evt_index));
           $display("[%0d] sector %0d: %s, missing %b, skew_fix %b", clocks, evt_index, exp.name,
@@ -840,7 +933,17 @@ module sol_sync_tb;
     build_streams();
     plan_drive(mode);
     expected.delete();
-    foreach (specs[k]) expected.push_back(model_sector(k));
+    foreach (specs[k]) begin
+      expect_t exp = model_sector(k);
+      for (int r = 0; r < READERS; r++) begin
+        exp.stored[r] = stored_skew[r];
+        exp.valid[r]  = stored_valid[r];
+      end
+      expected.push_back(exp);
+    end
+    store_sector = -1;
+    foreach (specs[k]) if (specs[k].load_at_store) store_sector = k;
+    stage2_count = 0;
     evt_index = 0;
     word_sector = 0;
     word_index = 0;
@@ -861,6 +964,8 @@ module sol_sync_tb;
     spec.lead = 0;
     spec.fall = FALL_NONE;
     spec.clear = 1'b0;
+    spec.load = 1'b0;
+    spec.load_at_store = 1'b0;
     spec.smudge = 1'b0;
     spec.expect_fix = -1;
     spec.expect_exact = 1'b0;
@@ -874,9 +979,12 @@ module sol_sync_tb;
       spec.flip[r] = -1;
       spec.decoy[r] = 0;
       spec.flag_before[r] = 0;
+      spec.spoil[r] = 0;
       spec.late[r] = 1'b0;
       spec.no_estimate[r] = 1'b0;
       spec.flagged[r] = 1'b0;
+      spec.garble[r] = 1'b0;
+      spec.load_skew[r] = 0;
     end
     return spec;
   endfunction
@@ -1078,6 +1186,27 @@ module sol_sync_tb;
     apply_reset();
     specs.delete();
     for (int shift = -1; shift <= 1; shift += 2) begin
+      for (int flags = 12; flags <= 20; flags += 8) begin
+        spec = plain(0);
+        spec.clear = 1'b1;
+        spec.expect_fix = 0;
+        for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+        specs.push_back(spec);  // measure the skews
+        spec.clear = 1'b0;
+        spec.expect_exact = 1'b1;
+        spec.skew[1] = 10 + shift;
+        spec.errors[1] = 16;
+        spec.flag_before[1] = flags;
+        spec.garble[1] = 1'b1;
+        specs.push_back(spec);  // reader 1 moves by one bit and reads its phase further back
+      end
+    end
+    run_phase("missing readers with flags before their marks", DRIVE_PACED);
+
+    // Missing readers whose first window clear of flags holds wrong decisions next to them
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
       spec = plain(0);
       spec.clear = 1'b1;
       spec.expect_fix = 0;
@@ -1087,11 +1216,103 @@ module sol_sync_tb;
       spec.expect_exact = 1'b1;
       spec.skew[1] = 10 + shift;
       spec.errors[1] = 16;
-      spec.flag_before[1] = 12;
-      specs.push_back(spec);  // reader 1 moves by one bit and reads its phase from its first decisions
+      spec.flag_before[1] = 20;
+      spec.spoil[1] = 3;
+      spec.garble[1] = 1'b1;
+      specs.push_back(spec);  // reader 1 passes over that window and reads the next one
     end
-    run_phase("missing readers with flags before their marks", DRIVE_PACED);
+    passed_over = 0;
+    run_phase("missing readers with wrong decisions next to the flags", DRIVE_PACED);
+    check(passed_over > 0, "a usable window that fits no phase is passed over");
+
+    // Missing readers with no window clear of flags, or none past bit 128, have no phase
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+    specs.push_back(spec);  // measure the skews
+    spec.clear = 1'b0;
+    spec.expect_exact = 1'b1;
+    spec.errors[1] = 16;
+    spec.flag_before[1] = 44;
+    spec.garble[1] = 1'b1;
+    specs.push_back(spec);  // every window of reader 1 is flagged, so it stays at its prediction
+    spec = plain(0);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    spec.skew[0] = 60;
+    for (int r = 2; r < READERS; r++) spec.skew[r] = 30;
+    specs.push_back(spec);  // measure reader 1, 60 bits ahead of reader 0
+    spec.clear = 1'b0;
+    spec.expect_exact = 1'b1;
+    spec.errors[1] = 16;
+    spec.flag_before[1] = 16;
+    spec.garble[1] = 1'b1;
+    specs.push_back(spec);  // its only windows clear of flags lie before bit 128
+    run_phase("missing readers without a phase window", DRIVE_PACED);
+
+    // A missing reader one bit off its stored skew with no window has no phase to correct it
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.skew[1] = 10 + shift;
+      spec.errors[1] = 16;
+      spec.flag_before[1] = 44;
+      specs.push_back(spec);  // reader 1 stays at its prediction, one bit off its mark
+    end
     check_place = 1'b0;
+    run_phase("a missing reader one bit off without a phase window", DRIVE_PACED);
+
+    // Skews loaded after reset place a reader that misses the first mark
+    apply_reset();
+    specs.delete();
+    spec = plain(0);
+    spec.load = 1'b1;
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    for (int r = 0; r < READERS; r++) begin
+      spec.skew[r] = 17 * r + 3;
+      spec.load_skew[r] = 17 * r;
+    end
+    spec.errors[1] = 16;
+    specs.push_back(spec);  // reader 1 misses the first mark after reset and is placed from the load
+    spec.load = 1'b0;
+    spec.errors[1] = 0;
+    specs.push_back(spec);  // every reader agrees with the loaded skews
+    spec = plain(1);
+    spec.clear = 1'b1;
+    spec.expect_fix = 0;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = 12 * r;
+    spec.load_at_store = 1'b1;
+    for (int r = 0; r < READERS; r++) spec.load_skew[r] = (r % 2) ? 40 - r : 5 * r;
+    specs.push_back(spec);  // a load in the clock in which the sector stores its skews wins
+    spec = plain(0);
+    spec.expect_fix = 0;
+    spec.expect_exact = 1'b1;
+    for (int r = 0; r < READERS; r++) spec.skew[r] = (r % 2) ? 40 - r : 5 * r;
+    spec.errors[READERS-1] = 16;
+    specs.push_back(spec);  // the next sector is judged and placed from the loaded skews
+    spec.errors[READERS-1] = 0;
+    spec.clear = 1'b1;
+    spec.load = 1'b1;
+    for (int r = 0; r < READERS; r++) spec.load_skew[r] = 64 - 9 * r;
+    spec.expect_fix = -1;
+    spec.expect_exact = 1'b0;
+    specs.push_back(spec);  // a load wins over a clear at the same marker and the marks are judged
+    store_loads = 0;
+    run_phase("stored skews loaded by firmware", DRIVE_FULL);
+    check(store_loads == 1, "one load in the clock of a sector's store");
+    check(farther_windows > 0 && no_window > 0, "missing readers with a farther window and with none");
+    $display("missing readers with a phase window before window 0: %0d, with no window: %0d", farther_windows,
+             no_window);
 
     // Gate falls
     specs.delete();
