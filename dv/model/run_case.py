@@ -30,6 +30,11 @@ CFG_DEFAULT = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTO
 
 ARM = 0x010
 SYNC_SKEW_CLEAR = 0x14C
+SYNC_SKEW = 0x150
+SYNC_SKEW_VALID = 0x154
+SKEW_W = 8
+# Clocks that a stored skew read keeps away from any change, because the line to clock count may be one off
+SKEW_READ_MARGIN = 16
 ID = 0x000
 ID_VALUE = 0x534F0100
 IRQ_STATUS = 0x020
@@ -126,15 +131,23 @@ class ApbScript:
             handle.write("\n".join(self.lines) + ("\n" if self.lines else ""))
 
 
-def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, label, skew_clear=False):
+def skew_word(skews):
+    """SYNC_SKEW as written or read, reader r's skew in bits 8r + 7 to 8r."""
+    return sum(u(value, SKEW_W) << (SKEW_W * r) for r, value in enumerate(skews))
+
+
+def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, label, skew_clear=False,
+                   skew_load=None, skew_read=False):
     """Write the registers that differ from the shadow set, then arm, all before the pulse.
 
-    Returns the number of shadow writes and the line of a skew clear write, or None.
+    Returns the number of shadow writes and the lines of the stored skew accesses: clear and load (a line or
+    None) and read, a list of (script line index, line, address) whose data is filled in from the model.
     """
     wanted = register_image(cfg, settings)
     changed = [(addr, value) for addr, value in sorted(wanted.items()) if shadow_regs.get(addr) != value]
+    extra = int(skew_clear) + int(skew_load is not None) + 2 * int(skew_read)
     start = max(earliest, script.next_free)
-    finish = start + APB_SPACING * (len(changed) + 1 + int(skew_clear)) + 2
+    finish = start + APB_SPACING * (len(changed) + 1 + extra) + 2
     if finish + APB_MARGIN > pulse_line:
         raise ValueError(f"{label}: {len(changed)} register writes do not fit before the pulse at line {pulse_line}")
     cycle = start
@@ -142,13 +155,43 @@ def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, lab
         cycle = script.access(cycle, OP_WRITE, addr, value)
         shadow_regs[addr] = value
 
-    # Clear the stored skews just before the pulse, after the sector before has stored its own
-    cleared = None
+    # Clear, load and read the stored skews just before the pulse, after the sector before has stored its own
+    lines = dict(clear=None, load=None, read=[])
+    cycle = max(cycle, pulse_line - APB_MARGIN - (extra + 1) * APB_SPACING - 2)
     if skew_clear:
-        late = pulse_line - APB_MARGIN - 2 * APB_SPACING - 2
-        cycle = cleared = script.access(max(cycle, late), OP_WRITE, SYNC_SKEW_CLEAR, 1)
+        cycle = lines["clear"] = script.access(cycle, OP_WRITE, SYNC_SKEW_CLEAR, 1)
+    if skew_load is not None:
+        if len(skew_load) != cfg["READERS"]:
+            raise ValueError(f"{label}: skew_load needs {cfg['READERS']} skews")
+        cycle = lines["load"] = script.access(cycle, OP_WRITE, SYNC_SKEW, skew_word(skew_load))
+    if skew_read:
+        for addr in (SYNC_SKEW, SYNC_SKEW_VALID):
+            cycle = script.access(cycle, OP_CHECK, addr, 0)
+            lines["read"].append((len(script.lines) - 1, cycle, addr))
     script.access(cycle, OP_WRITE, ARM, 1)
-    return len(changed), cleared
+    return len(changed), lines
+
+
+def fill_skew_reads(script, reads, skew_log, first, readers, writes=()):
+    """Put the model's stored skews and valid bits into the script's reads of SYNC_SKEW and SYNC_SKEW_VALID.
+
+    A read is refused when a sector changes the stored skews within SKEW_READ_MARGIN clocks of it, because
+    its data would then hang on the exact clock of the access. The case's own clears and loads (writes) end
+    before the read starts on the bus.
+    """
+    for index, line, addr in reads:
+        clock = line - RESET_LINES - first - 1
+        near = [entry for entry in skew_log if abs(entry[0] - clock) < SKEW_READ_MARGIN and entry[0] not in writes]
+        if near:
+            raise ValueError(f"the stored skew read at line {line} lies within {SKEW_READ_MARGIN} clocks of a change")
+        stored, valid = [0] * readers, [False] * readers
+        for logged, logged_stored, logged_valid in skew_log:
+            if logged < clock:
+                stored, valid = logged_stored, logged_valid
+        data = skew_word(stored) if addr == SYNC_SKEW else sum(int(bit) << r for r, bit in enumerate(valid))
+        at, op, address, _, mask = script.lines[index].split()
+        script.lines[index] = f"{at} {op} {address} {data:08x} {mask}"
+        log(f"stored skew read at line {line}: {addr:03x} = {data:08x} (skews {stored}, valid {valid})")
 
 
 def reset_accesses(script, cfg, kind, assert_line, release_line, rewritten):
@@ -199,6 +242,8 @@ def sectors_from_case(case, tracks=3):
         fields.pop("settings", None)
         fields.pop("verdict", None)
         fields.pop("skew_clear", None)
+        fields.pop("skew_load", None)
+        fields.pop("skew_read", None)
         pattern = fields.pop("pattern", None)
         if pattern is not None:
             # Repeat a written bit pattern on every track
@@ -441,6 +486,8 @@ def build(case_path, out_dir, overrides=None, seed=None):
                            RESET_LINES + release, rewritten)
         sequence = []
         clears = []
+        loads = {}
+        reads = []
         for position, index in enumerate(indices):
             line = RESET_LINES + pulse_clocks[index]
             entry = settings[index]
@@ -449,26 +496,38 @@ def build(case_path, out_dir, overrides=None, seed=None):
                 sequence.append(None)
                 continue
             if entry is None:
+                if any(key in (entries[index] or {}) for key in ("skew_clear", "skew_load", "skew_read")):
+                    raise ValueError(f"sector {index}: the stored skews are written and read only before an armed pulse")
                 sequence.append(None)
                 continue
             previous = RESET_LINES + (pulse_clocks[index - 1] if position > 0 else first) + ARM_SETTLE
-            clear = bool((entries[index] or {}).get("skew_clear")) if index < len(entries) else False
-            count, cleared = program_sector(script, cfg, shadow_regs, entry, previous, line, f"sector {index}", clear)
+            options = (entries[index] or {}) if index < len(entries) else {}
+            count, lines = program_sector(script, cfg, shadow_regs, entry, previous, line, f"sector {index}",
+                                          bool(options.get("skew_clear")), options.get("skew_load"),
+                                          bool(options.get("skew_read")))
             log(f"sector {index}: {count} register writes before line {line}")
             sequence.append(entry)
 
-            # Count the clear pulse from the clock in which the front end takes the segment's first block, one
-            # line after the input register has taken it. The clear is written hundreds of clocks away from any
-            # mark resolution, so a clock more or less on this count cannot change an outcome.
-            if cleared is not None:
-                clears.append(cleared + 2 - RESET_LINES - first - 1)
-                log(f"sector {index}: stored skews cleared at line {cleared}")
+            # Count the clear and load pulses from the clock in which the front end takes the segment's first
+            # block, one line after the input register has taken it. The load acts at the end of the access and
+            # the registered clear one clock later. Both are written hundreds of clocks away from any mark
+            # resolution, so a clock more or less on this count cannot change an outcome.
+            if lines["clear"] is not None:
+                clears.append(lines["clear"] + 2 - RESET_LINES - first - 1)
+                log(f"sector {index}: stored skews cleared at line {lines['clear']}")
+            if lines["load"] is not None:
+                loads[lines["load"] + 1 - RESET_LINES - first - 1] = list(options["skew_load"])
+                log(f"sector {index}: stored skews {options['skew_load']} loaded at line {lines['load']}")
+            reads += lines["read"]
         started = time.time()
         # Start every segment from a cleared ADC input register, which reset clears
         extra = dict(skew_clears=clears) if clears else {}
+        skew_log = []
         records = sample_path.run_sample_path(cfg, adc[first:last], gate[first:last], pulse[first:last], sequence,
-                                              **extra)
+                                              skew_loads=loads, skew_log=skew_log, **extra)
         log(f"sample path: {len(records)} records in {time.time() - started:.1f} s")
+        fill_skew_reads(script, reads, skew_log, first, cfg["READERS"], set(clears) | set(loads))
+        final_skews = (first, last, skew_log)
         gates = [bool(gate[pulse_clocks[index]]) for index in indices]
         outcomes = detect_records(cfg, records, 0, gates)
         if case.get("sink", {}).get("holds_every_slot"):
@@ -499,6 +558,15 @@ def build(case_path, out_dir, overrides=None, seed=None):
         expected = planned["expected"]
         lifecycle.apb_checks(script, spec, planned, script.next_free)
         messages.write_stats(os.path.join(out_dir, "stats.txt"), planned["stats"])
+
+    # Read the stored skews once more after the other checks, at the earliest at the end of the stimulus
+    if case.get("skew_read_at_end"):
+        first, last, skew_log = final_skews
+        reads = []
+        for addr in (SYNC_SKEW, SYNC_SKEW_VALID):
+            line = script.access(RESET_LINES + last - 1, OP_CHECK, addr, 0)
+            reads.append((len(script.lines) - 1, line, addr))
+        fill_skew_reads(script, reads, skew_log, first, cfg["READERS"])
 
     # Stimulus file
     with open(os.path.join(out_dir, "stim.txt"), "w") as handle:

@@ -98,7 +98,8 @@ def step_for_rate(rate):
 FIXED_UNITS = dict(front_end=FrontEnd, timing=TimingRecovery, equalizer=Equalizer, dtype=np.int64)
 
 
-def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None, skew_clears=()):
+def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, units=None, held=None, skew_clears=(),
+                    skew_loads=None, skew_log=None):
     """Run the sample path over a whole stimulus.
 
     settings_sequence holds one entry per sector pulse: None leaves the
@@ -107,7 +108,10 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     double-precision ones. held is the ADC block that the unreset input
     register holds when reset ends (zeros if None). skew_clears are the clocks
     of the skew_clear pulses at sol_sync, counted like the trace clocks from
-    the clock in which sol_fe takes block 0.
+    the clock in which sol_fe takes block 0. skew_loads maps such a clock to
+    the skews of a SYNC_SKEW write that ends in it, and skew_log, if a list,
+    receives every change of the stored skews as (clock, skews, valid bits),
+    counted the same way.
     """
     units = FIXED_UNITS if units is None else units
     value = units["dtype"]
@@ -230,6 +234,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     sync = Sync(readers)
     offset = FE_LAT + ITR_LAT
     clears = {int(clock) - offset for clock in skew_clears}
+    loads = {int(clock) - offset: list(values) for clock, values in (skew_loads or {}).items()}
     for c in range(clocks + 64):
         if c < clocks - 1:
             per_reader = [(itr_blocks[c][r]["bits"], delayed_bank(c), itr_blocks[c][r].get("no_estimate", False))
@@ -239,7 +244,9 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
             per_reader = [([], 0, False) for _ in range(readers)]
         sync_banks = [pair[0]["sync"], pair[1]["sync"]]
         sector_bits = [pair[0]["det"]["sector_bits"], pair[1]["det"]["sector_bits"]]
-        sync.clock(c, per_reader, sync_banks, sector_bits, c in clears)
+        sync.clock(c, per_reader, sync_banks, sector_bits, c in clears, loads.get(c))
+    if skew_log is not None:
+        skew_log.extend((clock + offset, stored, valid) for clock, stored, valid in sync.log)
 
     # Equalize every sector that reached the equalizer
     equalizer = units["equalizer"](tracks, readers, cfg["ISI_MEM"])

@@ -4,7 +4,7 @@ SYNC_W = 16
 SKEW_W = 8
 # Readers lie up to 64 bits apart, and positions stay one bit uncertain after the count offsets
 SKEW_LIMIT = 64 + 1
-RING_BITS = 172
+RING_BITS = 204
 LEAD = 8
 QUIET = 18
 RESOLVE_DELAY = 3
@@ -12,11 +12,15 @@ FIRST_POP_DELAY = 5
 BEST_WINDOW = 3
 FOUND_WORD = 4
 LANES = 4
-PHASE_BITS = 8
 PHASE_SPAN = 8
 PHASE_BEFORE = 25
-# A missing reader reads its phase from the 8 decisions ending 17 bits before its predicted start
+# A missing reader reads its phase from the first of nine windows, one preamble period apart, that holds at most
+# one flagged bit, the nearest ending 17 bits before its predicted start
 MISSING_PHASE_BEFORE = 24
+MISSING_PHASE_WINDOWS = 9
+PREAMBLE_PERIOD = 4
+# Bits of a stream before this one are aided by the timing acquisition and never give a missing reader's phase
+AIDED_BITS = 128
 PHASE_MISMATCH = 1
 JUDGE_TOLERANCE = 2
 
@@ -43,16 +47,6 @@ def near_phase(decisions, low, flagged=None):
     return None
 
 
-def preamble_phase(decisions):
-    """Phase P in 0..3 of a 2T pattern, where decision q is 1 exactly when (q + P) mod 4 < 2, or None."""
-    if len(decisions) < PHASE_BITS:
-        return None
-    for phase in range(4):
-        if all(bit == ((q + phase) % 4 < 2) for q, bit in enumerate(decisions)):
-            return phase
-    return None
-
-
 class Sector:
     def __init__(self, index, bank, settings, n_bits, readers):
         self.index = index
@@ -72,8 +66,8 @@ class Sector:
         self.best = [None] * readers
         self.distance = [None] * readers
         self.judge_valid = None
+        self.judge_stored = None
         self.counts = None
-        self.early = [[] for _ in range(readers)]
         self.decisions = [dict() for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
         self.state = "search"
@@ -111,6 +105,8 @@ class Sync:
         self.stored = [0] * readers
         self.valid = [False] * readers
         self.clears = set()
+        self.loads = {}
+        self.log = []
         self.sectors = []
         self.history = []
         self.newest = [None] * readers
@@ -121,14 +117,20 @@ class Sync:
         self.count = 0
         self.killed = []
 
-    def clock(self, t, bits, banks, sector_bits, skew_clear=False):
+    def clock(self, t, bits, banks, sector_bits, skew_clear=False, skew_load=None):
         """Advance one clock.
 
         bits holds, per reader, the bits presented in this clock as a list of
         dicts (y, dec, erase, start, fall), the block's bank and the reader's
-        no_estimate flag. skew_clear is the pulse of this clock.
+        no_estimate flag. skew_clear is the pulse of this clock, and skew_load
+        the skews of a SYNC_SKEW write that ends in it, one per reader.
         """
+        # Log the skews that a sector stored at the end of the previous clock
+        before = (list(self.stored), list(self.valid))
         self._resolve(t)
+        if (self.stored, self.valid) != before:
+            self.log.append((t - 1, list(self.stored), list(self.valid)))
+        before = (list(self.stored), list(self.valid))
         self.killed = []
         popped = self._pop(t)
         if self.registered is not None:
@@ -141,6 +143,25 @@ class Sync:
         if skew_clear:
             self.clears.add(t)
             self.valid = [False] * self.readers
+
+        # Load the stored skews at the end of the clock, with reader 0 held at zero
+        if skew_load is not None:
+            self.loads[t] = [0] + [sat_int(value, SKEW_W) for value in list(skew_load)[1:self.readers]]
+            self.stored = list(self.loads[t])
+            self.valid = [True] * self.readers
+
+        # Log every change, as SYNC_SKEW and SYNC_SKEW_VALID read from the next clock on
+        if (self.stored, self.valid) != before:
+            self.log.append((t, list(self.stored), list(self.valid)))
+
+    def stored_at(self, t):
+        """Stored skews and valid bits as a register read sees them in clock t."""
+        stored, valid = [0] * self.readers, [False] * self.readers
+        for clock, logged_stored, logged_valid in self.log:
+            if clock >= t:
+                break
+            stored, valid = logged_stored, logged_valid
+        return list(stored), list(valid)
 
     def _take_back(self, t, popped):
         """Undo a pop of a sector that was aborted in the same clock, where the kill wins."""
@@ -175,6 +196,7 @@ class Sync:
 
             # Let the outcome take effect three clocks later, judged on the valid bits of this clock
             sector.judge_valid = list(self.valid)
+            sector.judge_stored = list(self.stored)
             sector.condition_at = t
             sector.resolved_at = t + RESOLVE_DELAY
             sector.state = "resolving"
@@ -209,7 +231,8 @@ class Sync:
         votes = list(anchors.values())
         agreed = [value for value in set(votes) if votes.count(value) >= 2 and 2 * votes.count(value) > len(votes)]
         candidates = [r for r in judged if anchors.get(r) == agreed[0]] if agreed else judged
-        implied = {r: sector.mark[r] - offsets[r] - self.stored[r] for r in candidates}
+        stored = sector.judge_stored
+        implied = {r: sector.mark[r] - offsets[r] - stored[r] for r in candidates}
         ordered = sorted(candidates, key=lambda r: (implied[r], sector.distance[r], r))
         return ordered[(len(candidates) - 1) // 2], judged
 
@@ -223,6 +246,7 @@ class Sync:
         valid = sector.judge_valid if sector.judge_valid is not None else list(self.valid)
         k, judged = self._reference(sector, found, valid)
         offsets = self._count_offsets(sector)
+        stored = sector.judge_stored
         m_k = sector.mark[k]
         start = []
         missing = []
@@ -230,7 +254,7 @@ class Sync:
         far = []
         phase_k = self._phase(sector, k)
         for r in range(self.readers):
-            predicted = m_k + offsets[r] - offsets[k] + clamp(self.stored[r] - self.stored[k], -SKEW_LIMIT, SKEW_LIMIT)
+            predicted = m_k + offsets[r] - offsets[k] + clamp(stored[r] - stored[k], -SKEW_LIMIT, SKEW_LIMIT)
             phase_r = self._phase(sector, r) if found[r] else self._missing_phase(sector, r, predicted)
             step, phased = self._phase_correction(phase_r, phase_k, predicted, m_k)
             derived = max(LEAD, min(predicted + step, limits[r]))
@@ -264,17 +288,21 @@ class Sync:
         return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
 
     def _missing_phase(self, sector, r, predicted):
-        """Preamble phase of a missing reader from the eight decisions shortly before its predicted start, or from
-        its first eight positions where those are flagged or do not exist."""
-        low = predicted - MISSING_PHASE_BEFORE
-        window = range(low, low + PHASE_SPAN)
-        flagged = [bool(sector.bits[r].get(q, (0, False))[1]) for q in window]
+        """Preamble phase of a missing reader from the nearest window before its predicted start with at most one
+        flagged bit, or None."""
+        earliest = max(0, AIDED_BITS - sector.open)
+        for i in range(MISSING_PHASE_WINDOWS):
+            low = predicted - MISSING_PHASE_BEFORE - PREAMBLE_PERIOD * i
+            if low < earliest:
+                return None
+            window = range(low, low + PHASE_SPAN)
+            flagged = [bool(sector.bits[r].get(q, (0, False))[1]) for q in window]
 
-        # Fall back on the first decisions when an asperity that hides the mark also flags the bits before it. One
-        # flagged bit is left out instead, because a prediction one bit late takes in the first bit of a flagged mark.
-        if low < 0 or sum(flagged) > 1:
-            return preamble_phase(sector.early[r])
-        return near_phase([sector.decisions[r].get(q, 0) for q in window], low, flagged)
+            # Step back past an asperity that flags the bits before a hidden mark, and leave out one flagged bit,
+            # because a prediction one bit late takes in the first bit of a flagged mark
+            if sum(flagged) <= 1:
+                return near_phase([sector.decisions[r].get(q, 0) for q in window], low, flagged)
+        return None
 
     def _phase_correction(self, phase_r, phase_k, predicted, m_k):
         """Step of at most one bit onto the reference reader's preamble phase, and whether both readers have one."""
@@ -301,7 +329,7 @@ class Sync:
         # Measure the skews of the readers read from their own marks against the reference, then bring reader 0
         # back to zero, unless a clear comes in the same clock
         offsets = self._count_offsets(sector)
-        implied = sector.mark[k] - offsets[k] - self.stored[k]
+        implied = sector.mark[k] - offsets[k] - sector.judge_stored[k]
         own = [not missing[r] and not fixed[r] for r in range(self.readers)]
         measured = [start[r] - offsets[r] - implied if own[r] else self.stored[r] for r in range(self.readers)]
         self.stored = [sat_int(measured[r] - measured[0], SKEW_W) for r in range(self.readers)]
@@ -315,6 +343,11 @@ class Sync:
                 self.valid[r] = False
         if sector.resolved_at in self.clears:
             self.valid = [False] * self.readers
+
+        # Let a load that ends in the same clock win over the stored skews
+        if sector.resolved_at in self.loads:
+            self.stored = list(self.loads[sector.resolved_at])
+            self.valid = [True] * self.readers
         sector.state = "resolved"
         self._check_wait(sector, sector.resolved_at)
 
@@ -437,8 +470,6 @@ class Sync:
                 return
         sector.bits[r][position] = (bit["y"], bit["erase"])
         sector.decisions[r][position] = bit["dec"]
-        if position < PHASE_BITS:
-            sector.early[r].append(bit["dec"])
         sector.written[r] = position + 1
         self._check_wait(sector, t)
 

@@ -14,7 +14,7 @@ from model.eq2d import ACC_FRACTION, HALF, Equalizer  # noqa: E402
 from model.fe import FrontEnd  # noqa: E402
 from model.itr import ITR_LOOKAHEAD, RESET_CORR, LookAhead, TimingRecovery, angle, interpolate, wrap  # noqa: E402
 from model.itr_trellis import Trellis, level_table  # noqa: E402
-from model.sync import Sync, near_phase, preamble_phase  # noqa: E402
+from model.sync import Sync, near_phase  # noqa: E402
 
 FE_SET = dict(asym=0, preamble_level=0, gain=1024, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
               baseline_freeze=0, ta_threshold=200, ta_hangover=3, ta_enable=0)
@@ -985,7 +985,7 @@ def slip(stream, at, bits):
 
 
 def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=None, start_clock=0, times=None,
-             valid=None, clears=(), no_estimate=(), pattern=PATTERN, erased=()):
+             valid=None, clears=(), no_estimate=(), pattern=PATTERN, erased=(), loads=None):
     readers = len(streams)
     sync = Sync(readers)
     if stored is not None:
@@ -1007,7 +1007,7 @@ def run_sync(streams, n_bits=64, open_bits=4, window=120, fall_at=None, stored=N
                 lanes.append(dict(y=j, dec=stream[j], erase=(r, j) in erased, start=j == 0,
                                   fall=fall_at is not None and j == fall_at))
             per_reader.append((lanes, 0, (r, t) in no_estimate))
-        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits], t in clears)
+        sync.clock(t, per_reader, [settings, settings], [n_bits, n_bits], t in clears, (loads or {}).get(t))
     return sync
 
 
@@ -1056,57 +1056,83 @@ def test_sync_preamble_phase():
     assert near_phase([1, 1, 0, 0, 1, 0, 0, 0], 0) == 0
     assert near_phase([1, 1, 0, 0, 1, 0, 0, 1], 0) is None
     assert near_phase([1, 0, 0, 1, 1, 0, 0, 1], 4) == 1
-    assert preamble_phase([1, 0, 0, 1, 1, 0, 0, 1]) == 1
-    assert preamble_phase([1, 1, 0, 0, 1, 0, 0, 0]) is None
+
+
+# Stream bits before bit 128 are aided and never give a missing reader's phase, so these tests open the search
+# there and keep the positions of the streams above
+AIDED = 128
+LEAD_IN = AIDED - 4
+
+
+def aided_stream(length, mark_end, errors=(), lead=LEAD_IN):
+    return sync_stream(length + lead, mark_end + lead, errors)
 
 
 def test_sync_missing_reader_phase_before_its_start():
-    # Reader 1 repeats a bit 20 bits into the preamble, as an early acquisition can, so its first decisions
-    # show another phase than those before its mark, and only the later window places it right
-    a = sync_stream(200, 40)
-    lost, times = slip(sync_stream(200, 60, errors=(0, 1, 2, 5)), 20, -1)
+    # Reader 1 repeats a bit 16 positions after the search opens, so only a window after the slip places it right
+    a = aided_stream(200, 40)
+    lost, times = slip(aided_stream(200, 60, errors=(0, 1, 2, 5)), LEAD_IN + 20, -1)
     for stored in (19, 20, 21):
-        sector = run_sync([a, lost], stored=[0, stored], times=[None, times]).history[0]
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], open_bits=AIDED).history[0]
         assert sector.missing == [False, True]
         assert sector.start == [36, 57]
 
-    # Without 24 positions before the predicted start it falls back on its first decisions, from before the slip
-    sector = run_sync([a, lost], stored=[0, -14], times=[None, times]).history[0]
+    # Without 24 positions before the predicted start it has no phase and stays at its prediction
+    sector = run_sync([a, lost], stored=[0, -14], times=[None, times], open_bits=AIDED).history[0]
     assert sector.missing == [False, True]
-    assert sector.start == [36, 24]
+    assert sector.start == [36, 23]
 
 
 def test_sync_missing_reader_phase_leaves_out_one_flagged_bit():
     # With its mark flagged and its count one bit late, the window takes in the first mark bit and still gives
     # the phase after the repeated preamble bit
-    a = sync_stream(200, 40)
-    lost, times = slip(sync_stream(200, 60), 20, -1)
-    flagged = {(1, j) for j in range(45, 61)}
+    a = aided_stream(200, 40)
+    lost, times = slip(aided_stream(200, 60), LEAD_IN + 20, -1)
+    flagged = {(1, j) for j in range(LEAD_IN + 45, LEAD_IN + 61)}
     for stored in (19, 20, 21):
-        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged).history[0]
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged,
+                          open_bits=AIDED).history[0]
         assert sector.missing == [False, True]
         assert sector.start == [36, 57]
 
 
-def test_sync_missing_reader_phase_falls_back_under_flags():
-    # Flags over the mark and the bits before it leave the first decisions to place a reader one bit off its skew
-    a = sync_stream(200, 40)
-    lost = sync_stream(200, 60)
-    flagged = {(1, j) for j in range(30, 60)}
-    for stored in (19, 21):
-        sector = run_sync([a, lost], stored=[0, stored], erased=flagged).history[0]
+def test_sync_missing_reader_phase_steps_back_past_flags():
+    # Reader 1 repeats a bit 10 positions after the search opens, and flags cover its mark and the 15 bits before
+    # it, so windows 0 to 3 hold two flags or more and window 4 gives the phase after the slip
+    a = aided_stream(200, 40)
+    lost, times = slip(aided_stream(200, 60), LEAD_IN + 14, -1)
+    flagged = {(1, j) for j in range(LEAD_IN + 30, LEAD_IN + 62)}
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged,
+                          open_bits=AIDED).history[0]
         assert sector.missing == [False, True]
-        assert sector.start == [36, 56]
+        assert sector.start == [36, 57]
+
+    # With every window flagged, or the clean one before bit 128 of the stream, it has no phase and stays at its
+    # prediction rather than take the phase of its first decisions, from before the slip
+    flagged = {(1, j) for j in range(LEAD_IN + 4, LEAD_IN + 62)}
+    early = {(1, j) for j in range(LEAD_IN - 20 + 30, LEAD_IN - 20 + 62)}
+    cut, cut_times = slip(aided_stream(200, 60, lead=LEAD_IN - 20), LEAD_IN - 20 + 14, -1)
+    short = aided_stream(200, 40, lead=LEAD_IN - 20)
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged,
+                          open_bits=AIDED).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 37 + stored]
+        sector = run_sync([short, cut], stored=[0, stored], times=[None, cut_times], erased=early,
+                          open_bits=AIDED - 20).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 37 + stored]
 
 
 def test_sync_missing_reader_corrected_to_preamble_phase():
     # A stored skew one bit off is pulled back onto the preamble phase of the reference reader
-    a = sync_stream(200, 40)
-    lost = sync_stream(200, 60, errors=(0, 1, 2, 5))
-    sector = run_sync([a, lost], stored=[0, 19]).history[0]
+    a = aided_stream(200, 40)
+    lost = aided_stream(200, 60, errors=(0, 1, 2, 5))
+    sector = run_sync([a, lost], stored=[0, 19], open_bits=AIDED).history[0]
     assert sector.missing == [False, True]
     assert sector.start == [36, 56]
-    sector = run_sync([a, lost], stored=[0, 21]).history[0]
+    sector = run_sync([a, lost], stored=[0, 21], open_bits=AIDED).history[0]
     assert sector.start == [36, 56]
 
 
@@ -1281,6 +1307,69 @@ def test_sync_skew_clear():
     assert sync.history[0].skew_fix == [False, False, True] and sync.valid == [False] * 3
     sync = run_sync(streams, stored=[0, 16, 32], valid=[True] * 3, clears={stored_at - 1})
     assert sync.valid == [True, True, False]
+
+
+def test_sync_skew_load_places_a_missing_reader_after_reset():
+    # Reader 2 misses its mark in the first sector after reset, and only loaded skews place it on its own
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 72, errors=(0, 1, 2, 5))]
+    unloaded = run_sync(streams, window=120)
+    assert unloaded.history[0].missing == [False, False, True]
+    assert unloaded.history[0].start == [36, 52, 36]
+    loaded = run_sync(streams, window=120, loads={0: [0, 16, 32]})
+    sector = loaded.history[0]
+    assert sector.missing == [False, False, True] and sector.skew_fix == [False] * 3
+    assert sector.start == [36, 52, 68] and sector.skew == [0, 16, 32]
+    assert loaded.stored == [0, 16, 32] and loaded.valid == [True, True, True]
+
+
+def test_sync_skew_load_judges_the_first_sector():
+    # Loaded skews are valid at once, so a late mark in the first sector is corrected from the others
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
+    sector = run_sync(streams, window=120, loads={3: [0, 16, 32]}).history[0]
+    assert sector.skew_fix == [False, False, True] and sector.start == [36, 52, 68]
+    sector = run_sync(streams, window=120).history[0]
+    assert sector.skew_fix == [False] * 3 and sector.start == [36, 52, 70]
+
+
+def test_sync_skew_load_keeps_reader_0_at_zero():
+    sync = run_sync([sync_stream(200, 40, errors=(0, 1, 2, 5))] * 3, loads={2: [5, 0x7F, -128]})
+    assert sync.history[0].outcome == "sync_fail"
+    assert sync.stored == [0, 127, -128] and sync.valid == [True] * 3
+    assert sync.stored_at(2) == ([0, 0, 0], [False] * 3)
+    assert sync.stored_at(3) == ([0, 127, -128], [True] * 3)
+
+
+def test_sync_skew_load_wins_over_a_store():
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 74)]
+    stored_at = run_sync(streams, window=120).history[0].resolved_at
+    sync = run_sync(streams, window=120, loads={stored_at: [0, 10, 20]})
+    assert sync.history[0].start == [36, 52, 70]
+    assert sync.stored == [0, 10, 20] and sync.valid == [True] * 3
+    assert sync.stored_at(stored_at) == ([0, 0, 0], [False] * 3)
+    assert sync.stored_at(stored_at + 1) == ([0, 10, 20], [True] * 3)
+
+    # A load in the next clock replaces the stored skews too, and one before the resolution is overwritten
+    sync = run_sync(streams, window=120, loads={stored_at + 1: [0, 10, 20]})
+    assert sync.stored_at(stored_at + 1) == ([0, 16, 34], [True] * 3)
+    assert sync.stored == [0, 10, 20]
+    streams[2] = sync_stream(200, 76)
+    sync = run_sync(streams, window=120, loads={3: [0, 16, 35]})
+    assert sync.history[0].skew_fix == [False] * 3 and sync.stored == [0, 16, 36]
+
+
+def test_sync_skew_load_during_resolution_reaches_the_update_only():
+    # A load after the clock of the resolution condition leaves the prediction on the old skews, and the missing
+    # reader keeps the loaded skew in the update three clocks later
+    streams = [sync_stream(200, 40), sync_stream(200, 56), sync_stream(200, 72, errors=(0, 1, 2, 5))]
+    condition = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3).history[0].condition_at
+    for clock in (condition, condition + 1, condition + 2):
+        sync = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3, loads={clock: [0, 10, 40]})
+        assert sync.history[0].start == [36, 52, 68] and sync.history[0].missing == [False, False, True]
+        assert sync.stored == [0, 16, 40] and sync.valid == [True] * 3
+
+    # A load one clock earlier reaches the prediction, and reader 1 is corrected onto its loaded skew
+    sync = run_sync(streams, window=120, stored=[0, 16, 32], valid=[True] * 3, loads={condition - 1: [0, 10, 40]})
+    assert sync.history[0].start == [36, 46, 76] and sync.history[0].skew_fix == [False, True, False]
 
 
 def test_sync_no_estimate_marks_the_newest_sector():
@@ -1887,6 +1976,46 @@ def test_float_acquisition_places_block_j():
                     x = (bit["nco_instant"] / 65536.0 - 10.3 - period / 8.0) / (period / 4.0)
                     errors.append(x - round(x))
         assert len(errors) > 100 and max(abs(e) for e in errors) < 0.01, scale
+
+
+def first_sector_of_case(name, load):
+    """Sample path of the first sector of a top-level case, with its skews loaded halfway through the idle
+    time before it or not, and each track's wrong slicer decisions at shifts of -3 to 3 bits."""
+    import yaml
+    from model import run_case
+    with open(os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tests", "cases",
+                           name)) as handle:
+        case = yaml.safe_load(handle)
+    cfg = sample_path.make_cfg()
+    channel = run_case.channel_from_case(cfg, case)
+    sectors = run_case.sectors_from_case(case)[:1]
+    stimulus = chan.generate(channel, sectors, seed=case["seed"])
+    idle = run_case.IDLE_LINES
+    adc = np.concatenate([np.zeros((idle,) + stimulus["adc"].shape[1:], dtype=np.int64), stimulus["adc"]])
+    gate = np.concatenate([np.zeros(idle, dtype=bool), stimulus["gate"]])
+    pulse = np.concatenate([np.zeros(idle, dtype=bool), stimulus["pulse"]])
+    settings = run_case.sector_settings(cfg, case, channel, sectors)
+    loads = {idle // 2: case["sectors"][0]["skew_load"]} if load else None
+    record = sample_path.run_sample_path(cfg, adc, gate, pulse, settings, skew_loads=loads)[0]
+    data = np.asarray(stimulus["sectors"][0]["data"])
+    decided = np.asarray(record["decisions"])
+    n = data.shape[1]
+    errors = [[int((decided[t, max(0, -k):min(n, n - k)] != data[t, max(0, k):min(n, n + k)]).sum())
+               for k in range(-3, 4)] for t in range(cfg["TRACKS"])]
+    return record, errors
+
+
+def test_path_skew_load_places_a_hidden_mark_after_reset():
+    # An asperity hides reader 2's mark in the first sector after reset: the loaded skews keep track 2 on its
+    # bits, and without them it is placed 32 bits early and lost
+    record, errors = first_sector_of_case("skew_load_reset.yaml", load=True)
+    assert record["kind"] == "ok" and record["missing"] == [False, False, True]
+    assert record["skew"][2] - record["skew"][1] == -32
+    assert all(track[3] == min(track) and track[3] < 100 for track in errors), errors
+    record, errors = first_sector_of_case("skew_load_reset.yaml", load=False)
+    assert record["kind"] == "ok" and record["missing"] == [False, False, True]
+    assert errors[0][3] < 100 and errors[1][3] < 100
+    assert min(errors[2]) > 0.3 * 2048, errors
 
 
 def test_float_path_records():
