@@ -48,8 +48,14 @@ def shifted(decided, data):
     return best, counts[0], counts[best]
 
 
+def known_skews(case):
+    """The head's skews in whole bits, net of reader 0, as firmware would load them after reset."""
+    skew = case["channel"]["skew"]
+    return [int(round(value - skew[0])) for value in skew]
+
+
 def run(job):
-    snr, sweep, seed = job
+    snr, sweep, seed, load = job
     case = sweep_case(snr, sweep, seed)
     cfg = dict(run_case.CFG_DEFAULT)
     chan = run_case.channel_from_case(cfg, case)
@@ -61,10 +67,13 @@ def run(job):
     pulse = np.concatenate([np.zeros(idle, dtype=bool), generated["pulse"]])
     settings = run_case.sector_settings(cfg, case, chan, sectors)
     started = time.time()
-    records = sample_path.run_sample_path(cfg, adc, gate, pulse, settings)
+
+    # Load the known skews halfway through the idle time before the first sector
+    loads = {idle // 2: known_skews(case)} if load else None
+    records = sample_path.run_sample_path(cfg, adc, gate, pulse, settings, skew_loads=loads)
 
     # Judge every track by the equalizer's slicer decisions
-    result = dict(snr=snr, offset=case["channel"]["offset"], seed=seed, sectors=[])
+    result = dict(snr=snr, offset=case["channel"]["offset"], seed=seed, load=loads is not None, sectors=[])
     for index, (record, truth) in enumerate(zip(records, generated["sectors"])):
         entry = dict(index=index, kind=record["kind"], missing=record["missing"], skew_fix=record["skew_fix"],
                      skew=record["skew"], off=[])
@@ -86,11 +95,13 @@ def main():
     parser.add_argument("--snr", type=float, action="append", required=True)
     parser.add_argument("--sweeps", type=int, default=16, help="sweeps of sixteen phases per offset")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--load", action="store_true", help="load the head's known skews before the first sector")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "placement.json"))
     args = parser.parse_args()
-    jobs = [(snr, sweep, SEED_BASE + 2 * k + number) for snr in args.snr
+    jobs = [(snr, sweep, SEED_BASE + 2 * k + number, args.load) for snr in args.snr
             for number, sweep in enumerate(SWEEPS) for k in range(args.sweeps)]
-    log(f"{len(jobs)} sweeps of 16 sectors, {args.jobs} jobs")
+    log(f"{len(jobs)} sweeps of 16 sectors, {args.jobs} jobs, "
+        f"{'known skews loaded' if args.load else 'no skews loaded'} after reset")
 
     # Run every sweep and report each track off its bits
     results = []
