@@ -160,6 +160,16 @@ Test                    Where                           What it drives
                                                         after reset, reader 1 in the next
 ``skew_seek``           top                             stored skews cleared by firmware before the
                                                         sector from which two readers' skews change
+``skew_load_reset``     top                             head's skews loaded by firmware after reset,
+                                                        asperity over one reader's mark in the
+                                                        first sector at rate 0.94
+``skew_readback``       top                             stored skews and valid bits read back after
+                                                        sectors, a clear and a load
+``skew_window_back``    top                             asperity over a mark and the 15 bits before
+                                                        it at rate 0.94, with the reader one bit
+                                                        later than stored, placed from window 5
+``skew_window_noisy``   top                             the 19 dB sweep with an asperity over one
+                                                        reader's mark in every odd sector
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,

@@ -133,6 +133,11 @@ DEFAULT_SUITE = [
     test("low_snr", "low_snr.yaml", seed=45),
     test("skew_missing_lead", "skew_missing_lead.yaml", seed=46),
     test("skew_seek", "skew_seek.yaml", seed=47),
+    # Stored skews loaded and read by firmware, and the missing reader's phase windows
+    test("skew_load_reset", "skew_load_reset.yaml", seed=53),
+    test("skew_readback", "skew_readback.yaml", seed=54),
+    test("skew_window_back", "skew_window_back.yaml", seed=55),
+    test("skew_window_noisy", "skew_window_noisy.yaml", seed=1),
 ]
 
 # Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
