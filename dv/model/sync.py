@@ -14,8 +14,8 @@ FOUND_WORD = 4
 LANES = 4
 PHASE_SPAN = 8
 PHASE_BEFORE = 25
-# A missing reader reads its phase from the first of nine windows, one preamble period apart, that holds at most
-# one flagged bit, the nearest ending 17 bits before its predicted start
+# A missing reader reads its phase from the nearest of nine windows, one preamble period apart, that holds at most
+# one flagged bit and fits a phase, the nearest ending 17 bits before its predicted start
 MISSING_PHASE_BEFORE = 24
 MISSING_PHASE_WINDOWS = 9
 PREAMBLE_PERIOD = 4
@@ -288,8 +288,8 @@ class Sync:
         return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
 
     def _missing_phase(self, sector, r, predicted):
-        """Preamble phase of a missing reader from the nearest window before its predicted start with at most one
-        flagged bit, or None."""
+        """Preamble phase of a missing reader from the nearest window before its predicted start that holds at most
+        one flagged bit and fits a phase, or None."""
         earliest = max(0, AIDED_BITS - sector.open)
         for i in range(MISSING_PHASE_WINDOWS):
             low = predicted - MISSING_PHASE_BEFORE - PREAMBLE_PERIOD * i
@@ -299,9 +299,12 @@ class Sync:
             flagged = [bool(sector.bits[r].get(q, (0, False))[1]) for q in window]
 
             # Step back past an asperity that flags the bits before a hidden mark, and leave out one flagged bit,
-            # because a prediction one bit late takes in the first bit of a flagged mark
+            # because a prediction one bit late takes in the first bit of a flagged mark. Pass over a window that
+            # fits no phase, because the decisions just before the flags look ahead into replaced samples.
             if sum(flagged) <= 1:
-                return near_phase([sector.decisions[r].get(q, 0) for q in window], low, flagged)
+                phase = near_phase([sector.decisions[r].get(q, 0) for q in window], low, flagged)
+                if phase is not None:
+                    return phase
         return None
 
     def _phase_correction(self, phase_r, phase_k, predicted, m_k):

@@ -1125,6 +1125,22 @@ def test_sync_missing_reader_phase_steps_back_past_flags():
         assert sector.start == [36, 37 + stored]
 
 
+def test_sync_missing_reader_phase_passes_over_a_window_that_fits_no_phase():
+    # Flags cover the mark and the 15 bits before it, and wrong decisions at positions 18 and 23, just before the
+    # flags, spoil window 4, so the phase comes from window 5, which holds one of them
+    a = aided_stream(200, 40)
+    stream = aided_stream(200, 60)
+    for j in (LEAD_IN + 21, LEAD_IN + 26):
+        stream[j] ^= 1
+    lost, times = slip(stream, LEAD_IN + 14, -1)
+    flagged = {(1, j) for j in range(LEAD_IN + 30, LEAD_IN + 62)}
+    for stored in (19, 20, 21):
+        sector = run_sync([a, lost], stored=[0, stored], times=[None, times], erased=flagged,
+                          open_bits=AIDED).history[0]
+        assert sector.missing == [False, True]
+        assert sector.start == [36, 57]
+
+
 def test_sync_missing_reader_corrected_to_preamble_phase():
     # A stored skew one bit off is pulled back onto the preamble phase of the reference reader
     a = aided_stream(200, 40)
