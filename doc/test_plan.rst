@@ -169,7 +169,8 @@ Test                    Where                           What it drives
                                                         it at rate 0.94, with the reader one bit
                                                         later than stored, placed from window 5
 ``skew_window_noisy``   top                             the 19 dB sweep with an asperity over one
-                                                        reader's mark in every odd sector
+                                                        reader's mark in every odd sector, where a
+                                                        window clear of flags fits no phase
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
