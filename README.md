@@ -143,7 +143,7 @@ shared resampler module). `syn/README.rst` gives them in full.
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 26 of 16,640 runs miss a timing target, 7 at 0.94 on the RMS limit (worst 0.0228 bit, six with a trellis upset and one a restart) and 24 on acquisition by bit 100 (15 of 7,680 runs without an upset at 0.94 and 1 at 0.5, each with a frequency preset 8% or more off, and 8 with an upset), a known issue |
-| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 0fa94fc, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation) |
+| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 770ba2a, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation) |
 | `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 14 sectors at 19 dB and 15 at 18.5 dB |
 | `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
@@ -159,7 +159,7 @@ shared resampler module). `syn/README.rst` gives them in full.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: three top-level tests fail, and the synthesis, layout and proof items
+release: two top-level tests fail, and the synthesis, layout and proof items
 below are not met.
 
 Failing tests:
@@ -174,15 +174,6 @@ Failing tests:
   4, 0 and 0. The counts change with the random start state of each run.
   Baseline shifts of 8 and above do not follow the wander in the model.
   Compensating the loops for the updates still in flight would be needed.
-- A missing reader's nearest usable phase window (`skew_window_noisy`). In
-  sector 7 of this 19 dB sweep at rate 0.94, with an asperity over reader 2's
-  mark, the count predicts the reader's start one bit early. Windows 0 to 4
-  hold two flags or more, and window 5 lies next to the flags and matches no
-  phase, so the reader gets none and track 2 is delivered one bit early. In
-  `make test-top`, on the RTL of the skew load and the nine windows, every
-  message matched the model and track 2 had 1,019 wrong bits against the
-  limit of 304. Stepping on to the next usable window
-  when one gives no phase places every track of this case right in the model.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 26 of 16,640 runs miss one.
@@ -223,10 +214,9 @@ Limitations:
   track placed off its bits otherwise. With the skews loaded after reset
   (`make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"`) no track is
   lost, and `skew_load_reset` checks the load in the simulator.
-- A missing reader takes its preamble phase from the nearest of nine windows
-  before its predicted start that holds at most one flagged bit. When that
-  window matches no phase, the reader is placed at its prediction, which the
-  count offsets leave right only to one bit (see `skew_window_noisy` above).
+- A missing reader whose phase window before its predicted start holds two
+  or more flagged bits falls back on its first 8 decisions, which at rate
+  0.94 lie inside acquisition.
 - The double-precision front end does not drop the loop errors of blocks
   before a restart, as the fixed-point one does, so the accuracy comparison
   differs there between the models.
