@@ -129,10 +129,11 @@ Test                    Where                           What it drives
 ``acq_094_sweep_*``     top                             16 write phases per offset at rate 0.94,
                                                         at 30 dB and at 19 dB, with the earliest
                                                         mark the formatter allows
-``acq_094_missing``     top                             the 19 dB sweep at -0.5% on a seed whose
-                                                        reader 2 misses its mark in sector 9 and
-                                                        must be placed from the phase before its
-                                                        predicted start
+``acq_094_missing``     top                             the 19 dB sweep at -0.5% on seed 5003,
+                                                        where reader 1 misses its mark in sector 11
+                                                        and reader 2 in sector 13, and each must be
+                                                        placed from the phase before its predicted
+                                                        start
 ``acq_050_borrow``      top                             asperity over preamble window 2 of the
                                                         earliest reader at rate 0.5, with another
                                                         reader 64 bits later, no wrong bit
@@ -207,6 +208,25 @@ Every top-level test also compares the hard decisions of each track's data
 messages with the written bits. It fails when a track's count exceeds the
 case's ``bit_errors`` limit (0 when the case gives none), and when a sector
 that the case means to deliver delivers no decisions.
+
+The seed of ``acq_094_missing`` is taken from ``make placement``, which runs
+the rate-0.94 sweep channel in the bit-exact model and reports, for every
+sector, the readers that miss their marks and the tracks placed off their
+bits. The case needs a mark missed after the first sector in a sweep that
+places every track on its bits, and its ``stat_flags`` name the sectors with
+the missing reader. Since the rebase of the delay line, seed 5005, which the
+case used before, misses no mark. In
+``make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"`` (seeds 5000 to
+5255, 4,096 sectors at 19 dB) a mark is missed after the first sector in 64
+sectors, and 55 sweeps (34 at -0.5% and 21 at +0.5%) have such a sector and
+place every track on its bits. Seed 5003 is one of them. The same target on
+revision 8f5d323, before the timing look-ahead, placed track 2 of that
+stimulus one bit early in sector 7, where reader 2 missed its mark. In the
+simulator (``make test-top`` with ``--only acq_094_missing``) every message
+and statistics record matches the model, tags 11 and 13 carry the missing
+flag, and the tracks have 69, 48 and 59 wrong bits against the limit of 86.
+If a later change removes these missed marks, you choose another seed from
+the same study in this way.
 
 A case with ``erasure_check: true`` also runs the erasure check of
 ``dv/case_checks.py`` on every delivered round-0 sector. It takes each

@@ -141,8 +141,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 49,600 checks (49,615 under Verilator), row 3,212, itc 968, col 189,063, regs 898, itr 623, fe 3,691, eq2d 202, trellis 16, all passing in the simulator and Verilator |
 | `make test-model` | 13 detection and 113 sample-path model self-tests pass, the timing targets included: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 97 of 99 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `fe_wander_asperity` and `acq_094_missing` fail as listed known issues, with every message matching the model; the 99 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 83, 57 and 62 (limit 86), and `acq_094_missing`, which the former RTL delivered one bit off, 47, 34 and 58 (limit 86) with no reader missing its mark. Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-top` | 97 of 99 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `fe_wander_asperity` and `acq_094_missing` (then on seed 5005) fail as listed known issues, with every message matching the model; the 99 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 83, 57 and 62 (limit 86). On revision 108efdc, `acq_094_missing` (the `_low_minus` channel on seed 5003) passes with 69, 48 and 59 (limit 86), with reader 1 missing its mark in sector 11 and reader 2 in sector 13, and the two 19 dB sweeps give the figures above again (`make test-top` with `--only` for the three cases). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
@@ -150,7 +150,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 16 late runs without an upset replayed from the design's front-end samples: the bit-exact model matches the design's preset and acquisition bit in all 16, and the double-precision model is late in 8 of them |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
-| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; one track lost per SNR, where a reader misses its mark in the first sector after reset (a listed limitation) |
+| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model with the rebase, on revision 108efdc. No track is placed off its bits at 19 dB or 18.5 dB. Two tracks are lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation) |
+| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"` | 4,096 sectors at 19 dB on revision 108efdc. A mark is missed in 64 sectors after the first, and 55 sweeps have such a sector and place every track on its bits. Not met: in sectors after the first, 7 tracks are lost and 1 is placed one bit late, a known issue. On revision 8f5d323, before the timing look-ahead, the same run placed 5 tracks off their bits and lost 12 |
 | `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`); with the rebase (models of 3cd8035, RTL of 31c4bb8) the same run gives 19.69 and 19.53 dB, a gap of 0.16 dB, with no lost sector or misaligned track and the three replays matching |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
@@ -165,7 +166,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: two top-level tests fail, and the synthesis, layout and proof items
+release: a top-level test fails, the placement study loses or misplaces
+tracks after the first sector, and the synthesis, layout and proof items
 below are not met.
 
 Failing tests:
@@ -180,12 +182,16 @@ Failing tests:
   allowed. Without the asperity the loops follow the wander: `fe_loops`
   (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6
   at rate 0.5) decode without a wrong bit in `make test-top`.
-- A missing reader (`acq_094_missing`). With the rebase no reader misses its
-  sync mark in the 16 sectors of the case, so it no longer reaches the
-  placement of a missing reader from its decisions before its predicted
-  start. Its messages match the model, and its tracks stay aligned and within
-  their limit (47, 34 and 58 wrong bits against 86 in `make test-top`). A
-  seed or sector with a missed mark must be found again.
+- Tracks off their bits in the placement study (`placement`). Over 256
+  sweeps of the rate-0.94 sweep channel at 19 dB
+  (`make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"`) the bit-exact
+  model loses 7 tracks in sectors after the first and places one track a
+  bit late, where reader 0 is corrected. Two of the lost tracks are in
+  sectors with a missing reader, and five are in sectors where every mark is
+  found. The design matches the model on all eight sweeps and fails the
+  alignment check in the same sectors (`make test-top` with `--case` on
+  copies of the 19 dB sweep cases). The cause has not been looked into.
+  `dv/known_issues.txt` gives the seeds and sectors.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 26 of 16,640 runs miss one.
@@ -239,11 +245,13 @@ Limitations:
 - A reader that misses its mark in the first sector after reset has no
   stored skew yet. It is placed at the reference reader's position, so its
   track is lost and the sector is flagged as missing that reader.
-  `make placement` finds this in 1 sector of 512 at 19 dB and 1 at 18.5 dB,
-  and no track placed off its bits otherwise. Before the timing look-ahead
-  and the missing reader's phase window before its predicted start, the same
-  study placed a track one bit off in 1 sector at 19 dB and 2 at 18.5 dB
-  (`acq_094_missing` replays one).
+  `make placement` finds this in 2 sectors of 512 at 19 dB and 2 at 18.5
+  dB, and over 4,096 sectors at 19 dB in 4
+  (`make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"`). Before the
+  timing look-ahead and the missing reader's phase window before its
+  predicted start (revision 8f5d323), that run placed 4 tracks one bit off
+  and one 2 bits off. The stimulus of `acq_094_missing` holds one of them,
+  track 2 of sector 7, which was placed one bit early.
 - A missing reader whose phase window before its predicted start holds two
   or more flagged bits falls back on its first 8 decisions, which at rate
   0.94 lie inside acquisition.
