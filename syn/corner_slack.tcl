@@ -30,6 +30,21 @@ foreach corner $::env(CORNERS) {
     $corner $setup $setup_tns $hold $hold_tns]
 }
 
+# Count the pins over their slew and load limits at each corner, on routed wires
+if { $wires eq "extracted" } {
+  foreach corner $::env(CORNERS) {
+    foreach check {max_slew max_capacitance} {
+      set file $::env(REPORTS_DIR)/${stage}_${corner}_${check}.rpt
+      report_check_types -$check -violators -corner $corner -digits 1 > $file
+      set stream [open $file]
+      set over [regexp -all -line {VIOLATED} [read $stream]]
+      close $stream
+      report_check_types -$check -corner $corner -digits 1
+      puts [format "corner_slack: %-3s %s %d pins over the limit" $corner $check $over]
+    }
+  }
+}
+
 # Report the tree's insertion delay at each corner
 if { [string index $stage 0] >= 4 } {
   foreach corner $::env(CORNERS) {
