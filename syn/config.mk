@@ -56,10 +56,11 @@ export HOLD_SLACK_MARGIN = 70
 # 15 pins over the limit where the routed layout had 120 (worst 431 ps).
 export SLEW_MARGIN = 30
 
-# Repair slew again after the global route's hold repair, which the flow runs
-# after its own slew repair. The routed layout of 197ca54 kept 34 pins over the
-# limit (worst 728 ps), most of them outputs of these hold buffers.
-export POST_GLOBAL_ROUTE_TCL = syn/route_slew.tcl
+# Repair slew and load again on the extracted wires of the detailed route, and
+# route the nets that the repair changed. The flow repairs them only on the
+# global route's estimate, and the routed wires of 211e8bd left 14 pins over
+# the slew limit on macro write data nets.
+export POST_DETAIL_ROUTE_TCL = syn/routed_slew.tcl
 
 # Floorplan
 export CORE_UTILIZATION = 40
