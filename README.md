@@ -126,10 +126,9 @@ requirements' figures. The test, proof, mutant and coverage figures are those
 of the integration run (`.ci/run` on a clean clone with an empty HOME) of
 revision 1e557f0. `make synth` ran on 39178e6, whose RTL is that of 1e557f0,
 and `make accuracy` on 1a075ec, which has the same RTL. The layout,
-equivalence and gate-level figures are those of 211e8bd, whose sector buffer
-and RAM wrapper are those of 1e557f0 and whose other units differ only in
-changes that leave every unit's outputs as they were (settings registers, a
-shared resampler module). `syn/README.rst` gives them in full.
+equivalence and gate-level figures are those of dac0d0d, whose RTL is that of
+1e557f0 and which adds a slew repair on the routed wires to the layout.
+`syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
@@ -150,15 +149,15 @@ shared resampler module). `syn/README.rst` gives them in full.
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.4% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build on 39178e6: 1,946,946 cells and 338,257 registers, 0.94 mm2, 39 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 11 endpoint groups remain worse than -150 ps before repair (worst -226 ps in a row lane's combine, see `syn/README.rst`) |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 211e8bd: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +139.1 and +93.4 ps, fast +695.7 and +35.5 ps, `make pnr-slack PNR_STAGE=6_final`), no capacitance violation; not met: 14 pins over the 320 ps slew limit (worst 348.9 ps) on macro write data nets |
-| `make equiv` | the routed netlist of 211e8bd proved equal to its RTL in about 360 s, all 44,801 compare points, on the second run (the first, on a loaded machine, was undecided after 1,606 s) |
-| `make gate-sim` | the synthesized reduced build of 211e8bd passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on dac0d0d, whose last slew repair works on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +112.2 and +9.4 ps, fast +684.8 and +7.7 ps), no pin over the 320 ps slew limit (worst 232.1 ps slow, 223.5 ps fast) or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`) |
+| `make equiv` | the routed netlist of dac0d0d proved equal to its RTL in 334 s, all 44,801 compare points (`EQ_BUDGET_S=2400`) |
+| `make gate-sim` | the synthesized reduced build of dac0d0d passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: two top-level tests fail, and the synthesis, layout and proof items
+release: two top-level tests fail, and the synthesis and proof items
 below are not met.
 
 Failing tests:
@@ -190,11 +189,6 @@ Not met:
   of `sol_sync` (-210 ps), the single-cycle trellis of `sol_itr` (-202 ps),
   its loop filter and angle function, and the row lanes' forward branch
   metrics (`syn/README.rst`).
-- Layout. The layout of 211e8bd meets setup and hold at both corners, has no
-  router or antenna violation and is proved equal to its RTL, but 14 pins
-  exceed the 320 ps slew limit (worst 348.9 ps), on the write data nets
-  behind the falling-edge column registers of the sector buffer. The best
-  layout so far, of 6568468, had 5 pins over the limit (worst 354.4 ps).
 - Proofs. The order of every two sectors and the one-beat queue's freedom
   from overflow rest on one goal that no solver decided in 27 minutes: every
   one-beat entry ends at or before the sector at the writer. It holds in
