@@ -146,6 +146,7 @@ module sol_sync_reader #(
   logic [RING_W-1:0] wr_idx;
   logic [RING_W-1:0] wr_idx_next;
   calc_t span_back;
+  calc_t tap_base;
   logic [RING_W-1:0] tap_idx;
   logic [SPAN_BITS-1:0] tap_dec;
   logic [SPAN_BITS-1:0] tap_erase;
@@ -376,17 +377,30 @@ module sol_sync_reader #(
     delivery_kill = d_active && (d_fall_kill || d_start_kill || d_overflow);
   end
 
-  // Point the tap at the oldest bit of the windows before the predicted start
-  // The span's oldest windows can lie before position 0 and past the ring's oldest entry, so its
-  // index is taken modulo the depth, and a window that the ring does not hold is never usable.
-  always_comb begin
-    calc_t wrapped;
-    span_back = calc_t'(a_pos) + calc_t'(SPAN_BACK) - predicted;
-    wrapped = span_back;
-    if (wrapped >= calc_t'(RING_BITS)) wrapped = wrapped - calc_t'(RING_BITS);
-    if (wrapped < 0 || wrapped >= calc_t'(RING_BITS)) wrapped = calc_t'(SPAN_BITS);
-    tap_idx = ring_back(wr_idx, OCC_W'(wrapped));
+  // Register the span's ring index less the predicted start
+  // This is taken from the write index and position of the clock before the read, so that only the
+  // predicted start is added in front of the ring. From the clock after the start marker both
+  // advance by the same bits, so the two clocks give the same entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tap_base <= '0;
+    else tap_base <= calc_t'(wr_idx) - calc_t'(a_pos) - calc_t'(SPAN_BACK);
   end
+
+  // Point the tap at the oldest bit of the windows before the predicted start
+  // The span can begin up to two ring depths behind the writes, so the sum is formed for each turn
+  // of the ring and the one inside the ring is taken. A window that the ring does not hold is never
+  // usable, so a span further back or ahead of the writes leaves the tap at entry 0.
+  always_comb begin
+    calc_t turn[4];
+    for (int k = 0; k < 4; k++) turn[k] = tap_base + predicted + calc_t'((k - 1) * int'(RING_BITS));
+    tap_idx = '0;
+    for (int k = 1; k < 4; k++) begin
+      if (turn[k] >= 0 && turn[k-1] < 0) tap_idx = RING_W'(turn[k]);
+    end
+  end
+
+  // Measure how far the span reaches behind the writes
+  assign span_back = calc_t'(a_pos) + calc_t'(SPAN_BACK) - predicted;
 
   // Find the windows that the ring holds at or after the lowest position
   always_comb begin
@@ -581,6 +595,9 @@ module sol_sync_reader #(
   assert property (@(posedge clk) disable iff (!rst_n) a_started && d_active |-> d_owed == '0);
   a_mark_kept :
   assert property (@(posedge clk) disable iff (!rst_n) mark_kept);
+  a_tap_index :
+  assert property (@(posedge clk) disable iff (!rst_n) capture && |window_open |->
+    tap_idx == ring_back(wr_idx, OCC_W'(span_back % calc_t'(RING_BITS))));
 `endif
 
 endmodule
