@@ -23,6 +23,9 @@ SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Arrays up to this size become flops; larger ones are macros from the RAM wrapper
 SYN_MEMORY_BITS = 4096
 
+# Endpoints listed in endpoints.txt, latest first, none by default
+SYN_ENDPOINTS ?= 0
+
 SYN_UNITS = fe itr sync eq2d sbuf row iti col itc llr regs
 
 # Layout of the reduced build that syn/config.mk selects
@@ -64,7 +67,7 @@ define syn_run
 	@SYN_TOP=$(1) SYN_OUT=$(2) SYN_DEFINES="$(3)" SYN_THREADS=$(SYN_THREADS) \
 	  SYN_LIBS="$(SYN_LIBS)" SYN_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_MEMORY_BITS=$(SYN_MEMORY_BITS) \
-	  SYN_SDC=syn/sol_top.sdc SYN_FILE_LISTS=rtl/sol.f SYN_STAGES=$(SYN_STAGES) \
+	  SYN_ENDPOINTS=$(SYN_ENDPOINTS) SYN_SDC=syn/sol_top.sdc SYN_FILE_LISTS=rtl/sol.f SYN_STAGES=$(SYN_STAGES) \
 	  $(SYNTH) tools/synth.tcl > $(2)/synth.log 2>&1 \
 	  || { grep -E "ERROR|FLOW-04" $(2)/synth.log | head -20; echo "synth: $(1) failed, see $(2)/synth.log"; exit 1; }
 	@grep -E "FLOW-04[0-2]" $(2)/synth.log | sed 's/^Note: //' || true

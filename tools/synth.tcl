@@ -95,6 +95,12 @@ report_checks -as_given -path_count 50 -format end >> $out_dir/timing.txt
 report_checks -as_given -slack_max 0 -path_count 200 -format end > $out_dir/failing.txt
 report_checks -as_given -path_count 5 > $out_dir/paths.txt
 
+# List more endpoints on request, whatever their slack
+set endpoint_count [env_or SYN_ENDPOINTS 0]
+if {$endpoint_count > 0} {
+  report_checks -as_given -slack_max 1e9 -path_count $endpoint_count -format end > $out_dir/endpoints.txt
+}
+
 # Report the paths into the macro enables and addresses
 set macro_pins [get_pins -hierarchical -quiet {*/ce_in */addr_in*}]
 if {[llength $macro_pins] > 0} {
