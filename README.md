@@ -34,10 +34,13 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
   acquisition on the preamble, with the tracking kick limited to 1/64 of a
   sample. The acquisition measures the preamble on the samples as they
   arrive and corrects the interpolator, which works 20 clocks later, before
-  its preamble ends. A reader between two tracks follows a lead reader's loop
-  corrections. A reader whose preamble gives no estimate takes another
-  reader's frequency and flags the sector, and takes its phase from window 1
-  when only window 2 is lost.
+  its preamble ends. The baseline changes that the front end makes while a
+  block waits for the interpolator are applied to the block when it leaves
+  the delay line, so the baseline loop does not carry that delay. A reader
+  between two tracks follows a lead reader's loop corrections. A reader
+  whose preamble gives no estimate takes another reader's frequency and
+  flags the sector, and takes its phase from window 1 when only window 2 is
+  lost.
 - Sync-mark search that tolerates up to two bit errors with a 3-bit
   best-match window, per-reader skew measurement and deskew rings of 204
   bits. A mark candidate that covers an erased bit is refused. Stored skews
