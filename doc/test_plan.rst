@@ -139,6 +139,14 @@ Test                    Where                           What it drives
                                                         and reader 2 in sector 13, and each must be
                                                         placed from the phase before its predicted
                                                         start
+``acq_094_place_late``  top                             the 19 dB sweep at +0.5% on seed 5094,
+                                                        where reader 0 takes a false mark in sector
+                                                        14 and is corrected from a stored skew one
+                                                        bit high, and track 0 must stay aligned
+``acq_094_place_lost``  top                             the 19 dB sweep at +0.5% on seed 5040,
+                                                        where reader 0's frequency preset in sector
+                                                        14 has the wrong sign, and track 0 must stay
+                                                        aligned
 ``acq_050_borrow``      top                             asperity over preamble window 2 of the
                                                         earliest reader at rate 0.5, with another
                                                         reader 64 bits later, no wrong bit
@@ -243,6 +251,13 @@ and statistics record matches the model, tags 11 and 13 carry the missing
 flag, and the tracks have 69, 48 and 59 wrong bits against the limit of 86.
 If a later change removes these missed marks, you choose another seed from
 the same study in this way.
+
+``acq_094_place_late`` and ``acq_094_place_lost`` take seeds 5094 and 5040 of
+the same study. In sector 14 of the first, reader 0 is corrected onto a false
+start one bit early, and in the second, reader 0's frequency preset has the
+wrong sign and its track is lost. Both fail the alignment check on track 0 in
+that sector and are listed as known issues until the sync and timing rules
+change.
 
 A case with ``erasure_check: true`` also runs the erasure check of
 ``dv/case_checks.py`` on every delivered round-0 sector. It takes each
