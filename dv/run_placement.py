@@ -16,12 +16,27 @@ sys.path.insert(0, ROOT)
 
 from dv import run_accuracy  # noqa: E402
 from dv.model import chan as channel  # noqa: E402
-from dv.model import run_case, sample_path  # noqa: E402
+from dv.model import itr, run_case, sample_path  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 SWEEPS = ("acq_094_sweep_low_plus.yaml", "acq_094_sweep_low_minus.yaml")
 SEED_BASE = 5000
 LOCK_LOST = 0.1
+
+
+class RecordedTiming(itr.TimingRecovery):
+    """Timing recovery that keeps every estimate of its look-ahead with the clock in which it was made."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.estimates = []
+
+    def block(self, block, *args, **kwargs):
+        out = super().block(block, *args, **kwargs)
+        last = self.ahead.last
+        if last is not None and (not self.estimates or self.estimates[-1][1] is not last):
+            self.estimates.append((block, last))
+        return out
 
 
 def log(message):
@@ -70,13 +85,28 @@ def run(job):
 
     # Load the known skews halfway through the idle time before the first sector
     loads = {idle // 2: known_skews(case)} if load else None
-    records = sample_path.run_sample_path(cfg, adc, gate, pulse, settings, skew_loads=loads)
+    timers = []
+
+    def timing():
+        timers.append(RecordedTiming())
+        return timers[-1]
+
+    units = dict(sample_path.FIXED_UNITS, timing=timing)
+    records = sample_path.run_sample_path(cfg, adc, gate, pulse, settings, skew_loads=loads, units=units)
 
     # Judge every track by the equalizer's slicer decisions
     result = dict(snr=snr, offset=case["channel"]["offset"], seed=seed, load=loads is not None, sectors=[])
+    pulses = [record["pulse_clock"] for record in records] + [None]
     for index, (record, truth) in enumerate(zip(records, generated["sectors"])):
         entry = dict(index=index, kind=record["kind"], missing=record["missing"], skew_fix=record["skew_fix"],
-                     skew=record["skew"], off=[])
+                     skew=record["skew"], off=[], drift=[], preset=[])
+
+        # Keep each reader's drift and frequency preset from the acquisition of this sector
+        for timer in timers:
+            made = [estimate for block, estimate in timer.estimates
+                    if block >= pulses[index] and (pulses[index + 1] is None or block < pulses[index + 1])]
+            entry["drift"].append(made[0]["dm"] if made else None)
+            entry["preset"].append(made[0]["F"] if made else None)
         if record["kind"] == "ok":
             decided = np.asarray(record["decisions"])
             for t in range(cfg["TRACKS"]):
@@ -114,7 +144,7 @@ def main():
                 f"{lost} sectors not delivered, {len(off)} with a track off or lost, {result['seconds']} s")
             for s in off:
                 log(f"  sector {s['index']}: missing {s['missing']}, skew_fix {s['skew_fix']}, skew {s['skew']}, "
-                    f"off {s['off']}")
+                    f"drift {s['drift']}, preset {s['preset']}, off {s['off']}")
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:
         json.dump(results, handle, indent=1)
@@ -130,6 +160,18 @@ def main():
             f"{sum(1 for s in sectors if any(s['missing']))} with a missing reader, {len(placed)} tracks placed "
             f"off ({len(missing)} of a missing reader, {sum(1 for _, o in placed if abs(o['shift']) == 1)} "
             f"one bit off), {len(lost)} tracks without lock")
+
+        # Tell the drifts that wrapped past half a bit from the rest, by the sign that the offset gives
+        for offset in sorted({r["offset"] for r in group}):
+            sign = 1 if offset > 0 else -1
+            drifts = [(s, reader, value) for r in group if r["offset"] == offset for s in r["sectors"]
+                      for reader, value in enumerate(s["drift"]) if value is not None]
+            kept = np.array([sign * value for _, _, value in drifts if sign * value > 0])
+            wrapped = [(s, reader) for s, reader, value in drifts if sign * value < 0]
+            on_lost = sum(1 for s, reader in wrapped for o in s["off"] if o["lost"] and o["track"] == reader)
+            log(f"{snr} dB offset {offset:+.3f}: {len(drifts)} estimates, drift {sign * kept.mean():+.1f}/1024 bit "
+                f"with a standard deviation of {kept.std():.1f}, largest {sign * kept.max():+d}, "
+                f"{len(wrapped)} wrapped past half a bit ({on_lost} on a track without lock)")
     return 0
 
 

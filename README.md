@@ -149,9 +149,9 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 17 late runs without an upset replayed from the design's front-end samples and rebases: the bit-exact model matches the design's preset and acquisition bit in all 17, and the double-precision model is late in 8 of them |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
-| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 770ba2a, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation) |
+| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 770ba2a, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation). The same counts with the study's drift report, which gives the drift that each acquisition measures between its two preamble windows: +331.5 and -326.0/1024 bit at +0.5 % and -0.5 % with standard deviations of 55.1 and 57.4 at 19 dB (58.1 and 60.4 at 18.5 dB), and none wrapped past half a bit |
 | `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 14 sectors at 19 dB and 15 at 18.5 dB |
-| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"` | 4,096 sectors at 19 dB with the nine phase windows, with a reader missing its mark in 68 sectors. Not met: in sectors after the first, 7 tracks are lost and 1 is placed one bit late, the same tracks as on revision 108efdc and a known issue. Each lost track is read by a reader whose acquisition drift wrapped past half a bit, which presets its loop to the wrong frequency, and the late track is a reader corrected from a stored skew one bit high without a preamble phase. On revision 108efdc a mark was missed in 64 sectors after the first, and 55 sweeps had such a sector and placed every track on its bits. On revision 8f5d323, before the timing look-ahead, the same run placed 5 tracks off their bits and lost 12 |
+| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"` | 4,096 sectors at 19 dB with the nine phase windows, with a reader missing its mark in 68 sectors. Not met: in sectors after the first, 7 tracks are lost and 1 is placed one bit late, the same tracks as on revision 108efdc and a known issue. Each lost track is read by a reader whose acquisition drift wrapped past half a bit, which presets its loop to the wrong frequency. The drift is +328.7 and -326.3/1024 bit at +0.5 % and -0.5 %, with standard deviations of 55.5 and 56.3, and exactly the 7 drifts that wrapped are on the lost tracks. The late track is a reader corrected from a stored skew one bit high without a preamble phase. On revision 108efdc a mark was missed in 64 sectors after the first, and 55 sweeps had such a sector and placed every track on its bits. On revision 8f5d323, before the timing look-ahead, the same run placed 5 tracks off their bits and lost 12 |
 | `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`); with the rebase (models of 3cd8035, RTL of 31c4bb8) the same run gives 19.69 and 19.53 dB, a gap of 0.16 dB, with no lost sector or misaligned track and the three replays matching |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
