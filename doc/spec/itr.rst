@@ -400,9 +400,13 @@ Acquisition without an estimate
 An erased bit makes the phase of its window meaningless, and so does a
 window without signal. A window is lost if any of its look-ahead bits carries
 an erasure flag or if ``max(|I|, |Q|)`` of its sums is below 32 (for window
-1, of its kept sums). If
-either window is lost, the acquisition gives no estimate of its own. Block
-``J`` then takes ``K = 0`` and ``F = 0``, none of its bits is aided, and the
+1, of its kept sums). Window 2 is also lost if ``|dm|`` exceeds 448, which is
+1.37 times the largest drift that a 0.5 % frequency offset gives over the 64
+bits between the window centres (328). A drift near half a bit can have
+wrapped to the other sign, and a frequency preset taken from it would be about
+1.5 times the offset with the wrong sign, so the loop would slip a bit every
+80 bits or so. If either window is lost, the acquisition gives no estimate
+of its own. Block ``J`` then takes ``K = 0`` and ``F = 0``, none of its bits is aided, and the
 unit sets ``out.no_estimate`` in the clock after block ``J``'s clock, for one
 clock. The sector's statistics record it.
 
