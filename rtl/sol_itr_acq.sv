@@ -49,6 +49,7 @@ module sol_itr_acq
   localparam int unsigned TH_W = 11;
   localparam int unsigned PHASE_W = 10;
   localparam int unsigned HALF_BIT = 1 << (PHASE_W - 1);
+  localparam logic signed [PHASE_W-1:0] DRIFT_LIMIT = 448;
   localparam int unsigned SPAN_W = STEP_W + IDX_W + 3;
   localparam int unsigned TAG_R = 0;
   localparam int unsigned TAG_W1 = 1;
@@ -347,8 +348,11 @@ module sol_itr_acq
           else freq_preset <= F_W'(preset);
 
           // Drop the estimate of a window that holds an erased bit, keeping window 1 alone if it can
+          // Window 2 also counts as lost when its drift lies beyond the pull-in range, because such a
+          // drift may have wrapped past half a bit and would give a preset of the wrong sign.
           lost_first = window_erased[0] || window_weak[0];
-          lost_second = window_erased[1] || window_weak[1];
+          lost_second = window_erased[1] || window_weak[1] || drift > DRIFT_LIMIT
+              || drift < -DRIFT_LIMIT;
           skip_estimate <= lost_first || lost_second;
           if (lost_first || lost_second) freq_preset <= '0;
           first_only <= lost_second && !window_weak[0] && prefix_groups >= GROUP_W'(GROUPS_MIN);
