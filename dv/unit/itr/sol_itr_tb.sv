@@ -113,6 +113,8 @@ module sol_itr_tb;
 
   // Stimulus state of the current run
   real                                  bit_period;
+  real                                  collide_offset = 0.005;
+  logic signed [9:0]                    solve_drift;
   real                                  first_centre;
   int                                   data_from;
   int                                   symbols      [         $];
@@ -652,7 +654,7 @@ module sol_itr_tb;
     end
     itr_set[0].nominal[0] = 8'(OTHER_H0);
     itr_set[0].nominal[2] = 8'(OTHER_H2);
-    bit_period = (1.0 / 0.94) * 1.005;
+    bit_period = (1.0 / 0.94) * (1.0 + collide_offset);
     symbols.delete();
     jitters.delete();
     first_centre = -40.0 * bit_period;
@@ -713,6 +715,8 @@ module sol_itr_tb;
         aided_clocks++;
         if (!late_seen) aided_early++;
       end
+      if (u_itr.u_acq.angle_valid && u_itr.u_acq.angle_tag == 2'd2)
+        solve_drift = u_itr.u_acq.drift_early;
       if (solve_at < 0 && u_itr.acquiring && u_itr.solve_valid) begin
         solve_at = cycle;
         solve_restarted = u_itr.begin_ahead;
@@ -924,6 +928,52 @@ module sol_itr_tb;
     peer = '{default: '0};
   endtask
 
+  // A drift beyond the pull-in range counts as a lost window 2
+  // The offset of 0.75 % gives a drift of about 490/1024 bit, above the limit of 448.
+  task automatic drift_run();
+    int begin_at;
+    int solve_at;
+    int held;
+    bit restarted;
+    bit acquiring_after;
+    logic [9:0] theta;
+    logic signed [23:0] preset;
+    logic signed [23:0] freq_after;
+    logic signed [19:0] jump;
+    logic signed [19:0] kick_after;
+    logic signed [9:0] drift;
+
+    // Offer reader 1's frequency for the borrow
+    peer = '{default: '0};
+    peer[1].estimate = 1'b1;
+    peer[1].freq = 24'(-3000);
+    follow_source = 0;
+    missed_pulses = 0;
+    collide_offset = 0.0075;
+    collide(0, 1'b0, begin_at, solve_at, restarted, theta, preset, jump, freq_after, kick_after,
+            acquiring_after, held);
+    collide_offset = 0.005;
+    follow_source = -1;
+    peer = '{default: '0};
+    drift = solve_drift;
+    $display("wide drift: drift %0d, frequency %0d in block J and %0d in J + 2, %0d flags, kick %0d in J + 4",
+             drift, freq_after, late_freq, missed_pulses, late_loaded);
+
+    // Check the window 2 loss and the borrowed frequency
+    check(!u_itr.u_acq.window_erased[1] && !u_itr.u_acq.window_weak[1]
+          && (drift > 10'sd448 || drift < -10'sd448), $sformatf(
+          "wide drift: drift %0d not beyond the limit, or window 2 erased or weak", drift));
+    check(freq_after == '0 && kick_after == '0 && !acquiring_after && missed_pulses == 1
+          && late_freq == 24'(-3000) && !u_itr.corr.estimate, $sformatf(
+          "wide drift: frequency %0d then %0d against -3000, kick %0d, %0d flags", freq_after,
+          late_freq, kick_after, missed_pulses));
+
+    // Check the kick of block J + 4 from window 1 alone
+    check(u_itr.u_acq.first_only && late_seen && late_loaded == late_expected && late_aided,
+          $sformatf("wide drift: kick %0d against %0d from window 1, first only %0b", late_loaded,
+                    late_expected, u_itr.u_acq.first_only));
+  endtask
+
   // Send random blocks straight into the delay line and follow them to its output
   // Every clock carries another rebase, and flagged samples are 0 as the front end sends them, so a
   // rebase that is dropped, taken a clock off or applied to a flagged sample changes in_d.
@@ -1122,6 +1172,7 @@ module sol_itr_tb;
     collision_runs();
     follow_runs();
     rebase_run();
+    drift_run();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_itr_tb failed");
     $finish;
