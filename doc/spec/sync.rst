@@ -288,8 +288,9 @@ follows.
   phase when ``f >= 25`` and some value of ``P_r`` disagrees with at most 1
   of the 8 decisions. The 2T patterns of two phases differ in at least 4 of 8
   bits, so that value is unique.
-* A missing reader reads it from one of nine windows of 8 decisions before
-  its predicted start ``p_r`` (see Resolution). Window ``i``, for ``i`` from 0
+* A missing reader, and a judged reader corrected because
+  ``|m_r - p_r| > 2``, read it from one of nine windows of 8 decisions before
+  the predicted start ``p_r`` (see Resolution). Window ``i``, for ``i`` from 0
   to 8, holds positions ``p_r - 24 - 4i`` to ``p_r - 17 - 4i``. Window 0 holds
   the last 8 preamble bits before the place where the reader's mark should
   begin, and each further window lies one preamble period earlier. A window is
@@ -303,6 +304,24 @@ follows.
 
 Otherwise the reader has no phase. The windows lie just before the mark where
 they can, because timing recovery has settled there.
+
+A reader corrected because ``|m_r - p_r| > 2`` took a false mark, so the window
+before its own mark can lie in the data, where no phase fits, or give a phase
+that has nothing to do with where its data start. Its ``d_r`` is therefore
+taken from the nine windows before ``p_r``, with the same usable-window and
+phase rules as for a missing reader. For both kinds of reader a window
+counts only if every bit in it was written into the ring before the clock in
+which the marks are judged (clock ``t + 2`` of Timing), that is, only if
+position ``p_r - 17 - 4i`` is below the number of sector positions that the
+reader had written by the end of clock ``t + 1``. Resolution does not wait for a found
+reader to write past its own mark, so a predicted start well after a false
+mark can leave some of its windows unwritten, and those windows are passed
+over like unusable ones. A missing reader has written every window that can
+move its start (see Ring), so for it the condition never removes a window
+that could change the outcome. The phase of the window before its own mark
+still decides whether the reader is a candidate and whether it is
+corrected. A reader corrected on the phase rule alone keeps the phase of its
+own window for ``d_r`` too, because its mark is in the preamble.
 
 A reader is most often missing because an asperity hides its mark, and the
 asperity's flags then often cover the bits just before the mark too, because
@@ -407,9 +426,9 @@ earliest mark. That reader's ring then holds the 8 bits before its start, 67
 bits up to the earliest mark, 68 bits up to ``D_r`` and 23 bits past it, 166
 bits in all at four bits per clock.
 
-A missing reader's phase windows are read from its ring in the clock in which
-the marks are judged, when up to 11 bits past ``D_r`` have arrived. In the
-same worst case ``p_r`` lies 66 bits before the earliest mark, so window 8
+The phase windows of a missing or corrected reader are read from its ring in
+the clock in which the marks are judged, when up to 11 bits past ``D_r`` have
+arrived. In the same worst case ``p_r`` lies 66 bits before the earliest mark, so window 8
 begins 122 bits before it, and the ring must hold 122 bits up to the earliest
 mark, 68 bits up to ``D_r`` and 11 bits past it, 201 bits in all. Two more
 bits cover the difference in bit count between readers at the same moment.
@@ -499,9 +518,9 @@ offsets include every bit presented in the clock that completes the sector's
 first mark, and no later bit. The resolution condition is tested from the
 registered state, so it can first hold in clock ``c + 2``. When it holds in
 clock ``t``, the reference reader is chosen in ``t + 1``. In ``t + 2`` the
-marks are judged and the phase windows of missing readers are read from the
-rings, and in ``t + 3`` the starts are derived and the outcome is registered
-at the end of the clock, which is the moment of resolution. The first pop is
+marks are judged and the phase windows before every reader's ``p_r`` are read
+from the rings, and in ``t + 3`` the starts are derived and the outcome is
+registered at the end of the clock, which is the moment of resolution. The first pop is
 in ``t + 5`` at the earliest, and each popped word is on ``out`` one clock
 after its pop. A fall that is handled in clock ``t + 3`` or earlier counts as
 before resolution.
