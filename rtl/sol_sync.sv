@@ -424,16 +424,16 @@ module sol_sync #(
     end
   end
 
-  // Derive the starts, stepping missing readers by the phase windows read in the clock before
+  // Derive the starts, stepping missing and far readers by the windows read in the clock before
   always_comb begin
     for (int r = 0; r < READERS; r++) begin
       logic [PHASE_W-1:0] residue;
       logic down;
       logic up;
       residue = PHASE_W'(res_predicted[r]) + missing_phase[r] - reference_anchor;
-      down = res_found[r] ? res_down[r] :
+      down = (res_found[r] && !res_far[r]) ? res_down[r] :
           missing_phased[r] && reference_phased && residue == PHASE_W'(1);
-      up = res_found[r] ? res_up[r] :
+      up = (res_found[r] && !res_far[r]) ? res_up[r] :
           missing_phased[r] && reference_phased && residue == PHASE_W'(PERIOD - 1);
       if (res_found[r] && !res_fix[r]) start_now[r] = res_mark[r];
       else if (down) start_now[r] = res_start[r][0];
