@@ -69,6 +69,7 @@ module sol_sync_tb;
     int    repeat_before[READERS];
     int    flip[READERS];
     int    decoy[READERS];
+    bit    blank_tail[READERS];
     int    flag_before[READERS];
     int    spoil[READERS];
     bit    late[READERS];
@@ -384,6 +385,9 @@ module sol_sync_tb;
           int at = mark_time + specs[k].decoy[r];
           for (int i = 0; i < SYNC_W; i++) stream[r][at+i].dec = pattern[SYNC_W-1-i] ^ (i == 4 || i == 11);
           for (int i = -BEST_WINDOW - 1; i <= int'(SYNC_W) + BEST_WINDOW; i++) stream[r][at+i].erase = 1'b0;
+
+          // Fill the 8 decisions before the copy's window with ones, which fit no phase
+          if (specs[k].blank_tail[r]) for (int i = 2; i <= 9; i++) stream[r][at-i].dec = 1'b1;
         end
       end
     end
@@ -394,13 +398,16 @@ module sol_sync_tb;
     return (int'(set_bank[bank].open) >= AIDED_BITS) ? 0 : AIDED_BITS - int'(set_bank[bank].open);
   endfunction
 
-  // 2T phase of a missing reader from the nearest window before its predicted start that holds at
-  // most one flagged bit, lies past bit 128 and fits a phase with that bit left out, or -1 without one
-  function automatic int window_phase(input int r, input int base, input int predicted, input int lowest);
+  // 2T phase of a missing or far reader from the nearest window before its predicted start that
+  // holds at most one flagged bit, lies past bit 128, was driven by the resolution clock and fits a
+  // phase with that bit left out, or -1 without one
+  function automatic int window_phase(input int r, input int base, input int predicted, input int lowest,
+                                      input int resolve_clock);
     for (int i = 0; i < WINDOWS; i++) begin
       int low = predicted - 24 - 4 * i;
       int flagged = 0;
       if (low < lowest) break;
+      if (due[r][base+low+7] > resolve_clock) continue;
       for (int q = low; q < low + 8; q++) begin
         if (stream[r][base+q].erase) flagged++;
       end
@@ -469,6 +476,7 @@ module sol_sync_tb;
     int first_clock = -1;
     int offset[READERS];
     int intact_min = -1;
+    int resolve_clock = -1;
 
     for (int r = 0; r < READERS; r++) base[r] = first_at[r][start_time[k]] + open;
     if (spec.clear) begin
@@ -567,6 +575,14 @@ module sol_sync_tb;
         intact_min = spec.skew[r];
     end
 
+    // Find the clock in which every reader has a mark or has written its deadline's bits
+    for (int r = 0; r < READERS; r++) begin
+      int deadline = (limit[r] + BEST_WINDOW < window) ? limit[r] + BEST_WINDOW : window;
+      int ready = due[r][base[r]+deadline-1] + 2;
+      if (has_mark[r] && due[r][base[r]+known[r]-1] + 2 < ready) ready = due[r][base[r]+known[r]-1] + 2;
+      if (ready > resolve_clock) resolve_clock = ready;
+    end
+
     // Read found readers' phases before their first candidates
     for (int r = 0; r < READERS; r++) begin
       phase[r] = found[r] ? tail_phase(r, base[r], first_candidate[r]) : -1;
@@ -644,11 +660,15 @@ module sol_sync_tb;
             clamp(stored_skew[r] - stored_skew[reference], -SKEW_LIMIT, SKEW_LIMIT);
 
         // Read a missing reader's phase before its predicted start
-        phase_r = found[r] ? phase[r] : window_phase(r, base[r], predicted[r], lowest_position(bank));
+        phase_r = found[r] ? phase[r] :
+            window_phase(r, base[r], predicted[r], lowest_position(bank), resolve_clock);
         off_phase = phase_r >= 0 && phase_k >= 0 &&
             ((mark[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4 != 0;
         far[r] = judged_count >= 2 && judged[r] && (mark[r] - predicted[r] > 2 || predicted[r] - mark[r] > 2);
         result.fix[r] = far[r] || (judged_count >= 2 && judged[r] && off_phase);
+
+        // Read a far reader's phase before its predicted start too, since its own mark is false
+        if (far[r]) phase_r = window_phase(r, base[r], predicted[r], lowest_position(bank), resolve_clock);
         if (phase_r >= 0 && phase_k >= 0) begin
           int residue;
           residue = ((predicted[r] + phase_r - reference_mark - phase_k) % 4 + 4) % 4;
@@ -978,6 +998,7 @@ module sol_sync_tb;
       spec.repeat_before[r] = 0;
       spec.flip[r] = -1;
       spec.decoy[r] = 0;
+      spec.blank_tail[r] = 1'b0;
       spec.flag_before[r] = 0;
       spec.spoil[r] = 0;
       spec.late[r] = 1'b0;
@@ -1514,6 +1535,26 @@ module sol_sync_tb;
       specs.push_back(spec);  // two readers off their stored skews in opposite directions
       run_phase("a late mark against a stored skew one bit off", DRIVE_FULL);
     end
+
+    // A reader that takes a false mark in its data is placed by the windows before its prediction
+    apply_reset();
+    specs.delete();
+    for (int shift = -1; shift <= 1; shift += 2) begin
+      spec = plain(0);
+      spec.clear = 1'b1;
+      spec.expect_fix = 0;
+      for (int r = 0; r < READERS; r++) spec.skew[r] = 10 * r;
+      specs.push_back(spec);  // measure the skews
+      spec.clear = 1'b0;
+      spec.expect_fix = 2;
+      spec.expect_exact = 1'b1;
+      spec.skew[1] = 10 + shift;
+      spec.errors[1] = 3;
+      spec.decoy[1] = 40;
+      spec.blank_tail[1] = 1'b1;
+      specs.push_back(spec);  // reader 1 moves by one bit and takes a copy 40 bits after its mark
+    end
+    run_phase("a false mark in the data placed by the phase windows", DRIVE_FULL);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sol_sync_tb failed");
