@@ -8,9 +8,9 @@ import numpy as np
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
 from .fe import ERROR_AGE, GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, REBASE_SPAN, AsperityDetector
-from .itr import (ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, DECISION_DELAY, ESTIMATE_FLOOR,
-                  ITR_LOOKAHEAD, KICK_DELAY, LATE_FREQ_BLOCKS, LATE_KICK_BLOCKS, PEER_DELAY, WINDOW_1, WINDOW_2,
-                  preamble_symbol, rebase_line, to_signed)
+from .itr import (ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, DECISION_DELAY, DRIFT_LIMIT,
+                  ESTIMATE_FLOOR, ITR_LOOKAHEAD, KICK_DELAY, LATE_FREQ_BLOCKS, LATE_KICK_BLOCKS, PEER_DELAY,
+                  WINDOW_1, WINDOW_2, preamble_symbol, rebase_line, to_signed)
 from .sample_path import run_sample_path
 
 Q16 = float(1 << 16)
@@ -308,7 +308,8 @@ class FloatLookAhead:
 
         # Drop the estimate of a window that holds an erased bit or too little signal
         weak = any(max(abs(acq["I"][half]), abs(acq["Q"][half])) < ESTIMATE_FLOOR for half in (0, 1))
-        estimate["dropped"] = acq["erased"] or weak
+        wrapped = abs(dm) > DRIFT_LIMIT / 1024.0
+        estimate["dropped"] = acq["erased"] or weak or wrapped
         if estimate["dropped"]:
             estimate.update(F=0.0, C=0.0)
         self.estimate = self.last = estimate

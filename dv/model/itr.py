@@ -31,6 +31,7 @@ PREFIX_GROUPS_MIN = 4
 BIT_COUNT_MAX = 255
 AIDED_BITS = 128
 ESTIMATE_FLOOR = 32
+DRIFT_LIMIT = 448
 PEER_DELAY = 2
 LANES = 4
 DECISION_DELAY = 14
@@ -232,6 +233,9 @@ class LookAhead:
         weak = [max(abs(acq["prefix"][0]), abs(acq["prefix"][1])) < ESTIMATE_FLOOR,
                 max(abs(acq["I"][1]), abs(acq["Q"][1])) < ESTIMATE_FLOOR]
         lost = [acq["erased"][half] or weak[half] for half in (0, 1)]
+
+        # Count window 2 as lost when its drift may have wrapped past half a bit
+        lost[1] = lost[1] or abs(dm) > DRIFT_LIMIT
         estimate["dropped"] = any(lost)
         estimate["first_only"] = lost[1] and not weak[0] and acq["groups"] >= PREFIX_GROUPS_MIN
         if estimate["dropped"]:
