@@ -350,6 +350,26 @@ def test_acquisition_drift_and_wrap():
     assert acq["C"] == (raw - 0x11111 if raw > 0x11111 >> 1 else raw + 0x11111 if raw < -(0x11111 >> 1) else raw)
 
 
+def test_acquisition_drift_limit():
+    # Window 2 at 446 and 449/1024 bit past window 1, on either side of the limit of 448
+    for sign in (1, -1):
+        kept = resolve_acquisition([1000, 1000], [0, sign * 820], (1000, 0))
+        assert kept["dm"] == sign * 446 and not kept["dropped"] and kept["F"] != 0, sign
+        lost = resolve_acquisition([1000, 1000], [0, sign * 830], (1000, 0))
+        assert lost["dm"] == sign * 449 and lost["dropped"] and lost["first_only"], sign
+        assert lost["F"] == 0 and lost["C"] == 0 and lost["erased"] == [False, False], sign
+
+
+def test_float_acquisition_drift_limit():
+    for q, dropped in ((820, False), (830, True), (-830, True)):
+        ahead = float_path.FloatLookAhead()
+        ahead.acq = dict(c0=0, I=[1000.0, 1000.0], Q=[0.0, float(q)], step=0x11111 / 65536.0, erased=False,
+                         nominal=(20, 40, 20), first={c: 3 * c + 1 for c in range(40)})
+        ahead._resolve(30)
+        assert ahead.estimate["dropped"] == dropped, q
+        assert (ahead.estimate["F"] == 0.0) == dropped, q
+
+
 def test_acquisition_kick_places_block_j():
     # A clean tone 0.4 % off the step puts the bit centres an eighth of its period after each peak, and the
     # kick and the preset of block J must place the NCO's bits there
@@ -376,14 +396,17 @@ def preamble_timer():
     return slicer_timer(ITR_LOOKAHEAD)
 
 
-def preamble_run(banks, starts, blocks=72, step=0x11111, erased=(), amplitude=40.0, timer=None):
+def preamble_run(banks, starts, blocks=72, step=0x11111, erased=(), amplitude=40.0, timer=None, jump=0.0):
     """Drive one timer with a clean 2T tone, block c taking banks[c] and a start marker where starts says."""
     period = 4.0 * step / 65536.0
     timer = preamble_timer() if timer is None else timer
     trace = []
     for c in range(blocks):
         times = np.arange(4 * c - 1, 4 * c + 6)
-        window = [int(v) for v in np.round(amplitude * np.cos(2.0 * np.pi * times / period + 0.4))]
+
+        # Move the tone by jump bits from block 14 on, between the two windows
+        phase = 2.0 * np.pi * times / period + 0.4 - np.where(times >= 56, jump * np.pi / 2.0, 0.0)
+        window = [int(v) for v in np.round(amplitude * np.cos(phase))]
         settings = banks[c] if isinstance(banks, list) else banks
         erase = [bool(t // 4 in erased) for t in times]
         bits, _ = timer.block(c, window, erase, c in starts, False, dict(settings, step=step))
@@ -446,6 +469,23 @@ def test_acquisition_keeps_window_1_when_window_2_is_erased():
     ours = [b["nco_instant"] for b in trace[j + 8]["bits"] + trace[j + 9]["bits"]]
     theirs = [b["nco_instant"] for b in plain[j + 8]["bits"] + plain[j + 9]["bits"]]
     assert len(ours) == len(theirs) and all(abs(a - b) < 0.02 * 0x11111 for a, b in zip(ours, theirs))
+
+
+def test_acquisition_drift_past_the_limit_loses_window_2():
+    # A tone that jumps 0.45 bit between the windows gives a drift past the limit, so only window 1 is used
+    plain = preamble_run(ACQ_SET, {2})
+    j, _ = block_j(plain)
+    near = preamble_run(ACQ_SET, {2}, jump=0.4)
+    j_near, acq = block_j(near)
+    assert j_near == j and abs(acq["dm"]) < 448 and not acq["dropped"] and near[j]["aiding"]
+    timer = preamble_timer()
+    timer.peers = [RESET_CORR, dict(kick=0, freq=0, tracking=True, estimate=True)]
+    trace = preamble_run(ACQ_SET, {2}, jump=0.45, timer=timer)
+    j_far, acq = block_j(trace)
+    assert j_far == j and abs(acq["dm"]) > 448 and not any(acq["erased"]) and acq["dropped"] and acq["first_only"]
+    assert trace[j]["freq"] == 0 and not trace[j]["aiding"] and timer.no_estimate_block == j
+    assert not any(entry["aiding"] for entry in trace[j:j + 4]) and trace[j + 4]["aiding"]
+    assert not timer.corr(j + 4)["estimate"]
 
 
 def test_acquisition_window_1_extrapolates_with_the_peer_frequency():
