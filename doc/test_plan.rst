@@ -144,9 +144,9 @@ Test                    Where                           What it drives
                                                         14 and is corrected from a stored skew one
                                                         bit high, and track 0 must stay aligned
 ``acq_094_place_lost``  top                             the 19 dB sweep at +0.5% on seed 5040,
-                                                        where reader 0's frequency preset in sector
-                                                        14 has the wrong sign, and track 0 must stay
-                                                        aligned
+                                                        where reader 0's drift in sector 14 wraps
+                                                        to -498, window 2 must count as lost, and
+                                                        track 0 must stay aligned
 ``acq_050_borrow``      top                             asperity over preamble window 2 of the
                                                         earliest reader at rate 0.5, with another
                                                         reader 64 bits later, no wrong bit
@@ -254,10 +254,11 @@ the same study in this way.
 
 ``acq_094_place_late`` and ``acq_094_place_lost`` take seeds 5094 and 5040 of
 the same study. In sector 14 of the first, reader 0 is corrected onto a false
-start one bit early, and in the second, reader 0's frequency preset has the
-wrong sign and its track is lost. Both fail the alignment check on track 0 in
-that sector and are listed as known issues until the sync and timing rules
-change.
+start one bit early. It fails the alignment check on track 0 in that sector
+and is listed as a known issue until the sync rule changes. In sector 14 of
+the second, reader 0 measures a drift of 526/1024 bit, which wraps to -498.
+Without the drift limit its frequency preset had the wrong sign and its track
+was lost, and with it window 2 counts as lost and the track stays aligned.
 
 A case with ``erasure_check: true`` also runs the erasure check of
 ``dv/case_checks.py`` on every delivered round-0 sector. It takes each
