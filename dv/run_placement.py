@@ -169,9 +169,11 @@ def main():
             kept = np.array([sign * value for _, _, value in drifts if sign * value > 0])
             wrapped = [(s, reader) for s, reader, value in drifts if sign * value < 0]
             on_lost = sum(1 for s, reader in wrapped for o in s["off"] if o["lost"] and o["track"] == reader)
+            over = int(np.sum(kept > itr.DRIFT_LIMIT))
             log(f"{snr} dB offset {offset:+.3f}: {len(drifts)} estimates, drift {sign * kept.mean():+.1f}/1024 bit "
                 f"with a standard deviation of {kept.std():.1f}, largest {sign * kept.max():+d}, "
-                f"{len(wrapped)} wrapped past half a bit ({on_lost} on a track without lock)")
+                f"{len(wrapped)} wrapped past half a bit ({on_lost} on a track without lock), "
+                f"{over} more beyond the drift limit of {itr.DRIFT_LIMIT} without a wrap")
     return 0
 
 
