@@ -67,6 +67,7 @@ class Sector:
         self.distance = [None] * readers
         self.judge_valid = None
         self.judge_stored = None
+        self.judge_written = None
         self.counts = None
         self.decisions = [dict() for _ in range(readers)]
         self.bits = [dict() for _ in range(readers)]
@@ -185,6 +186,11 @@ class Sync:
         for sector in list(self.sectors):
             if sector.state == "resolving" and sector.resolved_at < t:
                 self._settle(sector, t)
+
+        # Note the bits written by the end of the clock before the marks are judged, the last that phase windows see
+        for sector in self.sectors:
+            if sector.state == "resolving" and sector.condition_at + 2 == t:
+                sector.judge_written = list(sector.written)
         for sector in self.sectors:
             if sector.state != "search" or not all(sector.seen):
                 continue
@@ -255,17 +261,21 @@ class Sync:
         phase_k = self._phase(sector, k)
         for r in range(self.readers):
             predicted = m_k + offsets[r] - offsets[k] + clamp(stored[r] - stored[k], -SKEW_LIMIT, SKEW_LIMIT)
-            phase_r = self._phase(sector, r) if found[r] else self._missing_phase(sector, r, predicted)
+            distant = len(judged) >= 2 and r in judged and abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE
+
+            # Read a reader corrected for distance like a missing one, because its own window may lie in the data
+            # after a false mark
+            if found[r] and not distant:
+                phase_r = self._phase(sector, r)
+            else:
+                phase_r = self._missing_phase(sector, r, predicted, sector.judge_written[r])
             step, phased = self._phase_correction(phase_r, phase_k, predicted, m_k)
             derived = max(LEAD, min(predicted + step, limits[r]))
 
             # Judge a mark against its count prediction within two bits and against the reference's phase exactly
-            corrected = False
-            distant = False
-            if len(judged) >= 2 and r in judged:
-                off_phase = phased and (sector.mark[r] + phase_r - m_k - phase_k) % 4 != 0
-                distant = abs(sector.mark[r] - predicted) > JUDGE_TOLERANCE
-                corrected = distant or off_phase
+            corrected = distant
+            if len(judged) >= 2 and r in judged and not distant:
+                corrected = phased and (sector.mark[r] + phase_r - m_k - phase_k) % 4 != 0
             if found[r] and not corrected:
                 start.append(sector.mark[r])
             else:
@@ -287,14 +297,18 @@ class Sync:
         low = first - PHASE_BEFORE
         return near_phase([sector.decisions[r].get(q, 0) for q in range(low, low + PHASE_SPAN)], low)
 
-    def _missing_phase(self, sector, r, predicted):
-        """Preamble phase of a missing reader from the nearest window before its predicted start that holds at most
-        one flagged bit and fits a phase, or None."""
+    def _missing_phase(self, sector, r, predicted, written):
+        """Preamble phase of a missing or distant reader from the nearest window before its predicted start that
+        lies within the written bits, holds at most one flagged bit and fits a phase, or None."""
         earliest = max(0, AIDED_BITS - sector.open)
         for i in range(MISSING_PHASE_WINDOWS):
             low = predicted - MISSING_PHASE_BEFORE - PREAMBLE_PERIOD * i
             if low < earliest:
                 return None
+
+            # Pass over a window not yet written when the marks are judged, because resolution does not wait for it
+            if low + PHASE_SPAN > written:
+                continue
             window = range(low, low + PHASE_SPAN)
             flagged = [bool(sector.bits[r].get(q, (0, False))[1]) for q in window]
 

@@ -1229,6 +1229,48 @@ def test_sync_missing_reader_corrected_to_preamble_phase():
     assert sector.start == [36, 56]
 
 
+def test_sync_distant_reader_phase_before_its_start():
+    # Reader 0 misses its mark and takes a false one 23 bits into its data at distance 2, so the cleaner reader 1
+    # is the reference and reader 0 is corrected for distance; with a stored skew a bit off either way it is still
+    # placed on its preamble phase, which its own window, in the data, does not give
+    pattern = [(PATTERN >> (15 - i)) & 1 for i in range(16)]
+    hidden = aided_stream(200, 40, errors=(0, 1, 2, 5))
+    end = LEAD_IN + 63
+    hidden[end - 16:end] = pattern
+    for e in (3, 9):
+        hidden[end - 16 + e] ^= 1
+    reference = aided_stream(200, 60)
+    for stored in (19, 20, 21):
+        sync = run_sync([hidden, reference], stored=[0, stored], valid=[True, True], open_bits=AIDED)
+        sector = sync.history[0]
+        assert sector.mark == [59, 56] and sector.distance == [2, 0]
+        assert sync._phase(sector, 0) is None
+        assert sector.skew_fix == [True, False] and sector.missing == [False, False]
+        assert sector.start == [36, 56]
+        assert sync.valid == [False, True]
+
+
+def test_sync_distant_reader_phase_from_written_windows_only():
+    # Reader 0 takes a false mark early in its preamble and repeats a bit at position 67, before its hidden mark.
+    # The marks are judged before it writes windows 0 and 1 of its predicted start, so window 2, from before the
+    # repeated bit, sets its start, one bit before its mark.
+    pattern = [(PATTERN >> (15 - i)) & 1 for i in range(16)]
+    hidden = aided_stream(200, 96, errors=(0, 1, 2, 5))
+    end = LEAD_IN + 34
+    hidden[end - 16:end] = pattern
+    for e in (3, 9):
+        hidden[end - 16 + e] ^= 1
+    hidden, times = slip(hidden, LEAD_IN + 4 + 67, -1)
+    reference = aided_stream(200, 60)
+    for stored in (-35, -36, -37):
+        sync = run_sync([hidden, reference], stored=[0, stored], valid=[True, True], times=[times, None],
+                        open_bits=AIDED, window=160)
+        sector = sync.history[0]
+        assert sector.mark == [30, 56] and sector.skew_fix == [True, False]
+        assert 68 <= sector.judge_written[0] <= 71
+        assert sector.start == [92, 56]
+
+
 def test_sync_stored_skew_net_of_count_offset():
     # Reader 1 drops two preamble bits, so its mark is two positions early and it counts two bits fewer
     a = sync_stream(200, 40)
