@@ -142,8 +142,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 49,600 checks (49,615 under Verilator), row 3,212, itc 968, col 189,063, regs 898, itr 623, fe 3,691, eq2d 202, trellis 16, all passing in the simulator and Verilator |
-| `make test-model` | 13 detection and 113 sample-path model self-tests pass, the timing targets included: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 97 of 99 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `fe_wander_asperity` and `acq_094_missing` (then on seed 5005) fail as listed known issues, with every message matching the model; the 99 include fourteen drawn random cases (`dv/tests/make_random.py`). `acq_094_place_late` and `acq_094_place_lost` were added to the suite after this run and fail as listed known issues (see Known issues) |
+| `make test-model` | 13 detection and 122 sample-path model self-tests pass, the timing targets included: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
+| `make test-top` | 97 of 99 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `fe_wander_asperity` and `acq_094_missing` (then on seed 5005) fail as listed known issues, with every message matching the model; the 99 include fourteen drawn random cases (`dv/tests/make_random.py`). `acq_094_place_lost` was added to the suite after this run and fails as a listed known issue (see Known issues). `acq_094_place_late`, added with it, passes with 63, 48 and 49 wrong bits (limit 101) and every message matching the model, once the design reads a reader corrected for distance as the model does (`make test-top` with `--only` for `acq_094_place_late`, `acq_094_missing`, `skew_window_noisy`, `skew_late_mark` and `single`, all five passing) |
 | `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 83, 57 and 62 (limit 86). On revision 108efdc, `acq_094_missing` (the `_low_minus` channel on seed 5003) passes with 69, 48 and 59 (limit 86), with reader 1 missing its mark in sector 11 and reader 2 in sector 13, and the two 19 dB sweeps give the figures above again (`make test-top` with `--only` for the three cases). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset |
@@ -152,9 +152,9 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 17 late runs without an upset replayed from the design's front-end samples and rebases: the bit-exact model matches the design's preset and acquisition bit in all 17, and the double-precision model is late in 8 of them |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
-| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 770ba2a, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation). The same counts with the study's drift report, which gives the drift that each acquisition measures between its two preamble windows: +331.5 and -326.0/1024 bit at +0.5 % and -0.5 % with standard deviations of 55.1 and 57.4 at 19 dB (58.1 and 60.4 at 18.5 dB), and none wrapped past half a bit |
+| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 770ba2a, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation). The same counts with the study's drift report, which gives the drift that each acquisition measures between its two preamble windows: +331.5 and -326.0/1024 bit at +0.5 % and -0.5 % with standard deviations of 55.1 and 57.4 at 19 dB (58.1 and 60.4 at 18.5 dB), and none wrapped past half a bit. The same counts and drifts again with a reader corrected for distance read from the windows before its predicted start |
 | `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 14 sectors at 19 dB and 15 at 18.5 dB |
-| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"` | 4,096 sectors at 19 dB with the nine phase windows, with a reader missing its mark in 68 sectors. Not met: in sectors after the first, 7 tracks are lost and 1 is placed one bit late, the same tracks as on revision 108efdc and a known issue. Each lost track is read by a reader whose acquisition drift wrapped past half a bit, which presets its loop to the wrong frequency. The drift is +328.7 and -326.3/1024 bit at +0.5 % and -0.5 %, with standard deviations of 55.5 and 56.3, and exactly the 7 drifts that wrapped are on the lost tracks. The late track is a reader corrected from a stored skew one bit high without a preamble phase. On revision 108efdc a mark was missed in 64 sectors after the first, and 55 sweeps had such a sector and placed every track on its bits. On revision 8f5d323, before the timing look-ahead, the same run placed 5 tracks off their bits and lost 12 |
+| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"` | 4,096 sectors at 19 dB with the nine phase windows, with a reader missing its mark in 68 sectors. Not met: in sectors after the first, 7 tracks are lost, the same tracks as on revision 108efdc and a known issue, and no track is placed off its bits. 4 more are lost in first sectors after reset (a listed limitation). Each lost track is read by a reader whose acquisition drift wrapped past half a bit, which presets its loop to the wrong frequency. The drift is +328.7 and -326.3/1024 bit at +0.5 % and -0.5 %, with standard deviations of 55.5 and 56.3, and exactly the 7 drifts that wrapped are on the lost tracks. A reader corrected for distance reads its preamble phase from the nine windows before its predicted start, which places right the track that came out one bit late before this rule (a reader corrected from a stored skew one bit high after a false mark in its data). On revision 108efdc a mark was missed in 64 sectors after the first, and 55 sweeps had such a sector and placed every track on its bits. On revision 8f5d323, before the timing look-ahead, the same run placed 5 tracks off their bits and lost 12 |
 | `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`); with the rebase (models of 3cd8035, RTL of 31c4bb8) the same run gives 19.69 and 19.53 dB, a gap of 0.16 dB, with no lost sector or misaligned track and the three replays matching |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
@@ -169,8 +169,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: a top-level test fails, the placement study loses or misplaces
-tracks after the first sector, and the synthesis and proof items
+release: a top-level test fails, the placement study loses tracks after
+the first sector, and the synthesis and proof items
 below are not met.
 
 Failing tests:
@@ -185,27 +185,25 @@ Failing tests:
   allowed. Without the asperity the loops follow the wander: `fe_loops`
   (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6
   at rate 0.5) decode without a wrong bit in `make test-top`.
-- Tracks off their bits in the placement study (`placement`). Over 256
-  sweeps of the rate-0.94 sweep channel at 19 dB
+- Tracks lost in the placement study (`placement`). Over 256 sweeps of the
+  rate-0.94 sweep channel at 19 dB
   (`make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"`) the bit-exact
-  model loses 7 tracks in sectors after the first and places one track a
-  bit late, where reader 0 is corrected. Each lost track is read by a reader
-  whose two preamble windows gave a drift just past half a bit (513 to
-  543/1024 bit, where the 0.5% offset gives 326). The drift wraps to the
-  other sign, so the loop is preset to about 1.5 times the offset in the
-  wrong direction and slips about 20 bits over the sector, although the
-  mark is still found. The late track is a reader that takes a false mark in
-  its data and is corrected from a stored skew one bit high. Its preamble
-  phase is read before the false mark, where no phase fits, so nothing
-  moves it onto the right bit. The design matched the model on all eight
-  sweeps on revision 108efdc and failed the alignment check in the same
-  sectors (`make test-top` with `--case` on copies of the 19 dB sweep
-  cases). `acq_094_place_late` (seed 5094) and `acq_094_place_lost` (seed
-  5040) keep two of them in the suite. In `make test-top` every message and
-  statistics record of both matches the model, and track 0 fails the
-  alignment check in sector 14 with 864 and 832 wrong bits against the
-  limit of 101. `dv/known_issues.txt` gives the seeds, the sectors and the
-  rule changes that were tried.
+  model loses 7 tracks in sectors after the first and places none off its
+  bits. Each lost track is read by a reader whose two preamble windows gave a
+  drift just past half a bit (513 to 543/1024 bit, where the 0.5% offset
+  gives 326). The drift wraps to the other sign, so the loop is preset to
+  about 1.5 times the offset in the wrong direction and slips about 20 bits
+  over the sector, although the mark is still found. The design matched the
+  model on all eight failures of this study on revision 108efdc and failed
+  the alignment check in the same sectors (`make test-top` with `--case` on
+  copies of the 19 dB sweep cases). `acq_094_place_lost` (seed 5040) keeps
+  one of them in the suite. In `make test-top` every message and statistics
+  record matches the model, and track 0 fails the alignment check in sector
+  14 with 832 wrong bits against the limit of 101. The eighth failure, a
+  track placed one bit late in `acq_094_place_late`, is gone since a reader
+  corrected for distance takes its preamble phase from the windows before
+  its predicted start. `dv/known_issues.txt` gives the seeds, the sectors
+  and the rule changes that were tried.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 29 of 16,640 runs miss one.
