@@ -169,9 +169,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: a top-level test fails, the placement study places a track one
-bit late after the first sector, and the synthesis and proof items
-below are not met.
+release: a top-level test fails, the timing targets are missed over other
+stimulus seeds, and the synthesis and proof items below are not met.
 
 Failing tests:
 
@@ -185,27 +184,6 @@ Failing tests:
   allowed. Without the asperity the loops follow the wander: `fe_loops`
   (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6
   at rate 0.5) decode without a wrong bit in `make test-top`.
-- A track one bit late in the placement study (`placement`). Over 256
-  sweeps of the rate-0.94 sweep channel at 19 dB
-  (`make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"`) the
-  bit-exact model places one track a bit late in a sector after the first.
-  It is read by a reader that takes a false mark in its data and is
-  corrected from a stored skew one bit high. Its preamble phase is read
-  before the false mark, where no phase fits, so nothing moves it onto the
-  right bit. The design matched the model in this sector on revision
-  108efdc and failed the alignment check. `acq_094_place_late` (seed 5094)
-  keeps the case in the suite. In `make test-top` every message and
-  statistics record matches the model, and track 0 fails the alignment
-  check in sector 14 with 864 wrong bits against the limit of 101.
-  Before the drift limit of 448/1024 bit the same run also lost 7 tracks,
-  each read by a reader whose two preamble windows gave a drift just past
-  half a bit (513 to 543/1024 bit, where the 0.5% offset gives 326). Such a
-  drift wraps to the other sign and would preset the loop to about 1.5
-  times the offset in the wrong direction. A drift beyond the limit now
-  counts as a lost window 2, and none of the 7 tracks is lost.
-  `acq_094_place_lost` (seed 5040) passes in `make test-top` with every
-  message matching the model. `dv/known_issues.txt` gives the seeds, the
-  sectors and the rule changes that were tried.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 29 of 16,640 runs miss one.
@@ -268,6 +246,13 @@ Limitations:
   flags can also hold wrong decisions that happen to fit a wrong phase,
   because the tentative decisions look 14 bits ahead into the replaced
   samples. No test has shown this.
+- A drift beyond 448/1024 bit between the two preamble windows counts as a
+  lost window 2, so the reader drops its own frequency estimate, borrows one
+  and flags the sector. At 19 dB and an offset of 0.5%, where the drift
+  averages 327/1024 bit with a standard deviation of 56, this happens in 216
+  of 12,288 acquisitions, 7 of them drifts that wrapped past half a bit
+  (`make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"`). No
+  track is lost or placed off its bits in those sectors.
 - The reset tests run in the default build only, one reset per test. The
   top-level tests run under Verilator only through `make vtest-top`, not in
   CI, because each build takes several minutes.
