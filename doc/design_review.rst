@@ -500,7 +500,9 @@ Review of the acquisition look-ahead and the reader-count rule
 A review of the acquisition timing against the 100-bit target and of the
 reader-count rule found four faults, A1 to A4. A1 to A3 are fixed in the
 specification, both models and the RTL. A4 is accepted. The front-end loop
-case that failed after A3 (``fe_loops``) is A5, fixed in the same way.
+case that failed after A3 (``fe_loops``) is A5, and the placement study of
+the rate-0.94 sweep channel gave A6 to A8. All four are fixed in the same
+way.
 
 .. list-table::
    :header-rows: 1
@@ -600,3 +602,46 @@ case that failed after A3 (``fe_loops``) is A5, fixed in the same way.
        samples), and ``fe_loops``, ``fe_loops_slow`` and ``fe_wander_050``
        with no wrong bit. ``fe_wander_asperity`` still fails and is listed
        as a known issue.
+   * - A6
+     - ``make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"``, 4,096
+       sectors at 19 dB. The drift between the two preamble windows averages
+       327/1024 bit at a 0.5 % offset with a standard deviation of 56, and in
+       7 acquisitions it wrapped past half a bit. The frequency preset then
+       had the wrong sign and about 1.5 times the offset, the loop slipped a
+       bit every 80 bits, and the track was lost (``acq_094_place_lost``).
+     - high
+     - A drift whose magnitude exceeds 448/1024 bit, 1.37 times the largest
+       drift that a 0.5 % offset gives over the windows' spacing, counts as
+       a lost window 2, so the reader borrows a frequency and flags the
+       sector (timing recovery, Acquisition without an estimate).
+     - ``unit itr`` (a drift of 506/1024 bit, which fails on the previous
+       RTL), three model self-tests, ``acq_094_place_lost``, and the same
+       placement run with no track lost after the first sector.
+   * - A7
+     - The same run, seed 5094, sector 14. Reader 0 misses its mark and takes
+       a false one in its data, and the reference's stored skew is one bit
+       high. Reader 0 is corrected for distance, but its preamble phase is
+       read before its false mark, where no phase fits, so its track comes
+       out one bit late (``acq_094_place_late``).
+     - high
+     - A reader corrected because ``|m_r - p_r| > 2`` reads its phase from
+       the nine windows before its predicted start, as a missing reader
+       does, counting only windows written before the marks are judged
+       (sync, Preamble phase).
+     - ``unit sync`` (a false mark in the data, which fails on the previous
+       RTL), two model self-tests, ``acq_094_place_late``, and the same
+       placement run with no track placed off its bits.
+   * - A8
+     - A missing reader whose 8 decisions before its predicted start held
+       two or more flagged bits fell back on its first 8 decisions, which at
+       rate 0.94 lie inside timing acquisition and can give a phase one bit
+       off. An asperity that hides a mark usually flags the bits before it.
+     - medium
+     - The reader searches nine windows stepping back 4 bits at a time, each
+       usable with at most one flagged bit and from bit 128 on, and takes
+       the nearest that fits a phase. With none it has no phase. The rings
+       hold 204 bits (sync, Preamble phase).
+     - ``unit sync`` (which fails on the previous RTL) and the model
+       self-tests. ``skew_window_back`` and ``skew_window_noisy`` run the
+       rule at the top level, and the first of them also passes on the
+       previous RTL.

@@ -142,8 +142,8 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 49,600 checks (49,615 under Verilator), row 3,212, itc 968, col 189,063, regs 898, itr 623, fe 3,691, eq2d 202, trellis 16, all passing in the simulator and Verilator |
-| `make test-model` | 13 detection and 123 sample-path model self-tests pass, three of them on the acquisition's drift limit, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 97 of 99 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `fe_wander_asperity` and `acq_094_missing` (then on seed 5005) fail as listed known issues, with every message matching the model; the 99 include fourteen drawn random cases (`dv/tests/make_random.py`). `acq_094_place_late` and `acq_094_place_lost` were added to the suite after this run. With the drift limit of 448/1024 bit in the model and the design, `acq_094_place_lost` passes with 53, 66 and 49 wrong bits (limit 101) and every message and statistics record matching the model, and `single`, `acq_094_missing` (69, 48 and 59, limit 86) and `acq_094_sweep_low_minus` (80, 57 and 62, limit 86) pass (`make test-top` with `--only` for the four cases). `acq_094_place_late` still fails as a listed known issue (see Known issues) |
+| `make test-model` | 13 detection and 125 sample-path model self-tests pass, among them the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
+| `make test-top` | 104 of 105 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `fe_wander_asperity` fails as a listed known issue, with every message matching the model; the 105 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 83, 57 and 62 (limit 86). On revision 108efdc, `acq_094_missing` (the `_low_minus` channel on seed 5003) passes with 69, 48 and 59 (limit 86), with reader 1 missing its mark in sector 11 and reader 2 in sector 13, and the two 19 dB sweeps give the figures above again (`make test-top` with `--only` for the three cases). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75 % offset) is counted as lost, flags no estimate and borrows its peer's frequency |
@@ -152,15 +152,15 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 17 late runs without an upset replayed from the design's front-end samples and rebases: the bit-exact model matches the design's preset and acquisition bit in all 17, and the double-precision model is late in 8 of them |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
-| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model of 770ba2a, with the missing reader's nine phase windows: no track placed off its bits, none of them one bit off, at 19 dB or 18.5 dB; 2 tracks lost per SNR, each where a reader misses its mark in the first sector after reset (a listed limitation). The same counts with the study's drift report, which gives the drift that each acquisition measures between its two preamble windows: +331.5 and -326.0/1024 bit at +0.5 % and -0.5 % with standard deviations of 55.1 and 57.4 at 19 dB (58.1 and 60.4 at 18.5 dB), and none wrapped past half a bit. The same counts and drifts again with a reader corrected for distance read from the windows before its predicted start |
+| `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; 1 track lost at 19 dB and 2 at 18.5 dB, each where a reader misses its mark in the first sector after reset (a listed limitation) |
 | `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 14 sectors at 19 dB and 15 at 18.5 dB |
-| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"` | 4,096 sectors at 19 dB with the nine phase windows and the drift limit of 448/1024 bit, with a reader missing its mark in 66 sectors. Not met: 1 track is placed one bit late in a sector after the first, a known issue, and 3 tracks are lost, each in the first sector after reset where a reader misses its mark (a listed limitation). The drift is +328.7 and -326.3/1024 bit at +0.5 % and -0.5 %, with standard deviations of 55.5 and 56.3, and the 7 drifts that wrap past half a bit count as a lost window 2, so no track is lost on them. Before the limit the same run lost 7 tracks in sectors after the first, one on each wrapped drift. The late track is a reader corrected from a stored skew one bit high without a preamble phase. On revision 8f5d323, before the timing look-ahead, the same run placed 5 tracks off their bits and lost 12 |
+| `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"` | 4,096 sectors at 19 dB, with a reader missing its mark in 66 sectors: no track placed off its bits and no track lost after the first sector; 3 tracks lost, each in the first sector after reset where a reader misses its mark (a listed limitation). The drift between the preamble windows is +328.7 and -326.3/1024 bit at +0.5% and -0.5%, with standard deviations of 55.5 and 56.3; 7 drifts wrap past half a bit and 209 more exceed the limit of 448, and each counts as a lost window 2. Before the drift limit and the phase rule for a reader corrected for distance the same run lost 7 tracks after the first sector and placed 1 a bit late, and on revision 8f5d323, before the timing look-ahead, it placed 5 tracks off their bits and lost 12 |
 | `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`); with the rebase (models of 3cd8035, RTL of 31c4bb8) the same run gives 19.69 and 19.53 dB, a gap of 0.16 dB, with no lost sector or misaligned track and the three replays matching |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.4% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build on 39178e6: 1,946,946 cells and 338,257 registers, 0.94 mm2, 39 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 11 endpoint groups remain worse than -150 ps before repair (worst -226 ps in a row lane's combine, see `syn/README.rst`) |
+| `make synth` | default build on b44e510: 1,959,108 cells and 339,146 registers, 0.95 mm2, 31 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 19 endpoint groups are worse than -150 ps before repair (worst -416 ps in a row lane's forward branch metrics, see `syn/README.rst`) |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on dac0d0d, whose last slew repair works on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +112.2 and +9.4 ps, fast +684.8 and +7.7 ps), no pin over the 320 ps slew limit (worst 232.1 ps slow, 223.5 ps fast) or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`) |
 | `make equiv` | the routed netlist of dac0d0d proved equal to its RTL in 334 s, all 44,801 compare points (`EQ_BUDGET_S=2400`) |
 | `make gate-sim` | the synthesized reduced build of dac0d0d passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
@@ -214,13 +214,15 @@ Failing tests:
 
 Not met:
 
-- Synthesis. The default build meets 2.5 ns after the repair estimate, but 11
-  endpoint groups are worse than -150 ps before repair after two rounds of
-  register stages: a row lane's combine (-226 ps), which lost a stage to keep
-  the row latency when the lane inputs were registered, the reference choice
-  of `sol_sync` (-210 ps), the single-cycle trellis of `sol_itr` (-202 ps),
-  its loop filter and angle function, and the row lanes' forward branch
-  metrics (`syn/README.rst`).
+- Synthesis. The default build meets 2.5 ns after the repair estimate, but 19
+  endpoint groups of b44e510 are worse than -150 ps before repair, after two
+  rounds of register stages and the pipelined window read of the sync unit:
+  the row lanes' forward and warm-up branch metrics (worst -416 ps) and
+  combine, the step multiples of `sol_itr` behind the look-ahead's bank
+  select (-374 ps), the hand-over of `sol_sync` (-363 ps), and the trellis,
+  detector, loop filter and angle function of `sol_itr` (`make synth`, see
+  `syn/README.rst`). The estimate before repair moves by up to about 400 ps
+  between revisions on logic that did not change.
 - Proofs. The order of every two sectors and the one-beat queue's freedom
   from overflow rest on one goal that no solver decided in 27 minutes: every
   one-beat entry ends at or before the sector at the writer. It holds in
