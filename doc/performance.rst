@@ -177,6 +177,11 @@ SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
 
 The fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision
 chain at 19.53 dB, a gap of 0.16 dB, within the target of 0.3 dB.
+``make accuracy`` on revision 42fcb07, which adds the drift limit of the
+acquisition, the nine phase windows of the sync unit and the phase rule of a
+reader corrected for distance, gave the same table, errors and gap to the
+digit, in 4.4 minutes of the models on three processes, and the three replays
+matched.
 
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~

@@ -153,9 +153,9 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates"` | the double-precision model over 8,192 runs per ratio: a phase error with a standard deviation of 8.65 and 8.98/1024 bit in windows 1 and 2 at 0.94 (8.65 and 9.48 at 0.5), 12.17/1024 bit in the drift (12.74) and 3.83% of the offset in the preset (3.90%), 14 presets 12% or more off at 0.94 where a Gaussian gives 14.0, and 9 runs late at 0.94 and none at 0.5 |
 | `make acq-budget ACQ_BUDGET_ARGS="--seeds 256 --bits 300 --estimates --fixed"` | the bit-exact model on the same stimulus: 8.99 and 9.21/1024 bit (8.91 and 9.59), 12.73/1024 bit in the drift (13.18) and 3.97% in the preset (4.03%), 22 presets 12% or more off at 0.94 where a Gaussian gives 20.6, and 12 runs late at 0.94 and 1 at 0.5 |
 | `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; 1 track lost at 19 dB and 2 at 18.5 dB, each where a reader misses its mark in the first sector after reset (a listed limitation) |
-| `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 14 sectors at 19 dB and 15 at 18.5 dB |
+| `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 13 sectors at 19 dB and 15 at 18.5 dB |
 | `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"` | 4,096 sectors at 19 dB, with a reader missing its mark in 66 sectors: no track placed off its bits and no track lost after the first sector; 3 tracks lost, each in the first sector after reset where a reader misses its mark (a listed limitation). The drift between the preamble windows is +328.7 and -326.3/1024 bit at +0.5% and -0.5%, with standard deviations of 55.5 and 56.3; 7 drifts wrap past half a bit and 209 more exceed the limit of 448, and each counts as a lost window 2. Before the drift limit and the phase rule for a reader corrected for distance the same run lost 7 tracks after the first sector and placed 1 a bit late, and on revision 8f5d323, before the timing look-ahead, it placed 5 tracks off their bits and lost 12 |
-| `make accuracy` | met on revision 1a075ec: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.68 dB and the double-precision chain at 19.54 dB, a gap of 0.14 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`); with the rebase (models of 3cd8035, RTL of 31c4bb8) the same run gives 19.69 and 19.53 dB, a gap of 0.16 dB, with no lost sector or misaligned track and the three replays matching |
+| `make accuracy` | met on revision 42fcb07, whose RTL and models are those of 7cf92f5: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision chain at 19.53 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
 | `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
@@ -237,7 +237,7 @@ Limitations:
   stored skew unless firmware has loaded the head's skews into `SYNC_SKEW`.
   Without the load it is placed at the reference reader's position, so its
   track is lost and the sector is flagged as missing that reader. `make
-  placement` finds this in 2 sectors of 512 at 19 dB and 2 at 18.5 dB, and no
+  placement` finds this in 1 sector of 512 at 19 dB and 2 at 18.5 dB, and no
   track placed off its bits otherwise. With the skews loaded after reset
   (`make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"`) no track is
   lost, and `skew_load_reset` checks the load in the simulator.
