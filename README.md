@@ -105,9 +105,9 @@ run one at a time.
 | `make lint` | Verilator `-Wall` and slang on every build of the parameter ranges, and a check that READERS 2 with TRACKS 3 is refused |
 | `make elab` | synthesis elaboration of every build, refusing latches, loops and bad drivers |
 | `make test` | unit testbenches in the simulator and Verilator, the model self-tests, the top-level suite and the throughput group |
-| `make mutants` | every mutant of `dv/mutants/mutants.tsv` on a copy of the RTL, against its test or its equivalence proof |
+| `make mutants` | all 32 mutants run (30 drawn, one written for the asperity hold's quiet release and one, m36, for the rebase of flagged samples): 23 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound, which alone kills m36, because no top-level output depends on the value of a flagged sample (see `dv/mutants/README.rst`) |
 | `make formal` | proofs of the scheduler and sector-buffer handoff, and the same properties in simulation |
-| `make coverage` | line and branch coverage over every build of the top-level suite, and the cover points of the test plan |
+| `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 
 Every top-level test matches each message bit-exactly with the model and also
 counts each track's wrong hard decisions against the written bits, within a
@@ -125,28 +125,25 @@ acquisition budget of the timing recovery specification.
 ## Measured results
 
 Each figure names the target that measured it. The targets are the
-requirements' figures. The test, proof, mutant and coverage figures are those
-of the integration run (`.ci/run` on a clean clone with an empty HOME) of
-revision 1e557f0. `make synth` ran on 39178e6, whose RTL is that of 1e557f0,
-and `make accuracy` on 1a075ec, which has the same RTL. The layout,
-equivalence and gate-level figures are those of dac0d0d, whose RTL is that of
-1e557f0 and which adds a slew repair on the routed wires to the layout.
-`syn/README.rst` gives them in full. The
-`make test-model` and `make test-top` figures are those of the models of
-3cd8035, which move the baseline of the samples in the timing recovery's
-delay line (the rebase), run with the front-end and timing-recovery RTL of
-31c4bb8, which does the same.
+requirements' figures. The lint, test, proof, mutant and coverage figures are
+those of the integration run (`.ci/run` on a clean clone with an empty HOME)
+of revision 7cf92f5, which passed in 39 minutes. `make accuracy` ran on
+42fcb07, whose RTL and models are those of 7cf92f5, and `make synth` on
+b44e510, which lacks only the drift limit and the phase rule of a reader
+corrected for distance. The layout, equivalence and gate-level figures are
+given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
+`syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 49,600 checks (49,615 under Verilator), row 3,212, itc 968, col 189,063, regs 898, itr 623, fe 3,691, eq2d 202, trellis 16, all passing in the simulator and Verilator |
+| `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,063, regs 922, itr 628, fe 3,693, eq2d 202, trellis 16, all passing in the simulator and Verilator |
 | `make test-model` | 13 detection and 125 sample-path model self-tests pass, among them the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
 | `make test-top` | 104 of 105 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `fe_wander_asperity` fails as a listed known issue, with every message matching the model; the 105 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 83, 57 and 62 (limit 86). On revision 108efdc, `acq_094_missing` (the `_low_minus` channel on seed 5003) passes with 69, 48 and 59 (limit 86), with reader 1 missing its mark in sector 11 and reader 2 in sector 13, and the two 19 dB sweeps give the figures above again (`make test-top` with `--only` for the three cases). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times, and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
-| `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0105 bit at 0.5 and 0.0171 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75 % offset) is counted as lost, flags no estimate and borrows its peer's frequency |
+| `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0113 bit at 0.5 and 0.0178 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75% offset) is counted as lost, flags no estimate and borrows its peer's frequency |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 29 of 16,640 runs miss a timing target, a known issue. Without an upset, 15 of 7,680 runs at 0.94 and 2 at 0.5 are not acquired by bit 100 (16 of them with a frequency preset 8% or more off, and one at 0.5 with a preset 1.04 times the offset that peaks at 0.0511 bit); with a trellis upset at 0.94, 9 of 512 runs are late and 7 reach the 0.02-bit RMS limit (worst 0.0233 bit); one restart run reaches 0.0205 bit. Over the runs without an upset the preset error has a standard deviation of 3.98% of the offset at 0.94 and 4.02% at 0.5, and 427 and 488 runs are 8% or more off, where a Gaussian of that spread gives 458 and 475 |
 | `make itr-seeds ITR_SEEDS_ARGS="--seeds 256 --replay"` | the 17 late runs without an upset replayed from the design's front-end samples and rebases: the bit-exact model matches the design's preset and acquisition bit in all 17, and the double-precision model is late in 8 of them |
@@ -161,16 +158,16 @@ delay line (the rebase), run with the front-end and timing-recovery RTL of
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.4% of lines and 98.4% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build on b44e510: 1,959,108 cells and 339,146 registers, 0.95 mm2, 31 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 19 endpoint groups are worse than -150 ps before repair (worst -416 ps in a row lane's forward branch metrics, see `syn/README.rst`) |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on dac0d0d, whose last slew repair works on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +112.2 and +9.4 ps, fast +684.8 and +7.7 ps), no pin over the 320 ps slew limit (worst 232.1 ps slow, 223.5 ps fast) or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`) |
-| `make equiv` | the routed netlist of dac0d0d proved equal to its RTL in 334 s, all 44,801 compare points (`EQ_BUDGET_S=2400`) |
-| `make gate-sim` | the synthesized reduced build of dac0d0d passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on b44e510, with the slew repair on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +134.6 and +47.4 ps, fast +659.9 and +10.5 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`). Not met on 7cf92f5: setup at the slow corner by 1.4 ps on 3 chip enable registers of a working-bank macro column, and 2 minimum-step violations of the router on metal 8 in one net; its hold (+73.2 and +20.6 ps), slew and capacitance are met |
+| `make equiv` | the routed netlists of b44e510 (about 900 s) and of 7cf92f5 (about 11 minutes) proved equal to their RTL with no difference (`EQ_BUDGET_S=2400`) |
+| `make gate-sim` | the synthesized reduced builds of b44e510 and of 7cf92f5 pass `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
 release: a top-level test fails, the timing targets are missed over other
-stimulus seeds, and the synthesis and proof items below are not met.
+stimulus seeds, and the synthesis, layout and proof items below are not met.
 
 Failing tests:
 
@@ -223,6 +220,16 @@ Not met:
   detector, loop filter and angle function of `sol_itr` (`make synth`, see
   `syn/README.rst`). The estimate before repair moves by up to about 400 ps
   between revisions on logic that did not change.
+- Layout of the final RTL. The layout of 7cf92f5 misses setup at the slow
+  corner by 1.4 ps on 3 chip enable registers of a working-bank macro column,
+  which the stream sequencer's `rd_en` reaches in half a clock, and the
+  router left 2 minimum-step violations on metal 8 in one net (`make pnr`,
+  `make pnr-slack PNR_STAGE=6_final`). Slew, capacitance and hold are met,
+  the netlist is proved equal and the gate-level test passes. The layout of
+  b44e510, whose RTL differs only in the drift limit of `sol_itr_acq` and
+  the phase rule of `sol_sync`, meets every check, so the miss comes from
+  the placement and routes of one run. A second layout of 7cf92f5 was not
+  run.
 - Proofs. The order of every two sectors and the one-beat queue's freedom
   from overflow rest on one goal that no solver decided in 27 minutes: every
   one-beat entry ends at or before the sector at the writer. It holds in
