@@ -253,9 +253,11 @@ If a later change removes these missed marks, you choose another seed from
 the same study in this way.
 
 ``acq_094_place_late`` and ``acq_094_place_lost`` take seeds 5094 and 5040 of
-the same study. In sector 14 of the first, reader 0 is corrected onto a false
-start one bit early. It fails the alignment check on track 0 in that sector
-and is listed as a known issue until the sync rule changes. In sector 14 of
+the same study. In sector 14 of the first, reader 0 takes a false mark and
+is corrected from a stored skew one bit high. Before the phase rule for a
+reader corrected for distance it started one bit early and failed the
+alignment check on track 0, and with the rule it reads its phase from the
+windows before its predicted start and stays aligned. In sector 14 of
 the second, reader 0 measures a drift of 526/1024 bit, which wraps to -498.
 Without the drift limit its frequency preset had the wrong sign and its track
 was lost, and with it window 2 counts as lost and the track stays aligned.
