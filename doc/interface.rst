@@ -140,7 +140,9 @@ and track, in the order the messages were sent on that track, and it may send
 a verdict as soon as the last beat of the message has been accepted. A verdict
 whose tag and round match a sector that is being sent or waits for its
 verdicts is taken. Any other verdict, including one for a sector that was cut
-and released, is consumed, counted in ``VERDICTS`` and raises ``MISMATCH``.
+and released or one for a sector released from WAIT under pressure (see the
+scheduler specification, Pressure and cut), is consumed, counted in
+``VERDICTS`` and raises ``MISMATCH``.
 With ``RETRY_ENABLE`` clear, verdicts are optional, and any that arrive are
 consumed and counted without raising ``MISMATCH``. One-beat messages get no
 verdict.
@@ -171,6 +173,10 @@ asynchronous at assertion and must be released synchronously to ``clk``.
 A reset clears every control state of the block: the sample path pipelines,
 the sector queue, every slot, every message in flight (a partly sent message
 is not resumed), the statistics queue, the counters and the interrupt status.
+The LLR and verdict streams share ``rst_n`` with the decoder, as AXI4-Stream
+has one reset for both ends of a stream. A reset therefore also ends a message
+that the decoder has partly received and drops every verdict that it still
+owes.
 Every register returns to its reset value, both setting banks hold the reset
 values of the shadow set and bank 0 is active. The sector buffer contents are
 not cleared, but they are not read before they are written again. The first
@@ -203,7 +209,7 @@ Out of reset the APB slave has no wait states, and ``pready`` stays 1.
 at the end of its access phase (``psel``, ``penable`` and ``pwrite`` high).
 Only the byte lanes whose ``pstrb`` bit is set are written. A read returns in
 ``prdata`` the value that the register held at the clock edge that ends the
-setup phase, and ``prdata`` is 0 outside an access phase. An access to an
+setup phase, before any update made at that edge, and ``prdata`` is 0 outside an access phase. An access to an
 address that is not in the map below, including a register of a reader or
 track that the build does not have, completes with ``pslverr`` high. Such a
 write changes nothing and such a read returns 0. A write to a read-only

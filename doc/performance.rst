@@ -27,7 +27,10 @@ and in order, when no message carries the ``cut``, ``overrun``, ``aborted`` or
 than the case allows, and when every sector's latency is at most 2T
 (19,660 clocks). The latency of a sector is counted from the clock whose ADC
 samples hold its last data bit at the latest reader to the clock in which the
-last beat of its round-0 message is accepted on the last track.
+last beat of its round-0 message is accepted on the last track. The latency
+target and its figures are for the 36,864-bit sector, and a shorter sector can
+take longer than two of its own sector times, because the fixed delay of the
+pipeline is then a larger part of a sector time.
 ``dv/tb/sol_tb_latency.sv`` measures it and prints the worst and the mean.
 
 The stall test stalls the sink for half a sector time (4,915 clocks) once in

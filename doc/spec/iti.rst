@@ -218,18 +218,23 @@ unless the pass is a first pass or ``freeze`` is set, in which case
 ``c' = c``. A missing neighbour's symbols are zero, so its taps keep their
 value.
 
-The step needs to fit the sector. An update of ``A / 2^(8 + shift)`` is the
-least-squares step when ``2^(8 + shift)`` is four times the number of entries
-that take part, so a shift of 9 (``2^17``) suits a full 36,864-bit sector and
-smaller shifts converge faster but noisier. The register default of 8 gives
-about 0.45 of the least-squares step on a full sector.
+The step needs to fit the sector. With ``U`` entries taking part and
+neighbour symbols of full strength on random data, one update removes the
+fraction ``U / 2^(6 + shift)`` of each tap's error, so the least-squares step
+is ``2^(6 + shift) = U``. The update is stable while this fraction is below 2
+(``U < 2^(7 + shift)``) and does not overshoot while ``U <= 2^(6 + shift)``.
+``U`` is at most the sector length ``N``, so every shift above
+``log2(N) - 7`` is stable on a sector of ``N`` bits. The reset shift of 10
+removes 0.56 of the error per update on a full 36,864-bit sector and is stable
+up to 131,071 entries. It converges slowly on short sectors, where you can
+lower the shift, and weaker LLRs give smaller soft symbols and a smaller step.
 
-Set ``freeze`` for sectors whose neighbour data is constant over long runs
-(all ones, for example). The five taps of a neighbour then see the same
-symbol, so only their sum is observable, and the update moves all five
-together by the same step. The top-level test ``freeze_periodic`` (``make
-test-top``) measured up to 7 LSB in one pass on all-ones data at shift 8, and
-at most 1 LSB on periodic ``111000`` data.
+Set ``freeze`` for sectors whose neighbour data is constant or periodic over
+long runs (all ones, 2T or ``111000``, for example). On constant data the five
+taps of a neighbour see the same symbol, so only their sum is observable, and
+the update moves all five together by the same step. The top-level test
+``freeze_periodic`` (``make test-top``) measured up to 7 LSB in one pass on
+all-ones data at shift 8, and at most 1 LSB on periodic ``111000`` data.
 
 Update timing
 -------------
