@@ -233,7 +233,12 @@ tail        32                          the 32 positions after the segment
 
 An entry whose position lies outside the sector (the head of lane 0, the tail
 of the last lane and the padding of a short last segment) is void. A void entry
-carries zeros and takes no part in any recursion or estimate.
+carries zeros and takes no part in any recursion or estimate. Every track is
+written with the same sync mark directly before its data, so the last
+``ISI_MEM`` head positions of lane 0 hold the mark's last bits, which the slot
+keeps as its start state. The row lanes start from it, and the column stage and
+the canceller take these positions as known symbols (see their sections on soft
+symbols).
 
 Working-plane and decoder-plane values on the row port are always those of the
 previous pass, including the head and tail entries, and they read as zero in a

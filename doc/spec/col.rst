@@ -30,10 +30,13 @@ Port           Direction  Type                                            Meanin
                           ``[NTRACKS]``
 ``taps``       in         ``sol_iti_set_t [NTRACKS]``                     ITI taps of each track
 ``llr_scale``  in         ``logic [7:0]``                                 channel metric scale, unsigned
+``start``      in         ``logic [ISI_MEM-1:0]``                         start state of the pass
 ``wb``         out        ``sol_wb_t [NTRACKS][NWINDOWS]``                write-back, in segment order
 =============  =========  ==============================================  ===============================================
 
-``target``, ``taps`` and ``llr_scale`` must be stable from eight clocks before
+``start`` is the slot's start state, the last ``ISI_MEM`` bits of the sync
+mark with bit 0 the last one, as the row detector takes it. ``target``,
+``taps``, ``start`` and ``llr_scale`` must be stable from eight clocks before
 the first entry of a pass arrives on ``rd_late`` until its last write-back has
 left.
 
@@ -63,10 +66,16 @@ stream position ``q`` of a lane of track ``t`` depends on the entry.
 =================================================  =============================================
 Entry at ``q``                                     ``lam``
 =================================================  =============================================
+head of lane 0, ``q`` = ``-ISI_MEM`` to -1         soft symbol 16 if bit ``-q - 1`` of ``start``
+                                                   is set, and -16 otherwise
 ``valid`` clear, or ``void_pos`` set               soft symbol 0
 head or segment entry                              ``sat(le_row + le_col + le_dec, APRI_W)``
 tail entry                                         ``sat(l_out + le_dec, APRI_W)``
 =================================================  =============================================
+
+The first row that applies is taken. The head positions of lane 0 are void, and
+the first row gives them the sync mark's bits at full strength, the same for
+every track.
 
 ``l_out``, ``le_col`` and ``le_dec`` are the entry's ``rd_late`` fields, which
 hold the previous pass's values, and ``le_row`` is the current pass's row

@@ -27,6 +27,7 @@ Port                  Direction  Type                                      Defau
 ``nbr_present``       in         ``logic [NEIGHBORS]``                              neighbour exists
 ``taps``              in         ``sol_iti_set_t``                                  ITI settings of the sector
 ``target``            in         ``logic [ISI_MEM][GPR_COEF_W]``           0        GPR target of the sector
+``start``             in         ``logic [ISI_MEM]``                       0        start state of the sector
 ``desc_taps``         in         ``iti_taps_t``                            0        taps from the slot descriptor
 ``desc_select``       in         ``logic``                                 0        start from ``desc_taps``
 ``row_in``            out        ``sol_row_in_t [NWINDOWS]``                        entries for the row lanes
@@ -41,7 +42,8 @@ outer track you tie the missing neighbour's ``nbr_present`` low, and its
 
 The ports with a default can be left unconnected. The unit then adapts from its
 own running taps with a zero GPR target, which is only useful in a test. In the
-block you connect ``target`` to the sector's target, ``desc_taps`` to the
+block you connect ``target`` to the sector's target, ``start`` to its start
+state, ``desc_taps`` to the
 slot's ITI taps, ``taps_next`` and ``taps_next_valid`` to the scheduler, and
 ``taps_used`` to the column stage.
 
@@ -54,7 +56,7 @@ entry, including entries with ``valid`` clear, so the output stream is the
 input stream shifted by four clocks. The unit never stalls.
 
 A pass starts in the clock where lane 0 shows a stream start (defined below).
-In that clock the unit samples ``taps``, ``target``, ``desc_taps``,
+In that clock the unit samples ``taps``, ``target``, ``start``, ``desc_taps``,
 ``desc_select`` and ``rd[0].first_pass``, so these inputs need to be valid only
 then. Every lane of the track must start its stream in the same clock, and
 every lane stream must end with at least 32 tail entries.
@@ -93,7 +95,12 @@ the formula changes.
 
 The soft symbol is zero when the neighbour is absent, when its entry has
 ``valid`` clear or ``void_pos`` set, and when the entry lies outside the lane
-stream of the entry being estimated (see below).
+stream of the entry being estimated (see below). The one exception is the pair
+of void head entries of lane 0 at positions -2 and -1, which hold the last
+bits of the sync mark on every track. A present neighbour's symbol there is 16
+if bit ``-q - 1`` of ``start`` is set for position ``q``, and -16 otherwise.
+``start`` is the slot's start state, the last ``ISI_MEM`` bits of the sync
+mark with bit 0 the last one.
 
 Estimate and subtraction
 ------------------------
