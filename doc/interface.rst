@@ -354,7 +354,7 @@ Offset                        Register            Reset       Fields
                                                               ``[16]`` TAP_FREEZE, ``[17]`` TARGET_FREEZE
 ``T + 0x124``                 ``EQ_READERS``      layout      ``[r]`` reader ``r`` carries the track
 ``T + 0x140 + 0x20 n + 4 k``  ``ITI_TAP(n, k)``   0           ``[7:0]`` taps[n][k]
-``T + 0x180``                 ``ITI_CTRL``        0x00000008  ``[3:0]`` SHIFT, ``[16]`` FREEZE, ``[24]`` LOAD
+``T + 0x180``                 ``ITI_CTRL``        0x0000000A  ``[3:0]`` SHIFT, ``[16]`` FREEZE, ``[24]`` LOAD
 ============================  ==================  ==========  =============================================
 
 ``EQ_TAP(r, k)`` resets to 0 except the centre tap ``k = 4`` of the reader

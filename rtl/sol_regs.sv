@@ -135,7 +135,7 @@ module sol_regs
   localparam logic [GPR_COEF_W-1:0] TARGET_G1_DEFAULT = 8'h20;
   localparam logic [GPR_COEF_W-1:0] TARGET_G2_DEFAULT = 8'h10;
   localparam logic [3:0] EQ_SHIFT_DEFAULT = 4'd8;
-  localparam logic [3:0] ITI_SHIFT_DEFAULT = 4'd8;
+  localparam logic [3:0] ITI_SHIFT_DEFAULT = 4'd10;
   localparam int unsigned SECTOR_BITS_DEFAULT = 2048;
   localparam logic [7:0] LLR_SCALE_DEFAULT = 8'd16;
   localparam logic [PASS_W-1:0] OTF_PASSES_DEFAULT = 4'd2;
