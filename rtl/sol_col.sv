@@ -14,6 +14,7 @@ module sol_col #(
     input  logic     [CFG.ISI_MEM-1:0][sol_pkg::GPR_COEF_W-1:0] target   [CFG.TRACKS],
     input  iti_set_t                                            taps     [CFG.TRACKS],
     input  logic     [            7:0]                          llr_scale,
+    input  logic     [CFG.ISI_MEM-1:0]                          start,
     output wb_t                                                 wb       [CFG.TRACKS][CFG.WINDOWS]
 );
 
@@ -52,7 +53,8 @@ module sol_col #(
         .lane_rd_t(lane_rd_t),
         .row_out_t(row_out_t),
         .iti_set_t(iti_set_t),
-        .wb_t(wb_t)
+        .wb_t(wb_t),
+        .FIRST_LANE(w == 0)
     ) u_lane (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -61,9 +63,31 @@ module sol_col #(
         .target   (target),
         .taps     (taps),
         .llr_scale(llr_scale),
+        .start    (start),
         .energy   (energy),
         .wb       (lane_wb)
     );
   end
+
+`ifndef SYNTHESIS
+  logic in_stream;
+  logic stream_before;
+
+  assign in_stream = rd_late[0][0].valid && !rd_late[0][0].tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_before <= 1'b0;
+    end else begin
+      stream_before <= in_stream;
+    end
+  end
+
+  a_start_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_before && in_stream |-> $stable(
+      start
+  ))
+  else $error("sol_col: start state changed inside a pass");
+`endif
 
 endmodule

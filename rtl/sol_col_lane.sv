@@ -6,6 +6,7 @@ module sol_col_lane #(
     parameter type row_out_t = sol_pkg::sol_row_out_t,
     parameter type iti_set_t = sol_pkg::sol_iti_set_t,
     parameter type wb_t = sol_pkg::sol_wb_t,
+    parameter bit FIRST_LANE = 1'b0,
     localparam int unsigned COMBOS = 8,
     localparam int unsigned ENERGY_W = 26
 ) (
@@ -22,6 +23,10 @@ module sol_col_lane #(
     input iti_set_t taps[CFG.TRACKS],
     // verilator lint_on UNUSEDSIGNAL
     input logic [7:0] llr_scale,
+    // Only the first lane reads the start state
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [CFG.ISI_MEM-1:0] start,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [ENERGY_W-1:0] energy[CFG.TRACKS][COMBOS],
     output wb_t wb[CFG.TRACKS]
 );
@@ -48,6 +53,7 @@ module sol_col_lane #(
   localparam int unsigned ISI_SHIFT = 2;
   localparam int unsigned Z_SHIFT = 6;
   localparam int unsigned ROW_DELAY = 2;
+  localparam logic signed [SOFT_W-1:0] SOFT_ONE = SOFT_W'(16);
 
   // The target entry sits two places behind the newest one in the window
   localparam int unsigned NOW = 2;
@@ -108,6 +114,8 @@ module sol_col_lane #(
     logic signed [SOFT_W-1:0] table_symbol;
     logic in_segment;
     logic use_symbol;
+    logic head_before;
+    logic mark_load;
     info_t info_now;
     logic signed [PRODUCT_W-1:0] isi_q[MEM];
     logic signed [PRODUCT_W-1:0] side_q[NEIGHBORS][SIDE_TAPS];
@@ -130,14 +138,17 @@ module sol_col_lane #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         row_valid_q[t] <= '0;
+        head_before <= 1'b0;
       end else begin
         row_valid_q[t] <= {row_valid_q[t][ROW_DELAY-2:0], row_out[t].valid};
+        head_before <= rd_late[t].valid && rd_late[t].head;
       end
     end
 
     assign le_row_now = row_q[ROW_DELAY-1];
     assign in_segment = rd_late[t].valid && !rd_late[t].head && !rd_late[t].tail;
     assign use_symbol = rd_late[t].valid && !rd_late[t].void_pos;
+    assign mark_load  = FIRST_LANE && head_before && in_segment;
 
     // Pick this pass's a-posteriori LLR up to the segment end, the previous pass's in the tail
     always_comb begin
@@ -164,10 +175,18 @@ module sol_col_lane #(
         .symbol(table_symbol)
     );
 
+    // Shift the symbol window
+    // The first segment entry of the first lane overwrites the void head
+    // symbols behind it with the sync mark's bits, so no mux sits after the table.
     always_ff @(posedge clk) begin
       window[t][0] <= use_symbol ? table_symbol : '0;
       for (int i = 1; i < DEPTH; i++) begin
         window[t][i] <= window[t][i-1];
+      end
+      if (mark_load) begin
+        for (int i = 1; i <= MEM; i++) begin
+          window[t][i] <= start[i-1] ? SOFT_ONE : -SOFT_ONE;
+        end
       end
     end
 

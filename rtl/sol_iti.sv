@@ -14,6 +14,10 @@ module sol_iti #(
     input logic nbr_present[sol_pkg::NEIGHBORS],
     input iti_set_t taps,
     input logic [CFG.ISI_MEM-1:0][sol_pkg::GPR_COEF_W-1:0] target = '0,
+    // Only the last two mark bits reach the estimate
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [CFG.ISI_MEM-1:0] start = '0,
+    // verilator lint_on UNUSEDSIGNAL
     input iti_taps_t desc_taps = '0,
     input logic desc_select = 1'b0,
     output row_in_t row_in[CFG.WINDOWS],
@@ -42,6 +46,10 @@ module sol_iti #(
   localparam int unsigned ERR_W = 10;
   localparam int unsigned LMS_PRODUCT_W = ERR_W + SOFT_W - 1;
   localparam int unsigned SYMBOL_LINE = TAPS + 1;
+  localparam int unsigned HEAD = sol_pkg::HEAD;
+  localparam int unsigned COUNT_W = $clog2(HEAD);
+  localparam int unsigned MARK_BITS = 2;
+  localparam logic signed [SOFT_W-1:0] SOFT_ONE = SOFT_W'(16);
   localparam logic signed [REF_W-1:0] MAIN_TAP = REF_W'(32);
   localparam logic signed [DIFF_W-1:0] ERR_MAX = DIFF_W'((1 <<< (ERR_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] ERR_MIN = DIFF_W'(-(1 <<< (ERR_W - 1)));
@@ -72,19 +80,38 @@ module sol_iti #(
   logic [NEIGHBORS-1:0][TAPS-1:0][LMS_PRODUCT_W-1:0] product[WINDOWS];
   logic tail_before;
   logic tail_start;
+  logic [MARK_BITS-1:0] mark_q;
+  logic [COUNT_W-1:0] head_count;
+  logic mark_now;
+  logic signed [SOFT_W-1:0] mark_symbol;
 
-  // Hold the target for the pass
+  // Hold the target and the mark bits for the pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target_q <= '0;
+      mark_q <= '0;
       tail_before <= 1'b0;
     end else begin
       if (g_lane[0].start_now) begin
         target_q <= target;
+        mark_q   <= start[MARK_BITS-1:0];
       end
       tail_before <= rd[0].valid && rd[0].tail;
     end
   end
+
+  // Count the head entries of the first lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_count <= '0;
+    end else begin
+      head_count <= (rd[0].valid && rd[0].head) ? head_count + 1'b1 : '0;
+    end
+  end
+
+  // Place the mark bits on the last two head entries
+  assign mark_now = rd[0].valid && rd[0].head && (head_count >= COUNT_W'(HEAD - MARK_BITS));
+  assign mark_symbol = (head_count[0] ? mark_q[0] : mark_q[1]) ? SOFT_ONE : -SOFT_ONE;
 
   assign tail_start = rd[0].valid && rd[0].tail && !tail_before;
 
@@ -158,7 +185,13 @@ module sol_iti #(
           .symbol(table_symbol)
       );
 
-      assign symbol_now[n] = use_symbol ? table_symbol : '0;
+      // Take the mark bits in the first lane
+      if (w == 0) begin : g_mark
+        assign symbol_now[n] = (nbr_present[n] && mark_now) ? mark_symbol :
+            use_symbol ? table_symbol : '0;
+      end else begin : g_table
+        assign symbol_now[n] = use_symbol ? table_symbol : '0;
+      end
     end
 
     // Find stream starts
@@ -332,6 +365,11 @@ module sol_iti #(
   end
 
 `ifndef SYNTHESIS
+  a_head_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    g_lane[0].prev_valid_head && !(rd[0].valid && rd[0].head) |-> head_count == '0)
+  else $error("sol_iti: lane 0 head is not %0d entries long", HEAD);
+
   for (genvar w = 0; w < WINDOWS; w++) begin : g_check
     logic prev_valid;
     logic prev_tail;

@@ -361,6 +361,7 @@ module sol_top
           .nbr_present(nbr_present),
           .taps(pass_iti[t]),
           .target(pass_target[t]),
+          .start(pass_desc.start_state),
           .desc_taps(pass_desc.iti_taps[t]),
           .desc_select(pass_desc.iti_valid),
           .row_in(row_in),
@@ -454,6 +455,7 @@ module sol_top
         .target(pass_target),
         .taps(iti_used),
         .llr_scale(pass_desc.det.llr_scale),
+        .start(pass_desc.start_state),
         .wb(wb)
     );
   end
