@@ -205,7 +205,10 @@ the stream-boundary rule is exercised. Run 0 uses moderate taps and targets,
 and the other runs draw taps, targets, ``llr_scale`` and every LLR over their
 full ranges. In the default build every saturation above is reached. The
 testbench compares every ``row_in`` entry and every write-back, value and
-clock, with its own reference of the rules above.
+clock, with its own reference of the rules above. Every pass has its own random
+``start``, and the testbench fails unless each start bit with each of its
+values reaches write-backs and, for bits 0 and 1, canceller outputs through a
+nonzero target word or tap.
 
 The testbench writes its settings, stimulus and outputs to a file when you
 give it the plusarg ``+dump=FILE``. ``python3 dv/unit/col/model.py check FILE``

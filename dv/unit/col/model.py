@@ -18,6 +18,8 @@ CENTER = 2
 MAIN_TAP = 32
 ERR_W = 10
 SHIFT_BASE = 8
+ITI_START_DEPTH = 2
+FULL_SYMBOL = 16
 
 
 def sat(x, width):
@@ -72,6 +74,9 @@ class Dump:
         self.desc_taps = defaultdict(int)
         self.gpr = defaultdict(int)
         self.next = {}
+        self.iti_start = {}
+        self.col_start = {}
+        self.head_left = {}
         with open(path) as handle:
             for line in handle:
                 word = line.split()
@@ -97,6 +102,12 @@ class Dump:
                 elif word[0] == "gpr":
                     clock, track, k, value = map(int, word[1:])
                     self.gpr[clock, track, k] = signed(value, GPR_W)
+                elif word[0] == "istart":
+                    clock, value = map(int, word[1:])
+                    self.iti_start[clock] = value
+                elif word[0] == "cstart":
+                    clock, value = map(int, word[1:])
+                    self.col_start[clock] = value
                 elif word[0] == "next":
                     clock, track, neighbor, k, value = map(int, word[1:])
                     self.next[clock, track, neighbor, k] = signed(value, COEF_W)
@@ -115,6 +126,25 @@ class Dump:
     def entry(self, clock, track, lane):
         return self.inputs.get((clock, track, lane))
 
+    def head_position(self, clock):
+        """Position of a head entry of lane 0, counted back from the segment."""
+        if clock not in self.head_left:
+            after = self.entry(clock + 1, 0, 0)
+            self.head_left[clock] = -1 + (self.head_position(clock + 1) if after and after["head"] else 0)
+        return self.head_left[clock]
+
+
+def start_bit(dump, clock, lane, depth):
+    entry = dump.entry(clock, 0, lane)
+    if lane != 0 or entry is None or not entry["head"]:
+        return None
+    position = dump.head_position(clock)
+    return -position - 1 if position >= -depth else None
+
+
+def start_symbol(state, index):
+    return FULL_SYMBOL if (state >> index) & 1 else -FULL_SYMBOL
+
 
 def is_start(dump, clock, lane):
     entry = dump.entry(clock, 0, lane)
@@ -127,16 +157,24 @@ def same_stream(dump, clock, other, lane):
     return not any(is_start(dump, c, lane) for c in range(low + 1, high + 1))
 
 
-def iti_symbol(dump, clock, track, lane):
+def iti_symbol(dump, clock, track, lane, state):
     if not 0 <= track < dump.tracks:
         return 0
     entry = dump.entry(clock, track, lane)
-    if entry is None or entry["void"]:
+    if entry is None:
+        return 0
+    index = start_bit(dump, clock, lane, ITI_START_DEPTH) if entry["void"] else None
+    if index is not None:
+        return start_symbol(state, index)
+    if entry["void"]:
         return 0
     return soft_symbol(sat(entry["l_out"] + entry["le_dec"], dump.llr_w + 1), dump.llr_w)
 
 
-def col_symbol(dump, clock, track, lane):
+def col_symbol(dump, clock, track, lane, state):
+    index = start_bit(dump, clock, lane, dump.mem)
+    if index is not None:
+        return start_symbol(state, index)
     entry = dump.entry(clock, track, lane)
     if entry is None or entry["void"]:
         return 0
@@ -151,14 +189,14 @@ def decision(dump, clock, track, lane):
     return 1 if dump.entry(clock, track, lane)["l_out"] > 0 else -1
 
 
-def residual(dump, taps, clock, track, lane):
+def residual(dump, taps, clock, track, lane, state):
     total = 0
     for neighbor in range(NEIGHBORS):
         other = track - 1 if neighbor == 0 else track + 1
         for k in range(TAPS):
             position = clock + k - CENTER
             if same_stream(dump, clock, position, lane):
-                total += taps[neighbor, k] * iti_symbol(dump, position, other, lane)
+                total += taps[neighbor, k] * iti_symbol(dump, position, other, lane, state)
     return dump.entry(clock, track, lane)["z"] - rnd(total, 6)
 
 
@@ -169,6 +207,7 @@ def adapt(dump):
     running = {t: defaultdict(int) for t in range(dump.tracks)}
     pass_taps, updates = {}, {}
     for start in starts:
+        state = dump.iti_start[start]
         first = dump.entry(start, 0, 0)["first"]
         tail = next(c for c in range(start, start + 100000) if dump.entry(c, 0, 0)["tail"])
         for track in range(dump.tracks):
@@ -193,11 +232,11 @@ def adapt(dump):
                     reference = MAIN_TAP * decision(dump, clock, track, lane)
                     for k in range(1, dump.mem + 1):
                         reference += dump.gpr[start, track, k - 1] * decision(dump, clock - k, track, lane)
-                    error = sat(residual(dump, taps, clock, track, lane) - reference, ERR_W)
+                    error = sat(residual(dump, taps, clock, track, lane, state) - reference, ERR_W)
                     for neighbor in range(NEIGHBORS):
                         other = track - 1 if neighbor == 0 else track + 1
                         for k in range(TAPS):
-                            total[neighbor, k] += error * iti_symbol(dump, clock + k - CENTER, other, lane)
+                            total[neighbor, k] += error * iti_symbol(dump, clock + k - CENTER, other, lane, state)
             updated = defaultdict(int)
             for key in taps.keys() | total.keys():
                 if first or setting["freeze"]:
@@ -209,7 +248,7 @@ def adapt(dump):
     return starts, pass_taps, updates
 
 
-def expect_row_in(dump, run, clock, track, lane, taps):
+def expect_row_in(dump, run, clock, track, lane, taps, state):
     entry = dump.entry(clock, track, lane)
     if entry["void"]:
         return [1, entry["head"], entry["tail"], 1, 0, entry["erase"], 0]
@@ -219,12 +258,17 @@ def expect_row_in(dump, run, clock, track, lane, taps):
         for k in range(TAPS):
             position = clock + k - CENTER
             if same_stream(dump, clock, position, lane):
-                total += taps[neighbor, k] * iti_symbol(dump, position, other, lane)
+                total += taps[neighbor, k] * iti_symbol(dump, position, other, lane, state)
     z = entry["z"]
     if not entry["first"] and dump.tracks > 1:
         z = sat(z - rnd(total, 6), EQ_W)
     apriori = sat(entry["le_col"] + entry["le_dec"], dump.llr_w + 1)
     return [1, entry["head"], entry["tail"], 0, z, entry["erase"], apriori]
+
+
+def column_start(dump, clock):
+    """Start state on the column stage while the entry of this clock is on rd_late."""
+    return dump.col_start[clock + LATE_DELAY]
 
 
 def expect_column(dump, run, clock, lane):
@@ -234,16 +278,17 @@ def expect_column(dump, run, clock, lane):
         le_row = entries[0]["le_row"]
         return [(0, le_row, int((le_row > 0) != (entries[0]["l_out"] > 0)))]
     observation, prior = [], []
+    state = column_start(dump, clock)
     for t, entry in enumerate(entries):
         total = 64 * entry["z"]
         for k in range(1, dump.mem + 1):
-            total -= 4 * dump.target[run, t, k - 1] * col_symbol(dump, clock - k, t, lane)
+            total -= 4 * dump.target[run, t, k - 1] * col_symbol(dump, clock - k, t, lane, state)
         for neighbor in range(NEIGHBORS):
             other = t - 1 if neighbor == 0 else t + 1
             if not 0 <= other < tracks:
                 continue
             for k in (0, 1, 3, 4):
-                total -= dump.taps[run, t, neighbor, k] * col_symbol(dump, clock + k - CENTER, other, lane)
+                total -= dump.taps[run, t, neighbor, k] * col_symbol(dump, clock + k - CENTER, other, lane, state)
         observation.append(sat(rnd(total, 4), 11))
         prior.append(sat(entry["le_row"] + entry["le_dec"], llr_w + 1))
     metric = []
@@ -285,7 +330,8 @@ def check(path):
             for track in range(dump.tracks):
                 if (clock, track, lane) in dump.inputs:
                     taps = pass_taps.get((start, track), defaultdict(int))
-                    row_in = expect_row_in(dump, run, clock, track, lane, taps)
+                    state = dump.iti_start.get(start, 0)
+                    row_in = expect_row_in(dump, run, clock, track, lane, taps, state)
                     expected[clock + ITI_LAT, track, lane, "row_in"] = row_in
             entry = dump.entry(clock, 0, lane)
             if entry and not (entry["head"] or entry["tail"] or entry["void"]):

@@ -26,6 +26,9 @@ module sol_col_tb;
   localparam int RESET_CLOCKS = 4;
   localparam int WATCHDOG = CLOCKS + 1000;
   localparam int COL_LAT = 14;
+  localparam int COL_SETUP = 8;
+  localparam int COL_LAST_WB = LEN_HEAD + SEG_LEN - 1 + LATE_DELAY + COL_LAT;
+  localparam int ITI_START_DEPTH = 2;
   localparam int WB_DELAY = (NTRACKS > 1) ? LATE_DELAY + COL_LAT : LATE_DELAY + 1;
   localparam int ROW_DELAY = ITI_LAT + ROW_LAT;
   localparam int LLR_MAX = (1 << (LLRW - 1)) - 1;
@@ -72,10 +75,21 @@ module sol_col_tb;
   taps_t next_ref[CLOCKS][NTRACKS];
   taps_t converged[NTRACKS];
 
+  // Start state of every pass and its coverage
+  logic [MEM-1:0] pass_start[CLOCKS];
+  logic [MEM-1:0] col_start_plane[CLOCKS];
+  bit col_start_held[CLOCKS];
+  int col_reached = 0;
+  int iti_reached = 0;
+  int col_bins[MEM][2];
+  int iti_bins[MEM][2];
+
   sol_iti_set_t iti_set[NTRACKS];
   logic [MEM-1:0][GPR_COEF_W-1:0] iti_target[NTRACKS];
   taps_t iti_desc[NTRACKS];
   logic iti_select;
+  logic [MEM-1:0] iti_start;
+  logic [MEM-1:0] col_start;
   sol_iti_set_t taps_used[NTRACKS];
   taps_t taps_next[NTRACKS];
   logic taps_next_valid[NTRACKS];
@@ -103,6 +117,7 @@ module sol_col_tb;
           .nbr_present    (nbr_present),
           .taps           (iti_set[t]),
           .target         (iti_target[t]),
+          .start          (iti_start),
           .desc_taps      (iti_desc[t]),
           .desc_select    (iti_select),
           .row_in         (row_in[t]),
@@ -120,6 +135,7 @@ module sol_col_tb;
         .target   (target),
         .taps     (taps),
         .llr_scale(llr_scale),
+        .start    (col_start),
         .wb       (wb)
     );
   end else begin : g_single
@@ -177,9 +193,31 @@ module sol_col_tb;
     return entry.valid && !entry.tail && !entry.void_pos;
   endfunction
 
+  // Find the start bit that a lane-0 head position stands for, or -1
+  function automatic int start_bit(int clock, int first, int lane, int depth);
+    int position = SEG_LEN * lane - LEN_HEAD + clock - first;
+    if (lane != 0 || position >= 0 || position < -depth) return -1;
+    return -position - 1;
+  endfunction
+
+  function automatic int start_symbol(int first, int index);
+    return pass_start[first][index] ? 16 : -16;
+  endfunction
+
+  function automatic int iti_start_bit(int clock, int first, int track, int lane);
+    sol_lane_rd_t entry;
+    if (track < 0 || track >= NTRACKS) return -1;
+    if (clock < first || clock >= first + STREAM_LEN) return -1;
+    entry = stim[clock][track][lane];
+    if (!entry.valid || !entry.void_pos) return -1;
+    return start_bit(clock, first, lane, ITI_START_DEPTH);
+  endfunction
+
   // Neighbour symbol seen by the canceller, zero outside the stream
   function automatic int iti_symbol(int clock, int first, int track, int lane);
     sol_lane_rd_t entry;
+    int index = iti_start_bit(clock, first, track, lane);
+    if (index >= 0) return start_symbol(first, index);
     if (track < 0 || track >= NTRACKS) return 0;
     if (clock < first || clock >= first + STREAM_LEN) return 0;
     entry = stim[clock][track][lane];
@@ -188,9 +226,11 @@ module sol_col_tb;
   endfunction
 
   // Symbol seen by the column stage
-  function automatic int col_symbol(int clock, int track, int lane);
+  function automatic int col_symbol(int clock, int first, int track, int lane);
     sol_lane_rd_t entry = stim[clock][track][lane];
     longint llr;
+    int index = start_bit(clock, first, lane, MEM);
+    if (index >= 0) return start_symbol(first, index);
     if (!entry.valid || entry.void_pos) return 0;
     if (entry.tail) llr = sx(entry.l_out, LLRW) + sx(entry.le_dec, LLRW);
     else
@@ -202,11 +242,24 @@ module sol_col_tb;
     return soft_symbol(sat(llr, LLRW + 1));
   endfunction
 
+  // Count an output that a start bit reaches through a nonzero coefficient
+  function automatic void count_start(bit canceller, logic [MEM-1:0] reach, logic [MEM-1:0] state);
+    if (reach == '0) return;
+    if (canceller) iti_reached++;
+    else col_reached++;
+    for (int b = 0; b < MEM; b++) begin
+      if (!reach[b]) continue;
+      if (canceller) iti_bins[b][state[b]]++;
+      else col_bins[b][state[b]]++;
+    end
+  endfunction
+
   function automatic void reference_iti(int clock, int first, int track, int lane);
     sol_lane_rd_t entry = stim[clock][track][lane];
     sol_row_in_t result = '0;
     longint sum = 0;
     longint z;
+    logic [MEM-1:0] reach = '0;
     result.valid = entry.valid;
     result.head = entry.head;
     result.tail = entry.tail;
@@ -215,40 +268,52 @@ module sol_col_tb;
     if (entry.valid && !entry.void_pos) begin
       for (int n = 0; n < NEIGHBORS; n++) begin
         for (int k = 0; k < ITI_TAPS; k++) begin
+          int neighbor = (n == 0) ? track - 1 : track + 1;
+          int index = iti_start_bit(clock + k - 2, first, neighbor, lane);
           sum += sx(pass_ref[first][track][n][k], ITI_COEF_W) *
-              iti_symbol(clock + k - 2, first, (n == 0) ? track - 1 : track + 1, lane);
+              iti_symbol(clock + k - 2, first, neighbor, lane);
+          if (index >= 0 && pass_ref[first][track][n][k] != '0) reach[index] = 1'b1;
         end
       end
       z = sx(entry.z, EQ_W);
-      if (!entry.first_pass && NTRACKS > 1) z = sat(z - rnd(sum, 6), EQ_W);
+      if (!entry.first_pass && NTRACKS > 1) begin
+        z = sat(z - rnd(sum, 6), EQ_W);
+        count_start(1'b1, reach, pass_start[first]);
+      end
       result.z = EQ_W'(z);
       result.apriori = APRI_W'(sx(entry.le_col, LLRW) + sx(entry.le_dec, LLRW));
     end
     expect_row_in[clock+ITI_LAT][track][lane] = result;
   endfunction
 
-  function automatic void reference_col(int run, int clock, int lane);
+  function automatic void reference_col(int run, int first, int clock, int lane);
     longint obs[NTRACKS];
     longint prior[NTRACKS];
     longint metric[1<<NTRACKS];
     for (int t = 0; t < NTRACKS; t++) begin
       sol_lane_rd_t entry = stim[clock][t][lane];
       longint sum = 64 * sx(entry.z, EQ_W);
+      logic [MEM-1:0] reach = '0;
       for (int k = 1; k <= MEM; k++) begin
-        sum -= 4 * sx(run_target[run][t][k-1], GPR_COEF_W) * col_symbol(clock - k, t, lane);
+        int index = start_bit(clock - k, first, lane, MEM);
+        sum -= 4 * sx(run_target[run][t][k-1], GPR_COEF_W) * col_symbol(clock - k, first, t, lane);
+        if (index >= 0 && run_target[run][t][k-1] != '0) reach[index] = 1'b1;
       end
       for (int n = 0; n < NEIGHBORS; n++) begin
         int neighbor = (n == 0) ? t - 1 : t + 1;
         if (neighbor < 0 || neighbor >= NTRACKS) continue;
         for (int k = 0; k < ITI_TAPS; k++) begin
+          int index = start_bit(clock + k - 2, first, lane, MEM);
           if (k == 2) continue;
           sum -= sx(
               run_taps[run][t].taps[n][k], ITI_COEF_W
           ) * col_symbol(
-              clock + k - 2, neighbor, lane
+              clock + k - 2, first, neighbor, lane
           );
+          if (index >= 0 && run_taps[run][t].taps[n][k] != '0) reach[index] = 1'b1;
         end
       end
+      count_start(1'b0, reach, pass_start[first]);
       obs[t]   = sat(rnd(sum, 4), 11);
       prior[t] = sat(longint'(le_row_plane[clock][t][lane]) + sx(entry.le_dec, LLRW), LLRW + 1);
     end
@@ -294,6 +359,13 @@ module sol_col_tb;
     result.l_out = LLRW'(le_row);
     result.changed = (le_row > 0) != (sx(stim[clock][0][lane].l_out, LLRW) > 0);
     expect_wb[clock+WB_DELAY][0][lane] = result;
+  endfunction
+
+  // Draw a coefficient, redrawing zero where it must weigh a start symbol
+  function automatic logic [7:0] draw_coef(int low, int high, bit nonzero);
+    int value;
+    do value = low + int'($urandom_range(high - low)); while (nonzero && value == 0);
+    return 8'(value);
   endfunction
 
   function automatic logic [LLRW-1:0] random_llr();
@@ -469,7 +541,7 @@ module sol_col_tb;
           reference_iti(first + j, first, t, w);
         end
         if (is_segment(stim[first+j][0][w]) && !stim[first+j][0][w].void_pos) begin
-          if (NTRACKS > 1) reference_col(run, first + j, w);
+          if (NTRACKS > 1) reference_col(run, first, first + j, w);
           else reference_pass1d(first + j, w);
         end
       end
@@ -481,6 +553,9 @@ module sol_col_tb;
       is_start_clock[c] = 1'b0;
       used_check[c] = 1'b0;
       next_expected[c] = 1'b0;
+      pass_start[c] = '0;
+      col_start_plane[c] = '0;
+      col_start_held[c] = 1'b0;
       for (int t = 0; t < NTRACKS; t++) begin
         for (int w = 0; w < NWINDOWS; w++) begin
           stim[c][t][w] = '0;
@@ -508,22 +583,15 @@ module sol_col_tb;
             if (converge)
               run_taps[r][t].taps[n][k] = ITI_COEF_W'(int'($urandom_range(2 * limit)) - limit);
             else
-              run_taps[r][t].taps[n][k] = (r == 0) ? ITI_COEF_W'(int'($urandom_range(
-                  64
-              )) - 32) : ITI_COEF_W'($urandom_range(
-                  255
-              ));
-            run_desc[r][t][n][k] = ITI_COEF_W'($urandom_range(255));
+              run_taps[r][t].taps[n][k] = (r == 0) ? draw_coef(-32, 32, k < 2) :
+                  draw_coef(0, 255, k < 2);
+            run_desc[r][t][n][k] = draw_coef(0, 255, k < 2);
           end
         end
         for (int k = 0; k < MEM; k++) begin
           if (converge) run_target[r][t][k] = (k == 0) ? 8'd16 : (k == 1) ? 8'd8 : 8'd0;
           else
-            run_target[r][t][k] = (r == 0) ? GPR_COEF_W'(int'($urandom_range(
-                32
-            )) - 16) : GPR_COEF_W'($urandom_range(
-                255
-            ));
+            run_target[r][t][k] = (r == 0) ? draw_coef(-16, 16, 1'b1) : draw_coef(0, 255, 1'b1);
         end
         run_set[r][t] = '0;
         run_set[r][t].load = (r == 0 || r == 2 || converge);
@@ -541,6 +609,20 @@ module sol_col_tb;
         else if (p == 1) pass_first[r][p] = pass_first[r][0] + STREAM_LEN + GAP;
         else pass_first[r][p] = pass_first[r][p-1] + STREAM_LEN;
         build_pass(pass_first[r][p], p == 0, converge, bits);
+      end
+
+      // Draw the start state of every pass and hold it on the column stage
+      // The third pass of a random run takes the complement of the second, so
+      // that every start bit takes both values in passes that subtract ITI.
+      for (int p = 0; p < run_passes[r]; p++) begin
+        int first;
+        first = pass_first[r][p];
+        if (p == 2 && !converge) pass_start[first] = ~pass_start[pass_first[r][1]];
+        else pass_start[first] = MEM'($urandom());
+        for (int c = first + LATE_DELAY - COL_SETUP; c <= first + COL_LAST_WB; c++) begin
+          col_start_plane[c] = pass_start[first];
+          col_start_held[c]  = 1'b1;
+        end
       end
       for (int p = 0; p < run_passes[r]; p++) begin
         if (NTRACKS > 1) start_pass(r, pass_first[r][p], p == 0);
@@ -578,6 +660,8 @@ module sol_col_tb;
 
   always @(negedge clk) begin
     if (dump != 0 && cycle < CLOCKS) begin
+      if (is_start_clock[cycle]) $fdisplay(dump, "istart %0d %0d", cycle, iti_start);
+      if (rd_late[0][0].valid) $fdisplay(dump, "cstart %0d %0d", cycle, col_start);
       for (int t = 0; t < NTRACKS; t++) begin
         if (is_start_clock[cycle]) begin
           $fdisplay(dump, "set %0d %0d %0d %0d %0d %0d", cycle, t, iti_set[t].load,
@@ -668,9 +752,35 @@ module sol_col_tb;
     end
   endfunction
 
+  // Report the outputs that the start state reaches and fail on a bit value that reaches none
+  function automatic void check_start();
+    if (NTRACKS == 1) begin
+      $display("sol_col_tb: start state not checked, the build has one track");
+      return;
+    end
+    $display("sol_col_tb: start state reaches %0d write-backs and %0d canceller outputs",
+             col_reached, iti_reached);
+    for (int b = 0; b < MEM; b++) begin
+      $display("sol_col_tb: start bit %0d clear reaches %0d write-backs and %0d canceller outputs",
+               b, col_bins[b][0], iti_bins[b][0]);
+      $display("sol_col_tb: start bit %0d set reaches %0d write-backs and %0d canceller outputs", b,
+               col_bins[b][1], iti_bins[b][1]);
+      for (int v = 0; v < 2; v++) begin
+        if (col_bins[b][v] > 0 && (b >= ITI_START_DEPTH || iti_bins[b][v] > 0)) begin
+          passed++;
+        end else begin
+          failed++;
+          $error("sol_col_tb: start bit %0d %s misses the write-backs or the canceller outputs", b,
+                 v ? "set" : "clear");
+        end
+      end
+    end
+  endfunction
+
   // Drive the streams
   // The canceller settings carry filler outside the stream starts, because the
-  // unit must sample them only there.
+  // unit must sample them only there. The column stage's start state carries
+  // filler outside the clocks in which it must be stable, for the same reason.
   always_comb begin
     int run;
     sol_lane_rd_t entry;
@@ -682,6 +792,8 @@ module sol_col_tb;
     start = (cycle < CLOCKS) && is_start_clock[cycle];
     filler = {4{cycle * 32'h9E3779B1}};
     iti_select = start ? run_select[run] : filler[0];
+    iti_start = start ? pass_start[cycle] : filler[40+:MEM];
+    col_start = (cycle < CLOCKS && col_start_held[cycle]) ? col_start_plane[cycle] : filler[72+:MEM];
     for (int t = 0; t < NTRACKS; t++) begin
       iti_set[t] = start ? run_set[run][t] : filler[$bits(sol_iti_set_t)-1:0];
       iti_target[t] = start ? run_target[run][t] : filler[t+:$bits(iti_target[t])];
@@ -756,6 +868,7 @@ module sol_col_tb;
     if (cycle == CLOCKS) begin
       if (dump != 0) $fclose(dump);
       check_convergence();
+      check_start();
       $display("%0d passed, %0d failed", passed, failed);
       if (failed != 0) $fatal(1, "sol_col_tb: mismatches");
       $finish;
