@@ -80,6 +80,12 @@ def soft_symbol(lam, llr_w):
     return np.where(lam < 0, -value, value)
 
 
+def start_symbols(init_state, count):
+    """Full-strength symbols of the mark bits at lane-0 positions -count to -1, bit 0 of init_state at -1."""
+    bits = [(int(init_state) >> (count - 1 - j)) & 1 for j in range(count)]
+    return np.array([SOFT_ONE if bit else -SOFT_ONE for bit in bits], dtype=np.int64)
+
+
 def signed_coef(value, width):
     value = np.asarray(value, dtype=np.int64) & ((1 << width) - 1)
     return np.where(value >= (1 << (width - 1)), value - (1 << width), value)
@@ -244,7 +250,8 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
     return np.where(keep, le_row, 0), fwd, bwd
 
 
-def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, target, taps, llr_scale):
+def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, target, taps, llr_scale,
+                 init_state):
     """Column trellis over the tracks, returns Le_col, L_out and changed flags per lane stream."""
     tracks, windows, entries = z.shape
     llr_w = cfg["LLR_W"]
@@ -268,6 +275,9 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
     lam_out = sat(l_out_prev + le_dec, aw)
     lam = np.where(current[None, None, :], lam_in, lam_out)
     soft = np.where(void[None], 0, soft_symbol(lam, llr_w))
+
+    # Take the mark's last bits in the lane-0 head as known symbols
+    soft[:, 0, HEAD - mem:HEAD] = start_symbols(init_state, mem)
 
     # Observation per track
     g = signed_coef(np.asarray(target, dtype=np.int64), GPR_COEF_W)
@@ -329,20 +339,21 @@ def run_pass(cfg, sector, prev, first_pass, taps):
         le_col_prev = gather(prev["le_col"], pos, void)
         le_dec = gather(prev["le_dec"], pos, void)
 
-    # Canceller
+    # Canceller, with the mark's last two bits as the neighbours' symbols before data bit 0
+    mem = cfg["ISI_MEM"]
+    init_state = int(sector["sync_pattern"]) & ((1 << mem) - 1)
     soft_prev = np.where(void[None], 0, soft_symbol(sat(l_out_prev + le_dec, aw), llr_w))
+    soft_prev[:, 0, HEAD - 2:HEAD] = start_symbols(init_state, 2)
     z_cancel = iti_cancel(cfg, z, void, soft_prev, taps, first_pass)
     apriori = np.where(void[None], 0, sat(le_col_prev + le_dec, aw))
 
     # Row lanes
-    mem = cfg["ISI_MEM"]
-    init_state = int(sector["sync_pattern"]) & ((1 << mem) - 1)
     llr_scale = int(sector["det"]["llr_scale"])
     le_row, _, _ = row_detect(cfg, z_cancel, erase, apriori, void, sector["target"], llr_scale, init_state)
 
     # Column stage
     le_col, l_out, changed = column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec,
-                                          sector["target"], taps, llr_scale)
+                                          sector["target"], taps, llr_scale, init_state)
 
     # Scatter the segment entries back to positions
     seg_mask = (part == 1) & ~void

@@ -3,7 +3,8 @@
 import numpy as np
 
 from .detect import (COL_SHIFT, CH_SHIFT, HEAD, ITI_SHIFT_BASE, ITI_TAPS, SOFT_ONE, SUB_BLOCK, TARGET_ONE,
-                     first_pass_taps, gather, iti_settings, lane_positions, neighbours, round_budget)
+                     first_pass_taps, gather, iti_settings, lane_positions, neighbours, round_budget,
+                     start_symbols)
 
 # LLR units per soft-table index step, for each LLR_W
 SOFT_STEP = {5: 2.0, 6: 1.0, 7: 0.5}
@@ -146,7 +147,8 @@ def row_detect(cfg, z, erase, apriori, void, target, llr_scale, init_state):
     return np.where(keep, le_row, 0.0)
 
 
-def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, target, taps, llr_scale):
+def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, target, taps, llr_scale,
+                 init_state):
     tracks, windows, entries = z.shape
     llr_w = cfg["LLR_W"]
     mem = cfg["ISI_MEM"]
@@ -164,6 +166,7 @@ def column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec, t
     current[:HEAD + SUB_BLOCK * seg] = True
     lam = np.where(current[None, None, :], le_row + le_col_prev + le_dec, l_out_prev + le_dec)
     soft = np.where(void[None], 0.0, soft_symbol(lam, llr_w))
+    soft[:, 0, HEAD - mem:HEAD] = start_symbols(init_state, mem)
 
     # Form the observation of each track
     g = np.asarray(target, dtype=float)
@@ -221,17 +224,18 @@ def run_pass(cfg, sector, prev, first_pass, taps):
         le_col_prev = gather(prev["le_col"], pos, void)
         le_dec = gather(prev["le_dec"], pos, void)
 
-    # Run the canceller and the row lanes
+    # Run the canceller and the row lanes from the mark's last bits
+    init_state = int(sector["sync_pattern"]) & ((1 << cfg["ISI_MEM"]) - 1)
     soft_prev = np.where(void[None], 0.0, soft_symbol(l_out_prev + le_dec, llr_w))
+    soft_prev[:, 0, HEAD - 2:HEAD] = start_symbols(init_state, 2)
     z_cancel = iti_cancel(cfg, z, void, soft_prev, taps, first_pass)
     apriori = np.where(void[None], 0.0, le_col_prev + le_dec)
-    init_state = int(sector["sync_pattern"]) & ((1 << cfg["ISI_MEM"]) - 1)
     llr_scale = int(sector["det"]["llr_scale"])
     le_row = row_detect(cfg, z_cancel, erase, apriori, void, sector["target"], llr_scale, init_state)
 
     # Run the column stage
     le_col, l_out, changed = column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec,
-                                          sector["target"], taps, llr_scale)
+                                          sector["target"], taps, llr_scale, init_state)
 
     # Scatter the segment entries back to positions
     seg_mask = (part == 1) & ~void
@@ -242,6 +246,7 @@ def run_pass(cfg, sector, prev, first_pass, taps):
         result[name] = plane
     result["le_dec"] = prev["le_dec"] if prev is not None else np.zeros((cfg["TRACKS"], n))
     result["changed"] = bool(changed.any())
+    result["row_in"] = dict(z=z_cancel, apriori=apriori)
     result["taps_next"] = iti_adapt(cfg, z, erase, void, part, soft_prev, l_out_prev, taps, sector["target"],
                                     iti_settings(cfg, sector), first_pass)
     return result

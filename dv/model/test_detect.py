@@ -10,7 +10,7 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     __package__ = "model"
 
-from model import detect, messages, selftest  # noqa: E402
+from model import detect, float_detect, messages, selftest  # noqa: E402
 
 CFG = dict(READERS=3, TRACKS=3, ISI_MEM=4, WINDOWS=8, LLR_W=6, MAX_SECTOR_BITS=36864)
 
@@ -184,8 +184,25 @@ def check_path_metric_spread(mem, llr_w):
 
 # Column stage against a plain evaluation of one entry
 def test_column_matches_plain_evaluation():
-    cfg = config(WINDOWS=2, ISI_MEM=2)
-    rng = np.random.default_rng(11)
+    for mem, init_state in [(2, 2), (3, 5), (4, 0b1001)]:
+        check_column_matches_plain_evaluation(mem, init_state)
+
+
+def signed8(x):
+    return int(x) - 256 if x >= 128 else int(x)
+
+
+def mark_symbol(init_state, w, q):
+    """Symbol of lane-0 entry q taken from the start state, or None outside the mark's last bits."""
+    position = q - detect.HEAD
+    if w != 0 or position >= 0:
+        return None
+    return 16 if (init_state >> (-position - 1)) & 1 else -16
+
+
+def check_column_matches_plain_evaluation(mem, init_state):
+    cfg = config(WINDOWS=2, ISI_MEM=mem)
+    rng = np.random.default_rng(11 + mem)
     n = 64
     pos, void, part = detect.lane_positions(cfg, n)
     shape = (3,) + pos.shape
@@ -195,16 +212,15 @@ def test_column_matches_plain_evaluation():
     l_out_prev = np.where(void, 0, rng.integers(-31, 32, size=shape))
     le_col_prev = np.where(void, 0, rng.integers(-31, 32, size=shape))
     le_dec = np.where(void, 0, rng.integers(-31, 32, size=shape))
-    target = np.array([[32, 16], [30, 10], [33, 250]])
+    target = np.array([[32, 16, 5, 251], [30, 10, 250, 3], [33, 250, 7, 2]])[:, :mem]
     taps = rng.integers(-20, 20, size=(3, 2, 5)) & 0xFF
     scale = 100
     le_col, l_out, _ = detect.column_stage(cfg, z, erase, void, le_row, l_out_prev, le_col_prev, le_dec,
-                                           target, taps, scale)
-
-    def signed8(x):
-        return int(x) - 256 if x >= 128 else int(x)
+                                           target, taps, scale, init_state)
 
     def soft(t, w, q):
+        if 32 - mem <= q < 32 and mark_symbol(init_state, w, q) is not None:
+            return mark_symbol(init_state, w, q)
         if void[w, q]:
             return 0
         if part[w, q] < 2:
@@ -214,11 +230,13 @@ def test_column_matches_plain_evaluation():
         lam = max(-64, min(63, int(lam)))
         return int(detect.soft_symbol(lam, 6))
 
-    for w, p in [(0, 32), (0, 50), (1, 33), (1, 63)]:
+    # Check every lane-0 position whose history reaches into the mark, and a few others
+    points = [(0, 32 + k) for k in range(mem)] + [(0, 50), (1, 33), (1, 63)]
+    for w, p in points:
         y = []
         for t in range(3):
             f = 64 * int(z[t, w, p])
-            f -= 4 * sum(signed8(target[t][k - 1]) * soft(t, w, p - k) for k in (1, 2))
+            f -= 4 * sum(signed8(target[t][k - 1]) * soft(t, w, p - k) for k in range(1, mem + 1))
             for n_index, other in ((0, t - 1), (1, t + 1)):
                 if 0 <= other < 3:
                     f -= sum(signed8(taps[t][n_index][k]) * soft(other, w, p + k - 2) for k in (0, 1, 3, 4))
@@ -241,8 +259,90 @@ def test_column_matches_plain_evaluation():
             one = max(v for h, v in best.items() if h[t] == 1)
             zero = max(v for h, v in best.items() if h[t] == 0)
             want = max(-31, min(31, (one - zero - (1 << 16) * a + (1 << 15)) >> 16))
-            assert le_col[t, w, p] == want
-            assert l_out[t, w, p] == max(-31, min(31, int(le_row[t, w, p]) + want))
+            assert le_col[t, w, p] == want, (mem, w, p, t)
+            assert l_out[t, w, p] == max(-31, min(31, int(le_row[t, w, p]) + want)), (mem, w, p, t)
+
+
+# Canceller against a plain evaluation at the first data bits
+def test_canceller_takes_mark_bits():
+    for mem, pattern in [(2, 0x069E), (4, 0x069D)]:
+        check_canceller_takes_mark_bits(mem, pattern)
+
+
+def check_canceller_takes_mark_bits(mem, pattern):
+    cfg = config(WINDOWS=2, ISI_MEM=mem)
+    rng = np.random.default_rng(21 + mem)
+    n = 64
+    init_state = pattern & ((1 << mem) - 1)
+    z = rng.integers(-100, 100, size=(3, n))
+    prev = dict(l_out=rng.integers(-31, 32, size=(3, n)), le_col=rng.integers(-31, 32, size=(3, n)),
+                le_dec=rng.integers(-31, 32, size=(3, n)))
+    target = np.array([[32, 16, 0, 0][:mem]] * 3)
+    sector = dict(n=n, z=z, erase=np.zeros((3, n), dtype=bool), target=target, det=dict(llr_scale=64, otf_passes=2),
+                  iti=[np.zeros((2, 5))] * 3, sync_pattern=pattern)
+    taps = rng.integers(-40, 40, size=(3, 2, 5))
+    fixed = detect.run_pass(cfg, sector, prev, first_pass=False, taps=taps)
+    pos, void, _ = detect.lane_positions(cfg, n)
+
+    # Evaluate the estimate with the table symbols and with the double-precision tanh symbols
+    def soft(t, w, q, exact):
+        if q < 0 or q >= void.shape[1]:
+            return 0
+        if 30 <= q < 32 and mark_symbol(init_state, w, q) is not None:
+            return mark_symbol(init_state, w, q)
+        if void[w, q]:
+            return 0
+        lam = int(prev["l_out"][t, pos[w, q]] + prev["le_dec"][t, pos[w, q]])
+        if exact:
+            return float(float_detect.soft_symbol(lam, 6))
+        return int(detect.soft_symbol(max(-64, min(63, lam)), 6))
+
+    def estimate(t, w, q, exact):
+        total = 0
+        for n_index, other in ((0, t - 1), (1, t + 1)):
+            if 0 <= other < 3:
+                total += sum(int(taps[t][n_index][k]) * soft(other, w, q + k - 2, exact) for k in range(5))
+        return total
+
+    residual = float_detect.run_pass(cfg, sector, prev, first_pass=False, taps=taps.astype(float))
+    for w, q in [(0, 32), (0, 33), (0, 40), (1, 32)]:
+        for t in range(3):
+            want = max(-128, min(127, int(z[t, pos[w, q]]) - ((estimate(t, w, q, False) + 32) >> 6)))
+            assert fixed["row_in"]["z"][t, w, q] == want, (mem, w, q, t)
+            want = z[t, pos[w, q]] - estimate(t, w, q, True) / 64.0
+            assert abs(residual["row_in"]["z"][t, w, q] - want) < 1e-9, (mem, w, q, t)
+
+
+# Noise-free sectors that start on the mark's last bits
+def clean_sector(cfg, pattern, target, rng, first_bits, n):
+    tracks, mem = cfg["TRACKS"], cfg["ISI_MEM"]
+    bits = rng.integers(0, 2, size=(tracks, n))
+    bits[:, :len(first_bits)] = first_bits
+    mark = np.array([(pattern >> (15 - i)) & 1 for i in range(16)])
+    written = np.concatenate([np.tile(mark, (tracks, 1)), bits], axis=1)
+    z = channel(written, target[:mem])[:, 16:]
+    return bits, dict(n=n, z=z, erase=np.zeros((tracks, n), dtype=bool), target=np.array([target[:mem]] * tracks),
+                      det=dict(llr_scale=8, otf_passes=1), iti=[np.zeros((2, 5))] * tracks, sync_pattern=pattern)
+
+
+def test_clean_start_decides_first_bits():
+    """Bit 0 of a noise-free PR(1,2,1) sector must be about as confident as a typical bit after it.
+
+    Zero symbols before bit 0 leave it 24 LLR units short, which is 0 at LLR_W 5 and 15 at LLR_W 6. The
+    margin of 2 covers the double-precision model, whose tanh symbols fall just short of 16.
+    """
+    rng = np.random.default_rng(17)
+    for tracks, mem, llr_w, windows in itertools.product((2, 3), (2, 3, 4), (5, 6, 7), (2, 8)):
+        cfg = config(TRACKS=tracks, ISI_MEM=mem, LLR_W=llr_w, WINDOWS=windows)
+        n = max(detect.min_sector_bits(cfg), 256)
+        bits, sector = clean_sector(cfg, 0x069C, [64, 32, 0, 0], rng, [1], n)
+        for model in (detect, float_detect):
+            l_out = model.detect_sector(cfg, sector)["l_out"]
+            label = f"{model.__name__} TRACKS {tracks} ISI_MEM {mem} LLR_W {llr_w} WINDOWS {windows}"
+            assert ((l_out[:, :-1] > 0) == bits[:, :-1]).all(), f"{label}: wrong decisions"
+            typical = np.median(np.abs(l_out[:, 1:-1]))
+            first = np.abs(l_out[:, 0])
+            assert first.min() >= typical - 2, f"{label}: bit 0 LLRs {l_out[:, 0].tolist()}, typical {typical}"
 
 
 def test_first_pass_subtracts_nothing():
