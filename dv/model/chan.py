@@ -26,7 +26,10 @@ class Channel:
     skew: list | None = None
     jitter: float = 0.0
 
-    # Pulse and head geometry, in bits and track pitches
+    # Pulse and head geometry, in bits and track pitches. The response is "erf", a transition response of
+    # width pw50, or "pr121", a band-limited symbol response whose samples at the bit centres are exactly
+    # (1, 2, 1) / 4.
+    response: str = "erf"
     pw50: float = 2.0
     reader_pos: list | None = None
     reader_width: float | None = None
@@ -58,9 +61,11 @@ class Sector:
     # bit grid of the track by a fraction of a bit, as a write splice does. mark_shift maps a
     # reader to a number of bits (1 to 4) by which that reader alone sees the sync mark late.
     # skew_step maps a reader to bits added to its skew from this sector's preamble on, as a
-    # seek to another track can do.
+    # seek to another track can do. first_bits are the first data bits of every track, and the rest
+    # are drawn.
     n: int = 2048
     data: np.ndarray | None = None
+    first_bits: list | None = None
     preamble: int = 256
     postamble: int = 96
     gap: int = 0
@@ -148,6 +153,8 @@ def layout(chan, sectors, rng):
         if sector.data is not None:
             given = np.asarray(sector.data, dtype=np.int8).reshape(-1, sector.n)
             data[1:1 + given.shape[0]] = given
+        if sector.first_bits is not None:
+            data[1:1 + chan.tracks, :len(sector.first_bits)] = sector.first_bits
         pre = np.tile(two_t(sector.preamble), (rows, 1))
         mark = np.tile(sync_bits(sector.sync), (rows, 1))
         post = np.tile(two_t(sector.postamble + sector.gap), (rows, 1))
@@ -179,6 +186,27 @@ def readback(bits, jitter_pos, u, pw50):
         inside = (base + offset >= k0) & (base + offset <= k1) & (base + offset > 0)
         edge = k - 0.5 + jitter_pos[k]
         out += np.where(inside, step[k] * erf(scale * (u - edge)), 0.0)
+    return out
+
+
+def pr121_symbol(t):
+    """Symbol response 0.5 sinc(t) + 0.25 sinc(t - 1) + 0.25 sinc(t + 1), whose spectrum is cos^2."""
+    return 0.5 * np.sinc(t) + 0.25 * (np.sinc(t - 1.0) + np.sinc(t + 1.0))
+
+
+def readback_pr121(bits, jitter_pos, u, span=24):
+    """Noise-free PR(1,2,1) read-back of one track at bit positions u, symbol k centred at u = k."""
+    symbols = 2.0 * bits - 1.0
+    base = np.floor(u).astype(np.int64)
+    last = len(bits) - 1
+    out = np.zeros(len(u))
+
+    # Sum the symbols within the span, whose tails fall as the cube of the distance
+    for offset in range(-span, span + 1):
+        index = base + offset
+        k = np.clip(index, 0, last)
+        inside = (index >= 0) & (index <= last)
+        out += np.where(inside, symbols[k] * pr121_symbol(u - k - jitter_pos[k]), 0.0)
     return out
 
 
@@ -266,7 +294,9 @@ def generate(chan, sectors, seed=1, keep_analog=False):
         seen = late_marks(track_bits, sectors, marks, r)
         signal = np.zeros(samples)
         for row in range(seen.shape[0]):
-            if weights[r, row] > 1e-6:
+            if weights[r, row] > 1e-6 and chan.response == "pr121":
+                signal += weights[r, row] * readback_pr121(seen[row], jitter_pos[row], u)
+            elif weights[r, row] > 1e-6:
                 signal += weights[r, row] * readback(seen[row], jitter_pos[row], u, chan.pw50)
         signal = signal + chan.asym * signal * signal
         level = chan.amplitude * signal
@@ -369,12 +399,36 @@ def bit_response(pw50, taps=3):
     return 0.5 * (erf(scale * (k + 0.5)) - erf(scale * (k - 0.5)))
 
 
+def channel_response(chan, taps=3):
+    """Samples of the channel's isolated bit response at bit centres 0, 1, 2, ..."""
+    if chan.response == "pr121":
+        return pr121_symbol(np.arange(taps, dtype=float))
+    if chan.response != "erf":
+        raise ValueError(f"unknown channel response {chan.response}")
+    return bit_response(chan.pw50, taps)
+
+
+def lone_tap_settings(chan, tap, target, mem=4):
+    """Equalizer start as a partial shadow set: a lone centre tap on the reader that sees each track most,
+    and a target padded with zeros to mem coefficients."""
+    if any(target[mem:]):
+        raise ValueError(f"target {list(target)} has more than {mem} coefficients")
+    weights, _ = cross_track_weights(chan)
+    coefs = (list(target) + [0] * mem)[:mem]
+    eq = []
+    for t in range(chan.tracks):
+        taps = np.zeros((chan.readers, EQ_TAPS), dtype=np.int64)
+        taps[int(np.argmax(weights[:, 1 + t])), CENTRE] = tap
+        eq.append(dict(taps=taps, target=np.asarray(coefs, dtype=np.int64)))
+    return dict(eq=eq)
+
+
 def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     """Register values that suit the channel as a partial shadow set: the
     front-end gain, NCO step, nominal target and a least-squares equalizer
     start point toward a monic target, with the ADC rounding noise as its
     noise term."""
-    pulse = bit_response(chan.pw50)
+    pulse = channel_response(chan)
     weights, _ = cross_track_weights(chan)
     main = weights[:, 1:1 + chan.tracks].max(axis=1)
     peak = chan.amplitude * main.max() * (pulse[0] + 2 * pulse[1])

@@ -3,6 +3,7 @@
 import argparse
 import copy
 import json
+import math
 import os
 import sys
 import time
@@ -258,6 +259,14 @@ def sector_settings(cfg, case, chan, sectors):
     base = reset_settings(cfg)
     if case.get("matched", True):
         base = sample_path.merge(base, channel.matched_settings(chan, mem=cfg["ISI_MEM"]))
+    start = case.get("eq_start")
+    if start:
+        # Load a lone centre tap per track, which suits any build's reader layout
+        lone = channel.lone_tap_settings(chan, int(start["tap"]), start["target"], mem=cfg["ISI_MEM"])
+        freeze = int(start.get("freeze", 0))
+        for entry in lone["eq"]:
+            entry.update(tap_freeze=freeze, target_freeze=freeze)
+        base = sample_path.merge(base, lone)
     base = sample_path.merge(base, case.get("settings", {}))
     result = []
     current = base
@@ -610,6 +619,10 @@ def build(case_path, out_dir, overrides=None, seed=None):
             plusargs.append(f"+reset_during={reset['during']}")
     if "bit_errors" in case:
         plusargs.append(f"+bit_errors={int(case['bit_errors'])}")
+    if "least_confidence" in case:
+        # Hold every decision to a fraction of the largest LLR, rounded up
+        largest = (1 << (cfg["LLR_W"] - 1)) - 1
+        plusargs.append(f"+llr_floor={math.ceil(float(case['least_confidence']) * largest)}")
     if spec:
         plusargs.append(f"+stats={out_dir}/stats.txt")
         plusargs.append(f"+verdict_gap_pct={int(spec.get('verdict_gap_pct', 20))}")

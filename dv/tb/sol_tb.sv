@@ -49,6 +49,7 @@ module sol_tb;
   int                                               board_extra   [NTRACKS];
   int                                               verdicts_lost [NTRACKS];
   int                                               bit_errors    [NTRACKS];
+  int                                               bit_below_floor [NTRACKS];
   int                                               bits_checked  [NTRACKS];
   int                                               bit_messages  [NTRACKS];
   int                                               bit_unmatched [NTRACKS];
@@ -219,6 +220,7 @@ module sol_tb;
         .tuser      (llr_tuser[t]),
         .tlast      (llr_tlast[t]),
         .errors     (bit_errors[t]),
+        .below_floor(bit_below_floor[t]),
         .bits       (bits_checked[t]),
         .messages   (bit_messages[t]),
         .unmatched  (bit_unmatched[t]),
@@ -561,7 +563,11 @@ module sol_tb;
       if (bit_missing[t] != 0) begin
         $display("bit check %0d: FAIL %0d written sectors delivered no decisions", t, bit_missing[t]);
       end
-      if (bit_errors[t] > bit_limit || bit_unmatched[t] != 0 || bit_missing[t] != 0) begin
+      if (bit_below_floor[t] != 0) begin
+        $display("bit check %0d: FAIL %0d right decisions below the LLR floor", t, bit_below_floor[t]);
+      end
+      if (bit_errors[t] > bit_limit || bit_unmatched[t] != 0 || bit_missing[t] != 0
+          || bit_below_floor[t] != 0) begin
         total_failed++;
       end else begin
         total_passed++;

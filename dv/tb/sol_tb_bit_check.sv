@@ -15,6 +15,7 @@ module sol_tb_bit_check
     input  logic [LLR_USER_W-1:0] tuser,
     input  logic                  tlast,
     output int                    errors,
+    output int                    below_floor,
     output int                    bits,
     output int                    messages,
     output int                    unmatched,
@@ -23,6 +24,7 @@ module sol_tb_bit_check
 
   localparam int unsigned EPOCH_KEYS = 1 << TAG_W;
   localparam int MAX_SHIFT = 3;
+  localparam int MAX_LISTED = 4;
 
   logic          [     7:0] written        [$];
   int                       first_beat     [int];
@@ -42,6 +44,11 @@ module sol_tb_bit_check
   int                       key;
   int                       beat;
   int                       message_errors;
+  int                       message_below_floor;
+  int                       listed;
+  string                    faults;
+  int                       llr_floor;
+  int                       magnitude;
   sol_llr_user_t            user;
   logic signed   [LLRW-1:0] llr;
   bit                       decided        [$];
@@ -54,6 +61,7 @@ module sol_tb_bit_check
   // Load the written bits of every sector, keyed by reset epoch and tag
   initial begin
     errors      = 0;
+    below_floor = 0;
     bits        = 0;
     messages    = 0;
     unmatched   = 0;
@@ -63,6 +71,10 @@ module sol_tb_bit_check
     skipping    = 1'b0;
     in_reset    = 1'b1;
     check_shifts = $test$plusargs("check_alignment");
+    llr_floor   = 0;
+    if ($value$plusargs("llr_floor=%d", llr_floor)) begin
+      $display("bit check %0d: every decision needs an LLR magnitude of at least %0d", TRACK, llr_floor);
+    end
     fd = open_expected($sformatf("bit check %0d", TRACK), $sformatf("bits_t%0d.txt", TRACK), path);
     while ($fscanf(
         fd, "%s", token
@@ -104,6 +116,9 @@ module sol_tb_bit_check
         user           = sol_llr_user_t'(tuser);
         key            = epoch * EPOCH_KEYS + int'(user.tag);
         message_errors = 0;
+        message_below_floor = 0;
+        listed         = 0;
+        faults         = "";
         decided.delete();
         skipping       = user.aborted || user.sync_fail || user.overrun;
         if (!skipping && !first_beat.exists(key)) begin
@@ -117,9 +132,19 @@ module sol_tb_bit_check
       if (!skipping && beat < sector_beats[key]) begin
         beat_bits = written[first_beat[key]+beat];
         for (int i = 0; i < BEAT_LLRS; i++) begin
-          llr = tdata[LLRW*i+:LLRW];
+          llr       = tdata[LLRW*i+:LLRW];
+          magnitude = llr < 0 ? -int'(llr) : int'(llr);
           if ((llr > 0) != beat_bits[i]) begin
             message_errors++;
+          end else if (magnitude < llr_floor) begin
+            message_below_floor++;
+          end
+
+          // List the first wrong or unconfident decisions with their LLRs
+          if (((llr > 0) != beat_bits[i] || magnitude < llr_floor) && listed < MAX_LISTED) begin
+            faults = $sformatf("%s bit %0d (written %0d, llr %0d)", faults, BEAT_LLRS * beat + i,
+                               beat_bits[i], llr);
+            listed++;
           end
           decided.push_back(llr > 0);
         end
@@ -134,6 +159,13 @@ module sol_tb_bit_check
           end
           $display("bit check %0d: tag %0d round %0d, %0d bit errors in %0d bits at cycle %0d",
                    TRACK, user.tag, user.round, message_errors, BEAT_LLRS * (beat + 1), cycle);
+          if (message_below_floor != 0) begin
+            $display("bit check %0d: FAIL tag %0d round %0d has %0d right decisions below the LLR floor %0d",
+                     TRACK, user.tag, user.round, message_below_floor, llr_floor);
+          end
+          if (listed != 0) begin
+            $display("bit check %0d: tag %0d round %0d first faults:%s", TRACK, user.tag, user.round, faults);
+          end
 
           // Count the errors against the written bits moved by up to three bits either way
           if (check_shifts) begin
@@ -169,6 +201,7 @@ module sol_tb_bit_check
           end
           delivered[key] = 1'b1;
           errors += message_errors;
+          below_floor += message_below_floor;
           bits += BEAT_LLRS * (beat + 1);
           messages++;
         end
