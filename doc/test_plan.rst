@@ -189,6 +189,12 @@ Test                    Where                           What it drives
 ``skew_window_noisy``   top                             the 19 dB sweep with an asperity over one
                                                         reader's mark in every odd sector, where a
                                                         window clear of flags fits no phase
+``start_pr121*``        top, default, TRACKS 2,         data bit 0 written 1 after a mark ending
+                        ISI_MEM 3 and 2                 in 00 on a clean PR(1,2,1) channel, one
+                                                        pass, equalizer loaded and frozen
+``start_two_pass*``     top, default, TRACKS 2,         data 0 0 1 after the default mark on a
+                        ISI_MEM 3 and 2                 clean PR(1,2,1) channel, two passes, rate
+                                                        offset of 0.4%, equalizer adapting
 ``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
                                                         erasure flags, tail holds and their limit
 ``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
@@ -540,18 +546,51 @@ agree with the reset values of ``EQ_READERS`` and ``ITR_SOURCE``. In the run of
 revision 7e409ee (``make accuracy ACCURACY_ARGS=--layouts``) all 8 layouts of
 the table decoded without error.
 
-A case can ask for two checks beyond the bit-error limit. With
+A case can ask for three checks beyond the bit-error limit. With
 ``check_alignment`` the testbench counts each message's wrong decisions with
 the written bits moved by up to three bits either way, and fails a message
 whose count at its own position is not the smallest, which catches a track
 that slips by a bit within the limit. ``stat_flags`` gives the statistics
 flags that the record of each listed sector must carry, exactly, and
 ``stat_flags_never`` the flags that no record may carry. The runner checks
-both apart from the model. The limit of a case below 30 dB is derived with
+both apart from the model. With ``least_confidence`` the testbench also fails
+every right decision whose LLR magnitude is below that fraction of the
+largest LLR, rounded up (16 of 31 for a fraction of 0.5 at LLR_W 6). For
+every data message the testbench lists the first four wrong or unconfident
+decisions with their positions and LLRs. The limit of a case below 30 dB is derived with
 ``dv/run_accuracy.py --limit CASE``. It runs the double-precision chain on the
 case's channel 0.3 dB below its SNR over eight other seeds, leaves out (and
 reports) tracks that lose lock, and allows the worst track's mean count over
 the case's bits plus three standard deviations.
+
+``start_pr121`` and ``start_two_pass`` check that the column stage and the
+canceller take the last ``ISI_MEM`` bits of the sync mark as known symbols
+before data bit 0. Their channel has the PR(1,2,1) response
+(``response: pr121`` in the case's channel), no noise, and a lone centre tap
+of 511 on the reader over each track (``eq_start``), so the equalized sample
+is twice the read-back and fits the target (64, 32). Every data bit must be
+right and carry at least half the largest LLR. ``start_pr121`` writes the
+mark 0x069C, sets ``SYNC_PATTERN`` to it and writes data bit 0 as 1 on every
+track (``first_bits``), with one pass at an LLR scale of 16. ``start_two_pass``
+writes the default mark and data starting 0 0 1, with two passes at an LLR
+scale of 255, a rate offset of +0.4% and the equalizer adapting from the same
+start. Its sectors are 1,024 bits apart, so that no round is cut, and
+``passes_check`` makes sure that every round ran both passes. Both cases have
+six sectors, and the suite runs each in the default build, at TRACKS 2 and at
+ISI_MEM 3 and 2.
+
+Against the RTL of revision 18f6116, which still reads the lane-0 head as
+void, every variant fails its bit check, and with the model of that revision
+every message matched. In ``start_pr121`` bit 0 had an LLR of 0 on 16 of the
+18 delivered tracks, and so a wrong decision, and an LLR of 1 on the other
+two, while every other bit was right. At TRACKS 2 bit 0 was wrong on 11 of 12
+tracks. In ``start_two_pass`` bit 2 was decided 0 with an LLR of 0 on four
+tracks, after bit 1 had an LLR of 0 in the first pass, and 11 more decisions
+of bits 0 to 2 fell below the floor. At TRACKS 2 bit 2 was wrong on three
+tracks. The ISI_MEM 3 and 2 variants gave the same counts as the default
+build. The canceller's part of the rule changes no LLR in these cases,
+because the running taps stay within two LSBs of zero. It is checked by the
+model's self-test ``test_canceller_takes_mark_bits``.
 
 Corner cases and targets
 ------------------------

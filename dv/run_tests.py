@@ -142,6 +142,15 @@ DEFAULT_SUITE = [
     test("skew_readback", "skew_readback.yaml", seed=54),
     test("skew_window_back", "skew_window_back.yaml", seed=55),
     test("skew_window_noisy", "skew_window_noisy.yaml", seed=1),
+    # Mark bits before data bit 0 in the column stage and the canceller
+    test("start_pr121", "start_pr121.yaml", seed=1),
+    test("start_pr121_tracks_2", "start_pr121.yaml", seed=1, build=dict(TRACKS=2)),
+    test("start_pr121_isi_mem_3", "start_pr121.yaml", seed=1, build=dict(ISI_MEM=3)),
+    test("start_pr121_isi_mem_2", "start_pr121.yaml", seed=1, build=dict(ISI_MEM=2)),
+    test("start_two_pass", "start_two_pass.yaml", seed=2),
+    test("start_two_pass_tracks_2", "start_two_pass.yaml", seed=2, build=dict(TRACKS=2)),
+    test("start_two_pass_isi_mem_3", "start_two_pass.yaml", seed=2, build=dict(ISI_MEM=3)),
+    test("start_two_pass_isi_mem_2", "start_two_pass.yaml", seed=2, build=dict(ISI_MEM=2)),
 ]
 
 # Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
