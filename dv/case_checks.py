@@ -294,7 +294,7 @@ def check_erasures(seen, out_dir):
                                 "without an asperity")
 
             # Expect flags only from the readers that EQ_READERS gives the track
-            own = [(int(r), int(first), int(length)) for _, r, first, length, _ in hits if masks[t] >> int(r) & 1]
+            own = [(int(r), int(first), int(length)) for _, r, first, length, *_ in hits if masks[t] >> int(r) & 1]
             if hits and not own and erase[t].any():
                 failures.append(f"tag {tag} track {t}: {int(erase[t].sum())} positions flagged by a reader that "
                                 "does not mark the track")

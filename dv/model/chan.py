@@ -41,8 +41,11 @@ class Channel:
     asym: float = 0.0
     baseline: float = 0.0
 
-    # Wander is a list of (amplitude, period in bits). An asperity is
-    # (sector, reader, first bit counted from the first data bit, length in bits, amplitude).
+    # Wander is a list of (amplitude, period in bits), each at a drawn phase, or with a sector and a
+    # data bit added, at which it crosses zero (rising for a positive amplitude). An asperity is (sector,
+    # reader, first bit counted from the first data bit, length in bits, amplitude). It falls linearly to
+    # zero over its length, or exponentially with a sixth value, its time constant in samples, and then
+    # ends abruptly.
     wander: list = field(default_factory=list)
     asperities: list = field(default_factory=list)
 
@@ -210,11 +213,14 @@ def readback_pr121(bits, jitter_pos, u, span=24):
     return out
 
 
-def asperity_shape(x, length, amplitude):
+def asperity_shape(x, length, amplitude, decay=None):
     inside = (x >= 0) & (x < length)
     rise = 1.0 - np.exp(-np.maximum(x, 0.0) / 2.0)
-    decay = 1.0 - np.maximum(x, 0.0) / length
-    return np.where(inside, amplitude * rise * decay, 0.0)
+    if decay is None:
+        fall = 1.0 - np.maximum(x, 0.0) / length
+    else:
+        fall = np.exp(-np.maximum(x, 0.0) / decay)
+    return np.where(inside, amplitude * rise * fall, 0.0)
 
 
 def late_marks(track_bits, sectors, marks, reader):
@@ -303,12 +309,19 @@ def generate(chan, sectors, seed=1, keep_analog=False):
         for mark, begin, end in zip(marks, bounds[:-1], bounds[1:]):
             level = np.where((u >= begin) & (u < end), level * mark["gain"], level)
         level += chan.baseline
-        for amplitude, period in chan.wander:
-            level += amplitude * np.sin(2.0 * np.pi * u / period + rng.uniform(0, 2 * np.pi))
-        for index, reader, first, length, amplitude in chan.asperities:
+        for amplitude, period, *crossing in chan.wander:
+            # Draw the phase in every case, so that a given crossing leaves the later draws as they were
+            phase = rng.uniform(0, 2 * np.pi)
+            if crossing:
+                index, bit = crossing
+                phase = -2.0 * np.pi * (marks[int(index)]["data"] + bit) / period
+            level += amplitude * np.sin(2.0 * np.pi * u / period + phase)
+        for index, reader, first, length, amplitude, *decay in chan.asperities:
             if reader == r:
                 start = marks[index]["data"] + first
-                level += asperity_shape(u - start, length, amplitude)
+                # Take the time constant in bits at the sampling rate
+                scale = decay[0] * bits_per_sample if decay else None
+                level += asperity_shape(u - start, length, amplitude, scale)
         analog[r] = level
 
     # Add noise and quantize

@@ -1876,6 +1876,35 @@ def test_chan_baseline_gain_and_slip():
     assert np.array_equal(slipped["sectors"][0]["bit_time"], plain["sectors"][0]["bit_time"])
 
 
+def test_chan_asperity_decay_and_wander_crossing():
+    c = chan.Channel(readers=2, tracks=1, snr_db=None, rate=0.75)
+    sectors = [chan.Sector(n=512)]
+    plain = chan.generate(c, sectors, seed=5, keep_analog=True)
+    start = plain["sectors"][0]["data_start"]
+    u = np.arange(plain["analog"].shape[1]) * plain["bits_per_sample"]
+
+    # Decay exponentially over the given samples and end abruptly after the length
+    c.asperities = [(0, 1, 100, 60, 40.0, 200)]
+    hit = chan.generate(c, sectors, seed=5, keep_analog=True)
+    added = hit["analog"] - plain["analog"]
+    x = u - (start + 100)
+    inside = (x >= 0) & (x < 60)
+    want = 40.0 * (1.0 - np.exp(-x[inside] / 2.0)) * np.exp(-x[inside] / (200 * 0.75))
+    assert np.allclose(added[1, inside], want) and not added[1, ~inside].any() and not added[0].any()
+    assert added[1, inside][-1] > 40.0 * np.exp(-60 / 150) - 0.1
+
+    # Place the zero crossing of the wander, and draw the same noise as with a drawn phase
+    c.asperities = []
+    c.snr_db = 30.0
+    c.wander = [(2.0, 400)]
+    drawn = chan.generate(c, sectors, seed=5, keep_analog=True)
+    c.wander = [(-2.0, 400, 0, 100)]
+    placed = chan.generate(c, sectors, seed=5, keep_analog=True)
+    added = placed["analog"] - plain["analog"]
+    assert np.allclose(added, -2.0 * np.sin(2.0 * np.pi * (u - start - 100) / 400))
+    assert np.allclose(placed["analog_noisy"] - placed["analog"], drawn["analog_noisy"] - drawn["analog"])
+
+
 # Whole sample path
 def path_stimulus(rate=0.9375, offset=0.0, phase=0.3, skew=(0, 20, 40), n_bits=1024, snr=30.0, seed=3,
                   data=None, **channel):
