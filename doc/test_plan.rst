@@ -115,6 +115,18 @@ Test                    Where                           What it drives
 ``fe_wander_asperity``  top                             the stimulus of ``fe_loops`` with a 200-bit
                                                         asperity in the -3 dB sector, no wrong
                                                         decision outside the flagged span
+``fe_ta_wander``        top                             noise-free wander of 3 ADC steps over 1,000
+                                                        bits at baseline shift 8 and a 200-bit
+                                                        asperity on reader 0 that decays over 600
+                                                        samples, no wrong decision outside track
+                                                        0's flagged span
+``fe_ta_readers_4``     top, READERS 4                  the asperity of ``fe_ta_wander`` under a
+                                                        wander of 2 ADC steps at baseline shift 7,
+                                                        readers 0 and 1 carrying track 0
+``fe_ta_wander_fast``   top                             the asperity of ``fe_ta_wander`` at
+                                                        baseline shift 6, under a wander of 3 ADC
+                                                        steps that crosses zero in the middle of
+                                                        the flagged span
 ``ta_sync_reset``       top                             asperity over one reader's mark after reset
 ``ta_sync_skew``        top                             asperity over one reader's mark after a
                                                         sector that measured the skew
