@@ -60,7 +60,7 @@ def default_settings(cfg):
         target[:2] = (0x20, 0x10)
         eq.append(dict(taps=taps, target=target, tap_shift=8, target_shift=8, tap_freeze=0,
                        target_freeze=0, readers=track_readers(readers, tracks, t)))
-    iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=8, freeze=0) for _ in range(tracks)]
+    iti = [dict(taps=np.zeros((2, 5), dtype=np.int64), load=0, shift=10, freeze=0) for _ in range(tracks)]
     return dict(
         fe=dict(asym=0, preamble_level=0, gain=0x400, gain_shift=8, gain_freeze=0, baseline=0, baseline_shift=8,
                 baseline_freeze=0, ta_threshold=200, ta_hangover=16, ta_enable=0),

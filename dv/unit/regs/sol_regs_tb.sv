@@ -277,7 +277,7 @@ module sol_regs_tb;
                    0);
       end
       expect_reg("reset ITI_TAP", track_base(t) + 12'h164, 32'h0);
-      expect_reg("reset ITI_CTRL", track_base(t) + 12'h180, 32'h8);
+      expect_reg("reset ITI_CTRL", track_base(t) + 12'h180, 32'hA);
     end
     check("bank 0 gain", 32'(bank[0].fe.gain), 32'h400);
     check("bank 1 sector bits", 32'(bank[1].det.sector_bits), 32'd2048);
