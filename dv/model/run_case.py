@@ -137,8 +137,11 @@ def skew_word(skews):
 
 
 def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, label, skew_clear=False,
-                   skew_load=None, skew_read=False):
+                   skew_load=None, skew_read=False, byte_lanes=False):
     """Write the registers that differ from the shadow set, then arm, all before the pulse.
+
+    With byte_lanes, a write strobes only the byte lanes that differ, so the other fields keep the values
+    that the design holds, its reset values included.
 
     Returns the number of shadow writes and the lines of the stored skew accesses: clear and load (a line or
     None) and read, a list of (script line index, line, address) whose data is filled in from the model.
@@ -152,7 +155,11 @@ def program_sector(script, cfg, shadow_regs, settings, earliest, pulse_line, lab
         raise ValueError(f"{label}: {len(changed)} register writes do not fit before the pulse at line {pulse_line}")
     cycle = start
     for addr, value in changed:
-        cycle = script.access(cycle, OP_WRITE, addr, value)
+        lanes = 0xFFFFFFFF
+        if byte_lanes:
+            differ = value ^ shadow_regs[addr]
+            lanes = sum(0xFF << (8 * b) for b in range(4) if (differ >> (8 * b)) & 0xFF)
+        cycle = script.access(cycle, OP_WRITE, addr, value, lanes)
         shadow_regs[addr] = value
 
     # Clear, load and read the stored skews just before the pulse, after the sector before has stored its own
@@ -504,7 +511,7 @@ def build(case_path, out_dir, overrides=None, seed=None):
             options = (entries[index] or {}) if index < len(entries) else {}
             count, lines = program_sector(script, cfg, shadow_regs, entry, previous, line, f"sector {index}",
                                           bool(options.get("skew_clear")), options.get("skew_load"),
-                                          bool(options.get("skew_read")))
+                                          bool(options.get("skew_read")), bool(case.get("byte_writes")))
             log(f"sector {index}: {count} register writes before line {line}")
             sequence.append(entry)
 

@@ -63,15 +63,15 @@ module sol_tb_apb
 
   // Drive one access and return the read data
   task automatic access (input logic write, input logic [APB_ADDR_W-1:0] address,
-                         input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] result,
-                         output logic slave_error);
+                         input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strobes,
+                         output logic [APB_DATA_W-1:0] result, output logic slave_error);
     int waits;
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
     paddr   <= address;
     pwdata  <= write ? wdata : '0;
-    pstrb   <= write ? 4'hf : 4'h0;
+    pstrb   <= write ? strobes : 4'h0;
     pprot   <= 3'b000;
     @(posedge clk);
     held = !rst_n;
@@ -113,10 +113,10 @@ module sol_tb_apb
   endtask
 
   task automatic write_reg(input logic [APB_ADDR_W-1:0] address,
-                           input logic [APB_DATA_W-1:0] wdata);
+                           input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strobes);
     logic [APB_DATA_W-1:0] unused;
     logic slave_error;
-    access (1'b1, address, wdata, unused, slave_error);
+    access (1'b1, address, wdata, strobes, unused, slave_error);
     if (slave_error) begin
       $display("apb: write %h = %h answered with pslverr at cycle %0d", address, wdata, cycle);
     end
@@ -125,7 +125,7 @@ module sol_tb_apb
   task automatic read_reg(input logic [APB_ADDR_W-1:0] address,
                           output logic [APB_DATA_W-1:0] result);
     logic slave_error;
-    access (1'b0, address, '0, result, slave_error);
+    access (1'b0, address, '0, 4'h0, result, slave_error);
     if (slave_error) begin
       $display("apb: read %h answered with pslverr at cycle %0d", address, cycle);
     end
@@ -222,13 +222,14 @@ module sol_tb_apb
 
         case (op)
           OP_WRITE: begin
-            write_reg(addr, data);
+            // Strobe the byte lanes that the mask covers
+            write_reg(addr, data, {|mask[31:24], |mask[23:16], |mask[15:8], |mask[7:0]});
 
             // Read back a write that was held through reset
             // The target must be a plain read-write register for the comparison to hold.
             if (held) begin
               read_reg(addr, readback);
-              if (readback == data) begin
+              if ((readback & mask) == (data & mask)) begin
                 passed++;
               end else begin
                 $display("apb: FAIL write %h = %h held through reset reads back %h at cycle %0d",
