@@ -369,13 +369,14 @@ def bit_response(pw50, taps=3):
     return 0.5 * (erf(scale * (k + 0.5)) - erf(scale * (k - 0.5)))
 
 
-def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
+def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7, own_reader=False):
     """Register values that suit the channel as a partial shadow set: the
     front-end gain, NCO step, nominal target and a least-squares equalizer
     start point toward a monic target, with the ADC rounding noise as its
-    noise term."""
+    noise term. With own_reader, each track's equalizer uses only the reader
+    nearest the track, fitted to that track alone."""
     pulse = bit_response(chan.pw50)
-    weights, _ = cross_track_weights(chan)
+    weights, positions = cross_track_weights(chan)
     main = weights[:, 1:1 + chan.tracks].max(axis=1)
     peak = chan.amplitude * main.max() * (pulse[0] + 2 * pulse[1])
     gain = int(round(1024 * level / (4.0 * peak)))
@@ -389,8 +390,8 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     symbols = 2.0 * rng.integers(0, 2, size=(chan.tracks + 2, length)) - 1.0
     span = np.concatenate([pulse[:0:-1], pulse])
     reader_y = np.zeros((chan.readers, length))
+    scale = level / (main.max() * (pulse[0] + 2 * pulse[1]))
     for r in range(chan.readers):
-        scale = level / (main.max() * (pulse[0] + 2 * pulse[1]))
         for row in range(chan.tracks + 2):
             response = np.convolve(symbols[row], span, mode="same")
             reader_y[r] += scale * weights[r, row] * np.roll(response, 1)
@@ -410,7 +411,16 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7):
     for t in range(chan.tracks):
         a = symbols[1 + t]
         wanted = 32.0 * (a[rows] + sum(coefs[i] * a[rows - 1 - i] for i in range(mem)))
-        solution = np.linalg.solve(gram, columns.T @ wanted)
+        if own_reader:
+            # Leave the neighbour tracks out of the fit, so that they reach the track's samples through the target
+            nearest = int(np.argmin(np.abs(positions - t)))
+            own = scale * weights[nearest, 1 + t] * np.roll(np.convolve(a, span, mode="same"), 1)
+            single = np.stack([own[rows + CENTRE - k] for k in range(EQ_TAPS)], axis=1)
+            solution = np.zeros((chan.readers, EQ_TAPS))
+            solution[nearest] = np.linalg.solve(single.T @ single + len(rows) * noise * np.eye(EQ_TAPS),
+                                                single.T @ wanted)
+        else:
+            solution = np.linalg.solve(gram, columns.T @ wanted)
         taps = np.round(256 * solution).astype(np.int64).reshape(chan.readers, EQ_TAPS)
 
         # Refuse taps beyond the register range, because clipped taps no longer equalize the track

@@ -263,8 +263,10 @@ def sectors_from_case(case, tracks=3):
 def sector_settings(cfg, case, chan, sectors):
     """Full shadow set for every sector, or None where the case leaves the pulse unarmed."""
     base = reset_settings(cfg)
-    if case.get("matched", True):
-        base = sample_path.merge(base, channel.matched_settings(chan, mem=cfg["ISI_MEM"]))
+    matched = case.get("matched", True)
+    if matched:
+        options = matched if isinstance(matched, dict) else {}
+        base = sample_path.merge(base, channel.matched_settings(chan, mem=cfg["ISI_MEM"], **options))
     base = sample_path.merge(base, case.get("settings", {}))
     result = []
     current = base
