@@ -1,4 +1,4 @@
-"""Erasure and adapted-target checks of top-level cases"""
+"""Erasure, adapted-target, pass and canceller tap checks of top-level cases"""
 
 import contextlib
 import math
@@ -14,17 +14,26 @@ if ROOT not in sys.path:
     sys.path.insert(0, ROOT)
 
 from dv.model import chan as channel  # noqa: E402
-from dv.model import lifecycle, messages, run_case  # noqa: E402
+from dv.model import detect, lifecycle, messages, run_case  # noqa: E402
 
 ERASURE_OPTION = "erasure_check"
 TARGET_OPTION = "target_check"
 PASSES_OPTION = "passes_check"
+TAPS_OPTION = "taps_check"
+
+# Span of the own-track fit around the target, positions left out at each sector edge, and a tap's value
+# of one sample LSB per unit symbol
+FIT_LEAD = 2
+FIT_LAG = 1
+FIT_EDGE = 8
+TAP_ONE = 4
 REPORT = "erasures.txt"
 
 SECTORS = 0x030
 TARGET_LAST = 0x110
 
 STAT_MATCHED = re.compile(r"^apb: statistics record of tag (\d+) matched \(info ([0-9a-fA-F]+)\)", re.MULTILINE)
+TAPS_UPDATE = re.compile(r"^taps: track (\d+) update (\d+) at cycle \d+:((?: n\d+(?: -?\d+)+)+)\s*$", re.MULTILINE)
 SIM_LOGS = ("sim.log", "verilator.log")
 
 # Cross-track weight from which a reader carries a track
@@ -58,7 +67,8 @@ class Capture:
         self.erasures = bool(self.case.get(ERASURE_OPTION))
         self.target = self.case.get(TARGET_OPTION)
         self.passes = self.case.get(PASSES_OPTION)
-        self.active = self.erasures or bool(self.target) or bool(self.passes)
+        self.taps = self.case.get(TAPS_OPTION)
+        self.active = self.erasures or bool(self.target) or bool(self.passes) or bool(self.taps)
         self.outcomes = []
         self.cfg = None
 
@@ -155,10 +165,7 @@ def read_statistics(seen, out_dir):
             groups.append([messages.stat_words(cfg, outcome["tag"], [lifecycle.KIND_FLAG[outcome["kind"]]])])
     messages.write_stats(os.path.join(out_dir, "stats.txt"), groups)
     append_accesses(out_dir, [(lifecycle.OP_STAT, run_case.STAT_LEVEL, 0, 0xFFFFFFFF)] * len(groups))
-    with open(os.path.join(out_dir, "plusargs.txt")) as handle:
-        plusargs = handle.read().strip()
-    with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
-        handle.write(f"{plusargs} +stats={out_dir}/stats.txt\n")
+    add_plusarg(out_dir, f"+stats={out_dir}/stats.txt")
     log(f"{len(groups)} statistics records read after the script")
 
 
@@ -184,8 +191,45 @@ def read_targets(seen, out_dir):
     log(f"EQ_TARGET_LAST read after {len(seen.outcomes)} sectors, expecting {target.tolist()}")
 
 
+def add_plusarg(out_dir, plusarg):
+    with open(os.path.join(out_dir, "plusargs.txt")) as handle:
+        plusargs = handle.read().strip()
+    with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
+        handle.write(f"{plusargs} {plusarg}\n")
+
+
+def model_taps(seen):
+    """The canceller taps that the model writes back after every pass, per track in tag order."""
+    updates = [[] for _ in range(seen.cfg["TRACKS"])]
+    for outcome in seen.outcomes:
+        if outcome["kind"] != "ok":
+            continue
+        for result in outcome["trace"]:
+            taps = detect.signed_coef(np.asarray(result["taps_next"]), detect.ITI_COEF_W)
+            for t in range(seen.cfg["TRACKS"]):
+                updates[t].append(taps[t])
+    return updates
+
+
+def write_taps(seen, out_dir):
+    """Give the testbench every tap write-back of the model, one packed word per update."""
+    if seen.case.get("lifecycle"):
+        raise ValueError("the tap check follows tag order and does not support a case with retries or cuts")
+    if seen.cfg["TRACKS"] < 2:
+        raise ValueError("the tap check needs a build with the canceller (TRACKS 2 or 3)")
+    mask = (1 << detect.ITI_COEF_W) - 1
+    for t, updates in enumerate(model_taps(seen)):
+        with open(os.path.join(out_dir, f"taps_t{t}.txt"), "w") as handle:
+            for taps in updates:
+                word = sum((int(taps[n, k]) & mask) << (detect.ITI_COEF_W * (detect.ITI_TAPS * n + k))
+                           for n in range(2) for k in range(detect.ITI_TAPS))
+                handle.write(f"{word:x}\n")
+    add_plusarg(out_dir, f"+taps={out_dir}")
+    log(f"{len(model_taps(seen)[0])} tap write-backs per track given to the testbench")
+
+
 def prepare(seen, out_dir):
-    """Add the register reads that the case's checks need to its script."""
+    """Add the register reads and model files that the case's checks need."""
     if not seen.active:
         return
     if seen.erasures and not seen.case.get("lifecycle"):
@@ -194,6 +238,8 @@ def prepare(seen, out_dir):
         read_statistics(seen, out_dir)
     if seen.target:
         read_targets(seen, out_dir)
+    if seen.taps:
+        write_taps(seen, out_dir)
 
 
 def check_target(seen):
@@ -237,6 +283,8 @@ def check(seen, out_dir):
         failures += check_target(seen)
     if seen.passes:
         failures += check_passes(seen, out_dir)
+    if seen.taps:
+        failures += check_taps(seen, out_dir)
     for failure in failures:
         log(f"FAIL {failure}")
     return failures
@@ -348,4 +396,74 @@ def check_passes(seen, out_dir):
         elif records[tag] != wanted:
             failures.append(f"tag {tag}: STAT_INFO gives {records[tag]} passes, not {wanted}")
     log(f"passes in the statistics records by tag: {records}, {wanted} wanted in each")
+    return failures
+
+
+def channel_taps(seen, out_dir):
+    """Canceller taps of the channel per track and present neighbour, fitted by least squares to the
+    model's equalized samples of every delivered sector against the written bits, in tap units."""
+    cfg = seen.cfg
+    tracks = cfg["TRACKS"]
+    bits = read_bits(out_dir, tracks)
+    fitted = []
+    for t in range(tracks):
+        present = detect.neighbours(cfg, t)
+        rows, values = [], []
+        for outcome in seen.outcomes:
+            if outcome["kind"] != "ok":
+                continue
+            n = outcome["record"]["n"]
+            z = np.asarray(outcome["record"]["z"], dtype=float).reshape(tracks, n)
+            symbols = [2.0 * bits[u][outcome["tag"] % 256][:n] - 1.0 for u in range(tracks)]
+
+            # Fit the track's own response over a span wider than the target, and each neighbour over the taps
+            columns = [np.roll(symbols[t], k) for k in range(-FIT_LEAD, cfg["ISI_MEM"] + FIT_LAG + 1)]
+            for _, other in present:
+                columns += [np.roll(symbols[other], 2 - k) for k in range(detect.ITI_TAPS)]
+            rows.append(np.stack(columns, axis=1)[FIT_EDGE:n - FIT_EDGE])
+            values.append(z[t, FIT_EDGE:n - FIT_EDGE])
+        solution, *_ = np.linalg.lstsq(np.concatenate(rows), np.concatenate(values), rcond=None)
+        own = FIT_LEAD + cfg["ISI_MEM"] + FIT_LAG + 1
+        taps = {}
+        for index, (n, _) in enumerate(present):
+            first = own + detect.ITI_TAPS * index
+            taps[n] = TAP_ONE * solution[first:first + detect.ITI_TAPS]
+        fitted.append(taps)
+    return fitted
+
+
+def check_taps(seen, out_dir):
+    """Return the failures of the design's tap write-backs, empty when every present neighbour's taps
+    converge on the channel's.
+
+    The largest tap error of a neighbour may not grow from one write-back to the next unless it stays
+    within the allowed error, and it must end within that error.
+    """
+    cfg = seen.cfg
+    within = float(seen.taps["within"])
+    designed = [[] for _ in range(cfg["TRACKS"])]
+    for track, _, values in TAPS_UPDATE.findall(latest_log(out_dir)):
+        numbers = [int(value) for value in values.split() if not value.startswith("n")]
+        designed[int(track)].append(np.array(numbers, dtype=np.int64).reshape(2, detect.ITI_TAPS))
+    wanted = model_taps(seen)
+    fitted = channel_taps(seen, out_dir)
+    failures = []
+    for t in range(cfg["TRACKS"]):
+        if len(designed[t]) != len(wanted[t]):
+            failures.append(f"track {t}: {len(designed[t])} tap write-backs, the model has {len(wanted[t])}")
+        if not designed[t]:
+            continue
+        for n, channel_taps_n in fitted[t].items():
+            errors = [float(np.abs(taps[n] - channel_taps_n).max()) for taps in designed[t]]
+            log(f"track {t} neighbour {n}: channel taps {np.round(channel_taps_n, 1).tolist()}, written back "
+                f"{[taps[n].tolist() for taps in designed[t]]}, largest error {[round(e, 1) for e in errors]}")
+            for index in range(1, len(errors)):
+                if errors[index] > max(errors[index - 1], within):
+                    failures.append(f"track {t} neighbour {n}: tap error grew from {errors[index - 1]:.1f} to "
+                                    f"{errors[index]:.1f} at write-back {index}")
+                    break
+            if errors[-1] > within:
+                failures.append(f"track {t} neighbour {n}: last taps {designed[t][-1][n].tolist()} are "
+                                f"{errors[-1]:.1f} from the channel's {np.round(channel_taps_n, 1).tolist()}, "
+                                f"more than {within:g}")
     return failures

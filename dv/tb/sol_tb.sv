@@ -79,6 +79,10 @@ module sol_tb;
   int                                               latency_limit;
   int                                               sector_clocks;
 
+  int                                               taps_passed   [NTRACKS];
+  int                                               taps_failed   [NTRACKS];
+  int                                               taps_left     [NTRACKS];
+
   int                                               scenario_passed;
   int                                               scenario_failed;
   int                                               timeout;
@@ -273,6 +277,28 @@ module sol_tb;
       .limit        (latency_limit),
       .sector_clocks(sector_clocks)
   );
+
+  // Compare the canceller's tap write-backs with the model
+  if (NTRACKS > 1) begin : g_taps
+    for (genvar t = 0; t < NTRACKS; t++) begin : g_track
+      sol_tb_taps_monitor #(
+          .TRACK(t)
+      ) u_taps_monitor (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .cycle (cycle),
+          .taps  (u_dut.g_track[t].g_2d.u_iti.taps_next),
+          .valid (u_dut.g_track[t].g_2d.u_iti.taps_next_valid),
+          .passed(taps_passed[t]),
+          .failed(taps_failed[t]),
+          .left  (taps_left[t])
+      );
+    end
+  end else begin : g_no_taps
+    assign taps_passed[0] = 0;
+    assign taps_failed[0] = 0;
+    assign taps_left[0]   = 0;
+  end
 
 `ifdef SOL_TB_BOUNDARY
   // Compare unit boundaries with the model traces
@@ -535,6 +561,12 @@ module sol_tb;
     end
 `endif
     for (int t = 0; t < NTRACKS; t++) begin
+      total_passed += taps_passed[t];
+      total_failed += taps_failed[t];
+      if (taps_left[t] != 0) begin
+        $display("taps %0d: FAIL %0d of the model's updates never came", t, taps_left[t]);
+        total_failed++;
+      end
       total_passed += board_passed[t];
       total_failed += board_failed[t] + board_extra[t] + (verdicts_lost[t] != 0 ? 1 : 0);
       if (!board_done[t]) begin

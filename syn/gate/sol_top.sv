@@ -65,8 +65,8 @@ module sol_top
   );
 
   // Hold the testbench's internal probes idle, because the netlist is flat. A
-  // case that needs them (an expected scheduler scenario, or the activity at a
-  // reset) fails on the netlist.
+  // case that needs them (an expected scheduler scenario, the activity at a
+  // reset or the canceller's tap write-backs) fails on the netlist.
   if (1) begin : u_itc
     sol_slot_state_e [SLOTS-1:0] slot_state;
     logic [SLOTS-1:0][ROUND_W-1:0] slot_round;
@@ -87,6 +87,14 @@ module sol_top
       struct packed {logic valid;} in[NWINDOWS];
       for (genvar w = 0; w < NWINDOWS; w++) begin : g_window
         assign in[w] = '0;
+      end
+    end
+    if (NTRACKS > 1) begin : g_2d
+      if (1) begin : u_iti
+        logic [NEIGHBORS-1:0][ITI_TAPS-1:0][ITI_COEF_W-1:0] taps_next;
+        logic taps_next_valid;
+        assign taps_next = '0;
+        assign taps_next_valid = 1'b0;
       end
     end
   end
