@@ -144,7 +144,8 @@ DEFAULT_SUITE = [
     test("skew_window_noisy", "skew_window_noisy.yaml", seed=1),
 ]
 
-# Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
+# Full sectors at 1.5 Gb/s that measure throughput and latency, the absorbed-stall rules and the
+# canceller's adaptation at its reset shift
 THROUGHPUT_SUITE = [
     test("throughput", "throughput.yaml", seed=30),
     test("throughput_ready", "throughput_ready.yaml", seed=30),
@@ -152,6 +153,9 @@ THROUGHPUT_SUITE = [
     test("throughput_snr28", "throughput_snr28.yaml", seed=30),
     test("throughput_stall_3pass", "throughput_stall_3pass.yaml", seed=30),
     test("throughput_3pass_cut", "throughput_3pass_cut.yaml", seed=30),
+    test("iti_reset_shift", "iti_reset_shift.yaml", seed=30),
+    test("iti_reset_shift_r4t2", "iti_reset_shift_r4t2.yaml", seed=30,
+         build=dict(READERS=4, TRACKS=2, ISI_MEM=3, WINDOWS=4, LLR_W=7)),
 ]
 
 LONG_SUITE = [
