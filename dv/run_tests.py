@@ -154,7 +154,7 @@ THROUGHPUT_SUITE = [
     test("throughput_stall_3pass", "throughput_stall_3pass.yaml", seed=30),
     test("throughput_3pass_cut", "throughput_3pass_cut.yaml", seed=30),
     test("iti_reset_shift", "iti_reset_shift.yaml", seed=30),
-    test("iti_reset_shift_r4t2", "iti_reset_shift_r4t2.yaml", seed=30,
+    test("iti_reset_tracks_2", "iti_reset_tracks_2.yaml", seed=30,
          build=dict(READERS=4, TRACKS=2, ISI_MEM=3, WINDOWS=4, LLR_W=7)),
 ]
 
