@@ -240,8 +240,9 @@ Set ``freeze`` for sectors whose neighbour data is constant or periodic over
 long runs (all ones, 2T or ``111000``, for example). On constant data the five
 taps of a neighbour see the same symbol, so only their sum is observable, and
 the update moves all five together by the same step. The top-level test
-``freeze_periodic`` (``make test-top``) measured up to 7 LSB in one pass on
-all-ones data at shift 8, and at most 1 LSB on periodic ``111000`` data.
+``freeze_periodic`` (``make test-top``) measured a move of 2 LSB in one pass
+on all-ones data at the reset shift of 10, and at most 1 LSB on periodic
+``111000`` data.
 
 Update timing
 -------------
