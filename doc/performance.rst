@@ -19,7 +19,9 @@ clocks, of which the sector itself takes T = 9,830 clocks. Figures measured
 before this gap was set ran with a 208-bit preamble and a 9,912-clock period.
 In the first four tests every sector gets two passes on the fly, and the ITI
 canceller adapts from zero taps. Two more tests run three
-passes a round (see below).
+passes a round (see below). The group also holds ``iti_reset_shift`` and
+``iti_reset_tracks_2``, which check the canceller's tap adaptation at its
+reset shift over full sectors and are described in the test plan.
 
 A test passes when every message matches the bit-exact model and leaves once
 and in order, when no message carries the ``cut``, ``overrun``, ``aborted`` or

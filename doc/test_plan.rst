@@ -209,6 +209,13 @@ Test                    Where                           What it drives
                                                         90%, always, or stalled, latency per sector,
                                                         three-pass rounds inside the absorbed-stall
                                                         rules and past the pass deadline
+``iti_reset_shift``     top, throughput group           six full sectors at 1.5 Gb/s on a noise-free
+                                                        channel with neighbour tracks at 0.1, taps
+                                                        loaded 24 high in tap 1 and then adapted at
+                                                        the reset shift, every tap write-back checked
+``iti_reset_tracks_2``  top, throughput group           ``iti_reset_shift`` on READERS 4, TRACKS 2,
+                                                        ISI_MEM 3, WINDOWS 4 and LLR_W 7, with a gap
+                                                        that leaves room for both passes
 ``full_sector``         top, long suite                 one 36,864-bit sector, two passes
 ``random_*``            top                             cases drawn from a seed by
                                                         ``dv/tests/make_random.py`` (see below)
@@ -327,6 +334,40 @@ ending at 38 or 39 from 48 (``make test-top TOP_ARGS="--only gpr_target"``).
 Its adapted target differs from the loaded one on every track, and a coverage
 run of this test alone (``dv/coverage/run_coverage.py --units --top
 gpr_target``) hits COVER_GPR, and ``make coverage`` now includes it.
+
+A case with ``taps_check`` has the testbench compare every tap write-back of
+every canceller (``taps_next`` in the clock of ``taps_next_valid``) with the
+model's, in order, and a missing or extra write-back fails the test.
+``dv/case_checks.py`` then fits the channel's taps for each track and present
+neighbour by least squares, from the model's equalized samples and the written
+bits. The test fails when the largest tap error of a write-back exceeds both
+the one before it and ``within``, or when the last write-back ends more than
+``within`` from the fit. With ``byte_writes`` a register write strobes only the
+byte lanes that change, so a field that the case never sets keeps the design's
+reset value. ``iti_reset_shift`` sets LOAD this way and so runs every sector
+at the reset value of ``ITI_CTRL``'s SHIFT, which the model takes from the
+register map.
+
+Both canceller cases equalize each track with its nearest reader alone toward
+``1 + 2D + D^2``, so that the neighbour tracks stay in the samples. The fitted
+channel taps are about (11, 21, 11, 0, 0), and ``within`` is 2. The
+table gives the cases with the RTL of revision 18f6116, whose reset shift is
+8, and with the reset shift of 10 (``make test-throughput`` with ``--only``).
+The taps are tap 1 of track 1's neighbour 0 after each sector.
+
+======================  =====  ==========  ============================  =======
+Test                    Shift  Wrong bits  Tap 1 after sectors 0 to 5    Result
+======================  =====  ==========  ============================  =======
+``iti_reset_shift``     8      0, 1230, 0  -15, 67, -36, 93, -68, 127    fail
+``iti_reset_shift``     10     0, 0, 0     34, 27, 24, 22, 22, 22        pass
+``iti_reset_tracks_2``  8      0, 0        -14, 63, -29, 81, -51, 107    fail
+``iti_reset_tracks_2``  10     0, 0        34, 27, 24, 22, 21, 21        pass
+======================  =====  ==========  ============================  =======
+
+At shift 8 the wrong bits of ``iti_reset_shift`` are 8, 2, 177 and 1043 in
+sectors 2 to 5, the messages differ from the model's from sector 1 on, and
+the tap check fails on every present neighbour. ``iti_reset_tracks_2`` loses
+no bit in its six sectors, and it fails on the model match and the tap check.
 
 Random cases
 ------------
@@ -504,7 +545,8 @@ Two-dimensional equalizer and LMS        ``unit eq2d``, top-level tests      COV
 GPR target adaptation                    ``gpr_target``                      COVER_GPR         covered
 Triple-buffered sector store             ``unit itc``, top-level tests       COVER_SBUF        covered
 Row max-log-MAP lanes, warm-up           ``unit row``, ``two_pass_w*``       COVER_ROW         covered
-ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``       COVER_ITI         covered
+ITI canceller and tap adaptation         ``unit col``, ``two_pass_w*``,      COVER_ITI         covered
+                                         ``iti_reset_shift``
 Column trellis, one-sided boundaries     ``unit col``, ``two_pass_w*``       COVER_COL         covered
 Two passes on the fly, early stop        ``unit itc``, ``two_pass_w*``       COVER_OTF         covered
 Retry rounds from the buffer             ``unit itc``, ``retry_verdicts``    COVER_RETRY       covered
