@@ -156,7 +156,8 @@ DEFAULT_SUITE = [
     test("start_two_pass_isi_mem_2", "start_two_pass.yaml", seed=2, build=dict(ISI_MEM=2)),
 ]
 
-# Full sectors at 1.5 Gb/s that measure throughput and latency, and the absorbed-stall rules
+# Full sectors at 1.5 Gb/s that measure throughput and latency, the absorbed-stall rules and the
+# canceller's adaptation at its reset shift
 THROUGHPUT_SUITE = [
     test("throughput", "throughput.yaml", seed=30),
     test("throughput_ready", "throughput_ready.yaml", seed=30),
@@ -164,6 +165,9 @@ THROUGHPUT_SUITE = [
     test("throughput_snr28", "throughput_snr28.yaml", seed=30),
     test("throughput_stall_3pass", "throughput_stall_3pass.yaml", seed=30),
     test("throughput_3pass_cut", "throughput_3pass_cut.yaml", seed=30),
+    test("iti_reset_shift", "iti_reset_shift.yaml", seed=30),
+    test("iti_reset_tracks_2", "iti_reset_tracks_2.yaml", seed=30,
+         build=dict(READERS=4, TRACKS=2, ISI_MEM=3, WINDOWS=4, LLR_W=7)),
 ]
 
 LONG_SUITE = [
