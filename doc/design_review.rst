@@ -645,3 +645,65 @@ way.
        self-tests. ``skew_window_back`` and ``skew_window_noisy`` run the
        rule at the top level, and the first of them also passes on the
        previous RTL.
+
+Data faults on legal input
+--------------------------
+
+Three faults gave wrong hard decisions on legal input. D1 and D2 are fixed in
+the specification, both models and the RTL. D3 is open and listed among the
+known issues, because no change of the baseline loop alone reaches the blocks
+that follow the flagged span.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A clean PR(1,2,1) channel at rate 0.9375 with target (64, 32) and
+       ``SYNC_PATTERN`` 0x069C. The column stage took the void head of lane
+       0 as soft symbol 0, so its observation of data bits 0 to
+       ``ISI_MEM - 1`` kept the downtrack ISI of the mark bits and
+       ``le_col`` argued against the data. Bit 0 came out with an LLR of 0
+       to 3 on every track. The canceller took the neighbours' positions -2
+       and -1 as 0 in the same way.
+     - high
+     - Every track carries the same mark before its data, so the column
+       stage takes the last ``ISI_MEM`` head positions of lane 0, and the
+       canceller a neighbour's positions -2 and -1, as full-strength symbols
+       from the slot's start state (Lane streams, and the Soft symbols of
+       both units).
+     - ``start_pr121`` and ``start_two_pass`` in four builds, which fail on
+       the previous RTL, ``unit col``, and the model self-tests.
+   * - D2
+     - Full 36,864-bit sectors at the reset ``ITI_CTRL``. The tap update at
+       shift 8 took 2.25 times the least-squares step, above the stability
+       bound of 2, so the taps oscillated and grew by about 1.25 per update.
+       With taps loaded 24 high in tap 1 on a noise-free channel, track 1
+       lost bits from sector 2 on.
+     - high
+     - The reset shift is 10, which removes 0.56 of the tap error per update
+       on a full sector. The canceller section gives the stable shifts for a
+       sector of ``N`` bits (Tap adaptation).
+     - ``iti_reset_shift`` and ``iti_reset_tracks_2`` in the throughput
+       group, which fail on the previous RTL, and ``unit regs``.
+   * - D3
+     - A baseline wander of 2 to 3 ADC steps over 1,000 to 2,000 bits and a
+       200-bit asperity on one reader. The loop drops the errors of flagged
+       blocks and holds the baseline over the span, while the wander moves
+       on. Wrong decisions follow the span (7 to 25 in the cases).
+     - high
+     - Open. A valid error of the first blocks after the span reaches the
+       samples only 14 to 16 blocks later, so a step to the mean of the
+       first errors after the span, tried in the bit-exact model and the
+       RTL, cut these cases from 7, 25, 20 and 24 wrong decisions to 6, 10,
+       10 and 35 and was not kept. A baseline that follows the wander across
+       the span removed every one in the model, so the fix must either carry
+       the baseline across the span or keep the blocks after it out of the
+       decisions while the loop still learns from them.
+     - ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4`` and
+       ``fe_ta_wander_fast``, all listed as known issues.
