@@ -138,11 +138,11 @@ given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
 |---|---|
 | `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,063, regs 922, itr 628, fe 3,693, eq2d 202, trellis 16, all passing in the simulator and Verilator |
-| `make test-model` | 13 detection and 125 sample-path model self-tests pass, among them the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 104 of 105 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `fe_wander_asperity` fails as a listed known issue, with every message matching the model; the 105 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 32 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
-| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times (a target and figures for 36,864-bit sectors, since a shorter sector can take longer than two of its own sector times), and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives |
+| `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,071, regs 922, itr 628, fe 3,693, eq2d 202, trellis 16, all passing in the simulator and Verilator |
+| `make test-model` | 15 detection and 126 sample-path model self-tests pass, among them the sync mark's bits before data bit 0 in the column stage and the canceller, the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
+| `make test-top` | 112 of 116 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4` and `fe_ta_wander_fast` fail as listed known issues, with every message matching the model; the 116 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times (a target and figures for 36,864-bit sectors, since a shorter sector can take longer than two of its own sector times), and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives; at the reset canceller shift, taps loaded 24 high in tap 1 converge over six full sectors without a wrong bit (`iti_reset_shift`, and `iti_reset_tracks_2` in a READERS 4, TRACKS 2, ISI_MEM 3, WINDOWS 4, LLR_W 7 build) |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0113 bit at 0.5 and 0.0178 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75% offset) is counted as lost, flags no estimate and borrows its peer's frequency |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
 | `make itr-seeds ITR_SEEDS_ARGS=--seeds 256` | not met over other stimulus seeds: 29 of 16,640 runs miss a timing target, a known issue. Without an upset, 15 of 7,680 runs at 0.94 and 2 at 0.5 are not acquired by bit 100 (16 of them with a frequency preset 8% or more off, and one at 0.5 with a preset 1.04 times the offset that peaks at 0.0511 bit); with a trellis upset at 0.94, 9 of 512 runs are late and 7 reach the 0.02-bit RMS limit (worst 0.0233 bit); one restart run reaches 0.0205 bit. Over the runs without an upset the preset error has a standard deviation of 3.98% of the offset at 0.94 and 4.02% at 0.5, and 427 and 488 runs are 8% or more off, where a Gaussian of that spread gives 458 and 475 |
@@ -166,19 +166,25 @@ given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: a top-level test fails, the timing targets are missed over other
+release: four top-level tests fail, the timing targets are missed over other
 stimulus seeds, and the synthesis, layout and proof items below are not met.
 
 Failing tests:
 
-- Baseline wander across an asperity (`fe_wander_asperity`). The front end
-  drops the loop errors of flagged blocks, so the baseline stays where it was
-  over the flagged span and for about 14 blocks after it, until the errors of
-  the first unflagged blocks reach the samples through the rebase. The case
-  puts a 200-bit asperity into the -3 dB sector of the `fe_loops` stimulus,
-  whose wander moves on meanwhile. Track 1 then has 7 wrong decisions after
-  the flagged span (bits 1158 to 1234, `make test-top`), where none are
-  allowed. Without the asperity the loops follow the wander: `fe_loops`
+- Baseline wander across an asperity (`fe_wander_asperity`, `fe_ta_wander`,
+  `fe_ta_readers_4` and `fe_ta_wander_fast`). The front end drops the loop
+  errors of flagged blocks, so the baseline stays where it was over the
+  flagged span and for about 14 blocks after it, until the errors of the
+  first unflagged blocks reach the samples through the rebase, while the
+  wander moves on. `fe_wander_asperity` puts a 200-bit asperity into the
+  -3 dB sector of the `fe_loops` stimulus, and track 1 then has 7 wrong
+  decisions after the flagged span (bits 1158 to 1234, `make test-top`),
+  where none are allowed. The three other cases put an asperity that decays
+  over 600 samples under a noise-free wander of 2 or 3 ADC steps over 1,000
+  bits, at baseline shifts 8, 7 (READERS 4) and 6, and have 25, 20 and 24
+  wrong decisions after the span. No error measured after the span reaches
+  the samples of the 14 to 16 blocks that follow it, so a faster recovery of
+  the loop alone does not remove them (see `doc/design_review.rst`, D3). Without the asperity the loops follow the wander: `fe_loops`
   (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6
   at rate 0.5) decode without a wrong bit in `make test-top`.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
@@ -211,6 +217,11 @@ Failing tests:
 
 Not met:
 
+- Synthesis and layout of this revision. Its RTL differs from 7cf92f5 in the
+  column stage, the canceller and the reset value of `ITI_CTRL`, and neither
+  `make synth` nor `make pnr`, `make equiv` or `make gate-sim` has been run
+  on it. The figures below and in the table above are those of the revisions
+  they name.
 - Synthesis. The default build meets 2.5 ns after the repair estimate, but 19
   endpoint groups of b44e510 are worse than -150 ps before repair, after two
   rounds of register stages and the pipelined window read of the sync unit:
