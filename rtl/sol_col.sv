@@ -71,20 +71,13 @@ module sol_col #(
 
 `ifndef SYNTHESIS
   logic in_stream;
-  logic stream_before;
 
   assign in_stream = rd_late[0][0].valid && !rd_late[0][0].tail;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_before <= 1'b0;
-    end else begin
-      stream_before <= in_stream;
-    end
-  end
-
   a_start_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_before && in_stream |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      in_stream
+  ) && in_stream |-> $stable(
       start
   ))
   else $error("sol_col: start state changed inside a pass");
