@@ -127,8 +127,10 @@ acquisition budget of the timing recovery specification.
 Each figure names the target that measured it. The targets are the
 requirements' figures. The lint, test, proof, mutant and coverage figures are
 those of the integration run (`.ci/run` on a clean clone with an empty HOME)
-of revision 7cf92f5, which passed in 39 minutes. `make accuracy` ran on
-42fcb07, whose RTL and models are those of 7cf92f5, and `make synth` on
+of revision a2950f5, which passed in 33 minutes. `make accuracy` ran on
+42fcb07, whose RTL and models are those of 7cf92f5 and predate the column
+stage's start state and the canceller's reset shift of a2950f5, and was not
+run again. `make synth` ran on
 b44e510, which lacks only the drift limit and the phase rule of a reader
 corrected for distance. The layout, equivalence and gate-level figures are
 given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
