@@ -156,9 +156,9 @@ given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
 | `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"` | 4,096 sectors at 19 dB, with a reader missing its mark in 66 sectors: no track placed off its bits and no track lost after the first sector; 3 tracks lost, each in the first sector after reset where a reader misses its mark (a listed limitation). The drift between the preamble windows is +328.7 and -326.3/1024 bit at +0.5% and -0.5%, with standard deviations of 55.5 and 56.3; 7 drifts wrap past half a bit and 209 more exceed the limit of 448, and each counts as a lost window 2. Before the drift limit and the phase rule for a reader corrected for distance the same run lost 7 tracks after the first sector and placed 1 a bit late, and on revision 8f5d323, before the timing look-ahead, it placed 5 tracks off their bits and lost 12 |
 | `make accuracy` | met on revision 42fcb07, whose RTL and models are those of 7cf92f5: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision chain at 19.53 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
-| `make mutants` | all 31 mutants run (30 drawn and one written for the asperity hold's quiet release): 22 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`); m36, written later for the rebase of flagged samples, is killed by that testbench alone (`dv/mutants/run_mutants.py --only m36`) and survives the top-level asperity tests |
+| `make mutants` | all 32 mutants run (30 drawn, one written for the asperity hold's quiet release and m36 for the rebase of flagged samples): 23 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`), and m36 is killed by that testbench alone and survives the top-level asperity tests |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
-| `make coverage` | 99.4% of lines and 98.4% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
+| `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build on b44e510: 1,959,108 cells and 339,146 registers, 0.95 mm2, 31 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 19 endpoint groups are worse than -150 ps before repair (worst -416 ps in a row lane's forward branch metrics, see `syn/README.rst`) |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on b44e510, with the slew repair on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +134.6 and +47.4 ps, fast +659.9 and +10.5 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`). Not met on 7cf92f5: setup at the slow corner by 1.4 ps on 3 chip enable registers of a working-bank macro column, and 2 minimum-step violations of the router on metal 8 in one net; its hold (+73.2 and +20.6 ps), slew and capacitance are met |
 | `make equiv` | the routed netlists of b44e510 (about 900 s) and of 7cf92f5 (about 11 minutes) proved equal to their RTL with no difference (`EQ_BUDGET_S=2400`) |
