@@ -93,3 +93,6 @@ if { $pass > 2 } {
   routed_slew_extract
   routed_slew_report "after the repair"
 }
+
+# Route the nets of the router's last violations again
+source [file join [file dirname [info script]] routed_drc.tcl]
