@@ -24,220 +24,224 @@ You run the unit testbenches with ``make test-units`` (or ``make unit-NAME`` and
 ``make test-top``. The row detector's build corners run with
 ``dv/unit/row/run.sh``.
 
-======================  ==============================  =============================================
-Test                    Where                           What it drives
-======================  ==============================  =============================================
-``unit sync``           ``dv/unit/sync``                mark errors at every lane offset, skews up
-                                                        to 66 bits, missing readers, preamble bits
-                                                        dropped or repeated in acquisition, flags
-                                                        before a missing mark over some or all of
-                                                        its phase windows, windows before bit 128,
-                                                        skews loaded after reset, with a clear and
-                                                        in the clock of a sector's store, sync
-                                                        failures, resets
-``unit itr``            ``dv/unit/itr``                 front end and timing recovery acquisition
-                                                        at both rate ends, offsets and 16 phases,
-                                                        trellis upsets, markers at the end of
-                                                        acquisition, an asperity over preamble
-                                                        window 2 or window 1, a follower and the
-                                                        substitute frequencies
-``unit row``            ``dv/unit/row``                 row lanes against the model's vectors, six
-                                                        build corners, random initial state
-``unit col``            ``dv/unit/col``                 canceller and column stage, tap adaptation
-                                                        and convergence
-``unit itc``            ``dv/unit/itc``                 scheduler and sector buffer handoff, cuts,
-                                                        overruns, merging, retry rounds, resets
-``unit regs``           ``dv/unit/regs``                reset values, strobes, errors, banks,
-                                                        interrupts, statistics queue, reset,
-                                                        reads held across reset, stored-skew
-                                                        read-back and loads with byte strobes
-``single``              top, every build of the suite   one sector, one pass
-``back_to_back``        top                             four sectors with their own settings, sink
-                                                        ready 60%
-``rate_050``            top                             rate ratio 0.5
-``rate_094``            top                             rate ratio 0.94
-``skew_limit``          top                             reader skews 0, 32 and 64 bits
-``asperity``            top                             200-bit thermal asperity in mid-sector
-``gate_after_last``     top                             gate falls 16 bits after the last data bit
-``gate_skew_limit``     top                             the same with reader skews 0, 32 and 64 bits
-``gate_mid``            top                             gate falls in mid-sector, next sector follows
-``sync_fail``           top                             a sector whose mark no reader matches
-``merge_stall``         top                             ten sync failures while the sink stalls
-``reset_mid``           top                             reset in mid-traffic, pulse in the first
-                                                        clock after it
-``two_pass_w*``         top, WINDOWS 2, 7 and 8         two passes with ITI taps loaded
-``retry_verdicts``      top                             retry on, the older sector fails until its
-                                                        eight passes are spent, the younger passes,
-                                                        one track fails alone, a stray verdict
-``gate_retry``          top                             gate falls while the older sector runs a
-                                                        retry round, next sector follows
-``wait_release``        top                             every slot sent or waiting when a sector
-                                                        arrives, late failing verdict
-``wait_pressure``       top                             a waiting slot released by pressure while
-                                                        the third sector fills
-``pressure_cut``        top                             back-to-back sectors, budget 6, so rounds
-                                                        are cut
-``overrun_recover``     top                             sink stalls until two sectors overrun, then
-                                                        a sector and a sync failure follow
-``settings_retry``      top                             every setting group changes between sectors,
-                                                        two sectors armed during a retry round
-``settings_values``     top                             new values of the front-end, sync pattern and
-                                                        detector settings in back-to-back sectors
-``settings_nominal``    top                             the timing recovery's nominal target changes
-                                                        between sectors
-``settings_eq``         top                             new equalizer taps and target values loaded
-                                                        for a sector
-``gpr_target``          top                             target (48, 24, 0, 0) loaded against frozen
-                                                        taps solved for another target, target
-                                                        read back from ``EQ_TARGET_LAST``
-``freeze_periodic``     top                             periodic and all-ones data, adaptation
-                                                        frozen and then on
-``abort_after_three``   top                             gate falls in the fourth of five sectors
-``stat_missing``        top                             asperity over one reader's mark, so the
-                                                        record shows a missing reader and erasures
-``reset_fill``          top                             reset while a sector fills, the next pulse
-                                                        in reset
-``reset_pass``          top                             reset during a pass between two fills
-``reset_send``          top                             reset while a partly sent message waits on
-                                                        a stalled sink
-``reset_apb``           top                             reset in the access phase of a register write
-``reset_pulse``         top                             sector pulse sampled in the last clock of
-                                                        reset
-``reset_short``         top                             reset that spans one clock edge
-``eq_fast``             top                             fast equalizer and target adaptation at rate
-                                                        0.5
-``fe_loops``            top                             +3 and -3 dB gain error, baseline offset with
-                                                        wander, 12% asymmetry, preamble estimate
-``fe_loops_slow``       top                             the stimulus of ``fe_loops`` at baseline
-                                                        shift 7
-``fe_wander_050``       top                             the loops of ``fe_loops`` at rate 0.5, with
-                                                        baseline shift 6 and the same wander
-``fe_wander_asperity``  top                             the stimulus of ``fe_loops`` with a 200-bit
-                                                        asperity in the -3 dB sector, no wrong
-                                                        decision outside the flagged span
-``fe_ta_wander``        top                             noise-free wander of 3 ADC steps over 1,000
-                                                        bits at baseline shift 8 and a 200-bit
-                                                        asperity on reader 0 that decays over 600
-                                                        samples, no wrong decision outside track
-                                                        0's flagged span
-``fe_ta_readers_4``     top, READERS 4                  the asperity of ``fe_ta_wander`` under a
-                                                        wander of 2 ADC steps at baseline shift 7,
-                                                        readers 0 and 1 carrying track 0
-``fe_ta_wander_fast``   top                             the asperity of ``fe_ta_wander`` at
-                                                        baseline shift 6, under a wander of 3 ADC
-                                                        steps that crosses zero in the middle of
-                                                        the flagged span
-``ta_sync_reset``       top                             asperity over one reader's mark after reset
-``ta_sync_skew``        top                             asperity over one reader's mark after a
-                                                        sector that measured the skew
-``ta_sync_lead``        top                             the leading reader misses its mark at the
-                                                        64-bit skew limit
-``ta_sync_offset``      top                             ``random_70`` with an asperity over reader
-                                                        2's mark in a sector whose count offsets
-                                                        differ from the measuring sector's
-``skew_limit_slack``    top                             reader 0 trails by 64 bits at rate 0.83,
-                                                        and the first sector measures 65
-``asperity_hangover``   top                             200-bit asperity with a hangover of 80
-                                                        samples after the tail hold
-``asperity_weak``       top                             200-bit asperity of 30 ADC steps, whose
-                                                        window sum falls below the threshold early
-``acq_*``               top                             16 sectors at rate 0.5 and 0.94, offsets of
-                                                        +-0.5%, four write phases each
-``acq_094_sweep_*``     top                             16 write phases per offset at rate 0.94,
-                                                        at 30 dB and at 19 dB, with the earliest
-                                                        mark the formatter allows
-``acq_094_missing``     top                             the 19 dB sweep at -0.5% on seed 5003,
-                                                        where reader 1 misses its mark in sector 11
-                                                        and reader 2 in sector 13, and each must be
-                                                        placed from the phase before its predicted
-                                                        start
-``acq_094_place_late``  top                             the 19 dB sweep at +0.5% on seed 5094,
-                                                        where reader 0 takes a false mark in sector
-                                                        14 and is corrected from a stored skew one
-                                                        bit high, and track 0 must stay aligned
-``acq_094_place_lost``  top                             the 19 dB sweep at +0.5% on seed 5040,
-                                                        where reader 0's drift in sector 14 wraps
-                                                        to -498, window 2 must count as lost, and
-                                                        track 0 must stay aligned
-``acq_050_borrow``      top                             asperity over preamble window 2 of the
-                                                        earliest reader at rate 0.5, with another
-                                                        reader 64 bits later, no wrong bit
-``fe_restart_frozen``   top                             back-to-back sectors at rate 0.94, all ones
-                                                        3 dB hot with every loop frozen, then an
-                                                        adapting sector with no wrong bit
-``slicer_110``          top                             110-periodic data at 24 dB through the
-                                                        nominal target (16, 32, 16)
-``ta_window_1``         top                             asperity that saturates preamble window 1 of
-                                                        one reader's acquisition
-``ta_window_2``         top                             asperity that saturates preamble window 2 of
-                                                        one reader's acquisition
-``skew_two_bits``       top                             asperity over one reader's mark in a sector
-                                                        whose skew differs by two bits from the
-                                                        stored one
-``fe_gain_frozen``      top                             gain frozen, baseline free, preamble
-                                                        estimate on, offset of 10 ADC steps
-``skew_reset_40``       top                             reader 2 trails by 40 bits from the first
-                                                        sector after reset
-``skew_late_mark``      top                             reader 0 alone finds the mark of one sector
-                                                        one bit late, at 20 dB
-``skew_limit_window``   top                             reader 2 trails by 64 bits while the mark
-                                                        search takes the best match in its window
-``leader_asperity``     top, READERS 4                  asperity over preamble window 2 of lead
-                                                        reader 0 at a rate offset of -0.5%
-``low_snr``             top                             four sectors at 19 dB with jitter, reader
-                                                        skew and a rate offset
-``skew_missing_lead``   top                             reader 0 misses its mark in the first sector
-                                                        after reset, reader 1 in the next
-``skew_seek``           top                             stored skews cleared by firmware before the
-                                                        sector from which two readers' skews change
-``skew_load_reset``     top                             head's skews loaded by firmware after reset,
-                                                        asperity over one reader's mark in the
-                                                        first sector at rate 0.94
-``skew_readback``       top                             stored skews and valid bits read back after
-                                                        sectors, a clear and a load
-``skew_window_back``    top                             asperity over a mark and the 15 bits before
-                                                        it at rate 0.94, with the reader one bit
-                                                        later than stored, placed from window 5
-``skew_window_noisy``   top                             the 19 dB sweep with an asperity over one
-                                                        reader's mark in every odd sector, where a
-                                                        window clear of flags fits no phase
-``start_pr121*``        top, default, TRACKS 2,         data bit 0 written 1 after a mark ending
-                        ISI_MEM 3 and 2                 in 00 on a clean PR(1,2,1) channel, one
-                                                        pass, equalizer loaded and frozen
-``start_two_pass*``     top, default, TRACKS 2,         data 0 0 1 after the default mark on a
-                        ISI_MEM 3 and 2                 clean PR(1,2,1) channel, two passes, rate
-                                                        offset of 0.4%, equalizer adapting
-``unit fe``             ``dv/unit/fe``                  preamble estimate, freezes, restarts,
-                                                        erasure flags, tail holds and their limit
-``unit eq2d``           ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
-                                                        gaps in the input stream, no target drift
-                                                        under zero-mean noise
-``unit trellis``        ``dv/unit/trellis``             tentative decisions against an arithmetic
-                                                        model and a long-traceback reference, two
-                                                        targets, noisy, periodic and erased data,
-                                                        survivors forced one bit late
-``make test-model``     ``dv/model``                    self-tests of the bit-exact and
-                                                        double-precision models
-``make acq-budget``     ``dv/run_acq_budget.py``        phase error of the double-precision timing
-                                                        recovery from block J to bit 100 at rates
-                                                        0.5 and 0.94, offsets of ±0.5% and 16 start
-                                                        phases with the unit test's noise and
-                                                        jitter, outside CI
-``throughput*``         top, throughput group           six full sectors at 1.5 Gb/s, sink ready
-                                                        90%, always, or stalled, latency per sector,
-                                                        three-pass rounds inside the absorbed-stall
-                                                        rules and past the pass deadline
-``iti_reset_shift``     top, throughput group           six full sectors at 1.5 Gb/s on a noise-free
-                                                        channel with neighbour tracks at 0.1, taps
-                                                        loaded 24 high in tap 1 and then adapted at
-                                                        the reset shift, every tap write-back checked
-``iti_reset_tracks_2``  top, throughput group           ``iti_reset_shift`` on READERS 4, TRACKS 2,
-                                                        ISI_MEM 3, WINDOWS 4 and LLR_W 7, with a gap
-                                                        that leaves room for both passes
-``full_sector``         top, long suite                 one 36,864-bit sector, two passes
-``random_*``            top                             cases drawn from a seed by
-                                                        ``dv/tests/make_random.py`` (see below)
-======================  ==============================  =============================================
+========================  ==============================  =============================================
+Test                      Where                           What it drives
+========================  ==============================  =============================================
+``unit sync``             ``dv/unit/sync``                mark errors at every lane offset, skews up
+                                                          to 66 bits, missing readers, preamble bits
+                                                          dropped or repeated in acquisition, flags
+                                                          before a missing mark over some or all of
+                                                          its phase windows, windows before bit 128,
+                                                          skews loaded after reset, with a clear and
+                                                          in the clock of a sector's store, sync
+                                                          failures, resets
+``unit itr``              ``dv/unit/itr``                 front end and timing recovery acquisition
+                                                          at both rate ends, offsets and 16 phases,
+                                                          trellis upsets, markers at the end of
+                                                          acquisition, an asperity over preamble
+                                                          window 2 or window 1, a follower and the
+                                                          substitute frequencies
+``unit row``              ``dv/unit/row``                 row lanes against the model's vectors, six
+                                                          build corners, random initial state
+``unit col``              ``dv/unit/col``                 canceller and column stage, tap adaptation
+                                                          and convergence
+``unit itc``              ``dv/unit/itc``                 scheduler and sector buffer handoff, cuts,
+                                                          overruns, merging, retry rounds, resets
+``unit regs``             ``dv/unit/regs``                reset values, strobes, errors, banks,
+                                                          interrupts, statistics queue, reset,
+                                                          reads held across reset, stored-skew
+                                                          read-back and loads with byte strobes
+``single``                top, every build of the suite   one sector, one pass
+``back_to_back``          top                             four sectors with their own settings, sink
+                                                          ready 60%
+``rate_050``              top                             rate ratio 0.5
+``rate_094``              top                             rate ratio 0.94
+``skew_limit``            top                             reader skews 0, 32 and 64 bits
+``asperity``              top                             200-bit thermal asperity in mid-sector
+``gate_after_last``       top                             gate falls 16 bits after the last data bit
+``gate_skew_limit``       top                             the same with reader skews 0, 32 and 64 bits
+``gate_mid``              top                             gate falls in mid-sector, next sector follows
+``sync_fail``             top                             a sector whose mark no reader matches
+``merge_stall``           top                             ten sync failures while the sink stalls
+``reset_mid``             top                             reset in mid-traffic, pulse in the first
+                                                          clock after it
+``two_pass_w*``           top, WINDOWS 2, 7 and 8         two passes with ITI taps loaded
+``retry_verdicts``        top                             retry on, the older sector fails until its
+                                                          eight passes are spent, the younger passes,
+                                                          one track fails alone, a stray verdict
+``gate_retry``            top                             gate falls while the older sector runs a
+                                                          retry round, next sector follows
+``wait_release``          top                             every slot sent or waiting when a sector
+                                                          arrives, late failing verdict
+``wait_pressure``         top                             a waiting slot released by pressure while
+                                                          the third sector fills
+``pressure_cut``          top                             back-to-back sectors, budget 6, so rounds
+                                                          are cut
+``overrun_recover``       top                             sink stalls until two sectors overrun, then
+                                                          a sector and a sync failure follow
+``settings_retry``        top                             every setting group changes between sectors,
+                                                          two sectors armed during a retry round
+``settings_values``       top                             new values of the front-end, sync pattern and
+                                                          detector settings in back-to-back sectors
+``settings_nominal``      top                             the timing recovery's nominal target changes
+                                                          between sectors
+``settings_eq``           top                             new equalizer taps and target values loaded
+                                                          for a sector
+``gpr_target``            top                             target (48, 24, 0, 0) loaded against frozen
+                                                          taps solved for another target, target
+                                                          read back from ``EQ_TARGET_LAST``
+``freeze_periodic``       top                             periodic and all-ones data, adaptation
+                                                          frozen and then on
+``abort_after_three``     top                             gate falls in the fourth of five sectors
+``stat_missing``          top                             asperity over one reader's mark, so the
+                                                          record shows a missing reader and erasures
+``reset_fill``            top                             reset while a sector fills, the next pulse
+                                                          in reset
+``reset_pass``            top                             reset during a pass between two fills
+``reset_send``            top                             reset while a partly sent message waits on
+                                                          a stalled sink
+``reset_apb``             top                             reset in the access phase of a register write
+``reset_pulse``           top                             sector pulse sampled in the last clock of
+                                                          reset
+``reset_short``           top                             reset that spans one clock edge
+``eq_fast``               top                             fast equalizer and target adaptation at rate
+                                                          0.5
+``fe_loops``              top                             +3 and -3 dB gain error, baseline offset with
+                                                          wander, 12% asymmetry, preamble estimate
+``fe_loops_slow``         top                             the stimulus of ``fe_loops`` at baseline
+                                                          shift 7
+``fe_wander_050``         top                             the loops of ``fe_loops`` at rate 0.5, with
+                                                          baseline shift 6 and the same wander
+``fe_wander_asperity``    top                             the stimulus of ``fe_loops`` with a 200-bit
+                                                          asperity in the -3 dB sector, no wrong
+                                                          decision outside the flagged span
+``fe_ta_wander``          top                             noise-free wander of 3 ADC steps over 1,000
+                                                          bits at baseline shift 8 and a 200-bit
+                                                          asperity on reader 0 that decays over 600
+                                                          samples, no wrong decision outside track
+                                                          0's flagged span
+``fe_ta_readers_4``       top, READERS 4                  the asperity of ``fe_ta_wander`` under a
+                                                          wander of 2 ADC steps at baseline shift 7,
+                                                          readers 0 and 1 carrying track 0
+``fe_ta_wander_fast``     top                             the asperity of ``fe_ta_wander`` at
+                                                          baseline shift 6, under a wander of 3 ADC
+                                                          steps that crosses zero in the middle of
+                                                          the flagged span
+``fe_wander_readers_4``   top, READERS 4                  noise-free wander of 2 ADC steps over 1,500
+                                                          bits in phase on all four readers, at the
+                                                          reset baseline shift and with no asperity,
+                                                          no wrong bit on any track
+``ta_sync_reset``         top                             asperity over one reader's mark after reset
+``ta_sync_skew``          top                             asperity over one reader's mark after a
+                                                          sector that measured the skew
+``ta_sync_lead``          top                             the leading reader misses its mark at the
+                                                          64-bit skew limit
+``ta_sync_offset``        top                             ``random_70`` with an asperity over reader
+                                                          2's mark in a sector whose count offsets
+                                                          differ from the measuring sector's
+``skew_limit_slack``      top                             reader 0 trails by 64 bits at rate 0.83,
+                                                          and the first sector measures 65
+``asperity_hangover``     top                             200-bit asperity with a hangover of 80
+                                                          samples after the tail hold
+``asperity_weak``         top                             200-bit asperity of 30 ADC steps, whose
+                                                          window sum falls below the threshold early
+``acq_*``                 top                             16 sectors at rate 0.5 and 0.94, offsets of
+                                                          +-0.5%, four write phases each
+``acq_094_sweep_*``       top                             16 write phases per offset at rate 0.94,
+                                                          at 30 dB and at 19 dB, with the earliest
+                                                          mark the formatter allows
+``acq_094_missing``       top                             the 19 dB sweep at -0.5% on seed 5003,
+                                                          where reader 1 misses its mark in sector 11
+                                                          and reader 2 in sector 13, and each must be
+                                                          placed from the phase before its predicted
+                                                          start
+``acq_094_place_late``    top                             the 19 dB sweep at +0.5% on seed 5094,
+                                                          where reader 0 takes a false mark in sector
+                                                          14 and is corrected from a stored skew one
+                                                          bit high, and track 0 must stay aligned
+``acq_094_place_lost``    top                             the 19 dB sweep at +0.5% on seed 5040,
+                                                          where reader 0's drift in sector 14 wraps
+                                                          to -498, window 2 must count as lost, and
+                                                          track 0 must stay aligned
+``acq_050_borrow``        top                             asperity over preamble window 2 of the
+                                                          earliest reader at rate 0.5, with another
+                                                          reader 64 bits later, no wrong bit
+``fe_restart_frozen``     top                             back-to-back sectors at rate 0.94, all ones
+                                                          3 dB hot with every loop frozen, then an
+                                                          adapting sector with no wrong bit
+``slicer_110``            top                             110-periodic data at 24 dB through the
+                                                          nominal target (16, 32, 16)
+``ta_window_1``           top                             asperity that saturates preamble window 1 of
+                                                          one reader's acquisition
+``ta_window_2``           top                             asperity that saturates preamble window 2 of
+                                                          one reader's acquisition
+``skew_two_bits``         top                             asperity over one reader's mark in a sector
+                                                          whose skew differs by two bits from the
+                                                          stored one
+``fe_gain_frozen``        top                             gain frozen, baseline free, preamble
+                                                          estimate on, offset of 10 ADC steps
+``skew_reset_40``         top                             reader 2 trails by 40 bits from the first
+                                                          sector after reset
+``skew_late_mark``        top                             reader 0 alone finds the mark of one sector
+                                                          one bit late, at 20 dB
+``skew_limit_window``     top                             reader 2 trails by 64 bits while the mark
+                                                          search takes the best match in its window
+``leader_asperity``       top, READERS 4                  asperity over preamble window 2 of lead
+                                                          reader 0 at a rate offset of -0.5%
+``low_snr``               top                             four sectors at 19 dB with jitter, reader
+                                                          skew and a rate offset
+``skew_missing_lead``     top                             reader 0 misses its mark in the first sector
+                                                          after reset, reader 1 in the next
+``skew_seek``             top                             stored skews cleared by firmware before the
+                                                          sector from which two readers' skews change
+``skew_load_reset``       top                             head's skews loaded by firmware after reset,
+                                                          asperity over one reader's mark in the
+                                                          first sector at rate 0.94
+``skew_readback``         top                             stored skews and valid bits read back after
+                                                          sectors, a clear and a load
+``skew_window_back``      top                             asperity over a mark and the 15 bits before
+                                                          it at rate 0.94, with the reader one bit
+                                                          later than stored, placed from window 5
+``skew_window_noisy``     top                             the 19 dB sweep with an asperity over one
+                                                          reader's mark in every odd sector, where a
+                                                          window clear of flags fits no phase
+``start_pr121*``          top, default, TRACKS 2,         data bit 0 written 1 after a mark ending
+                          ISI_MEM 3 and 2                 in 00 on a clean PR(1,2,1) channel, one
+                                                          pass, equalizer loaded and frozen
+``start_two_pass*``       top, default, TRACKS 2,         data 0 0 1 after the default mark on a
+                          ISI_MEM 3 and 2                 clean PR(1,2,1) channel, two passes, rate
+                                                          offset of 0.4%, equalizer adapting
+``unit fe``               ``dv/unit/fe``                  preamble estimate, freezes, restarts,
+                                                          erasure flags, tail holds and their limit
+``unit eq2d``             ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
+                                                          gaps in the input stream, no target drift
+                                                          under zero-mean noise
+``unit trellis``          ``dv/unit/trellis``             tentative decisions against an arithmetic
+                                                          model and a long-traceback reference, two
+                                                          targets, noisy, periodic and erased data,
+                                                          survivors forced one bit late
+``make test-model``       ``dv/model``                    self-tests of the bit-exact and
+                                                          double-precision models
+``make acq-budget``       ``dv/run_acq_budget.py``        phase error of the double-precision timing
+                                                          recovery from block J to bit 100 at rates
+                                                          0.5 and 0.94, offsets of ±0.5% and 16 start
+                                                          phases with the unit test's noise and
+                                                          jitter, outside CI
+``throughput*``           top, throughput group           six full sectors at 1.5 Gb/s, sink ready
+                                                          90%, always, or stalled, latency per sector,
+                                                          three-pass rounds inside the absorbed-stall
+                                                          rules and past the pass deadline
+``iti_reset_shift``       top, throughput group           six full sectors at 1.5 Gb/s on a noise-free
+                                                          channel with neighbour tracks at 0.1, taps
+                                                          loaded 24 high in tap 1 and then adapted at
+                                                          the reset shift, every tap write-back checked
+``iti_reset_tracks_2``    top, throughput group           ``iti_reset_shift`` on READERS 4, TRACKS 2,
+                                                          ISI_MEM 3, WINDOWS 4 and LLR_W 7, with a gap
+                                                          that leaves room for both passes
+``full_sector``           top, long suite                 one 36,864-bit sector, two passes
+``random_*``              top                             cases drawn from a seed by
+                                                          ``dv/tests/make_random.py`` (see below)
+========================  ==============================  =============================================
 
 The lifecycle tests, from ``retry_verdicts`` on, script the decoder model's
 verdicts. A pass verdict is one beat long, and a fail verdict carries ``N / 8``
