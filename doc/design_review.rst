@@ -704,6 +704,16 @@ that follow the flagged span.
        10 and 35 and was not kept. A baseline that follows the wander across
        the span removed every one in the model, so the fix must either carry
        the baseline across the span or keep the blocks after it out of the
-       decisions while the loop still learns from them.
+       decisions while the loop still learns from them. The second was tried
+       in the bit-exact model as a recovery span, in which the flags stay on
+       after the hold and the hangover while the samples keep their values
+       and their loop errors. With a step to the mean of the first 8 errors
+       of the span, a span of 20 blocks left no wrong decision on 288
+       noise-free inputs but 5 in ``fe_ta_wander``, and spans of 24 and 28
+       blocks left 3 and 4. A loop at baseline shift 6 or less within a span
+       of 52 blocks cleared those inputs and the four cases, but it lengthens
+       every flagged span by about 198 bits, and ``leader_asperity``,
+       ``ta_window_1`` and ``ta_window_2``, with their asperities in the
+       preamble, then failed. Neither was built.
      - ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4`` and
        ``fe_ta_wander_fast``, all listed as known issues.
