@@ -130,11 +130,9 @@ those of the integration run (`.ci/run` on a clean clone with an empty HOME)
 of revision a2950f5, which passed in 33 minutes. `make accuracy` ran on
 42fcb07, whose RTL and models are those of 7cf92f5 and predate the column
 stage's start state and the canceller's reset shift of a2950f5, and was not
-run again. `make synth` ran on
-b44e510, which lacks only the drift limit and the phase rule of a reader
-corrected for distance. The layout, equivalence and gate-level figures are
-given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
-`syn/README.rst` gives them in full.
+run again. `make synth` ran on a0cae7d and the layout, equivalence and
+gate-level test on 34b3be4, both with the RTL of a2950f5, which is the RTL of
+this revision. `syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
@@ -159,17 +157,17 @@ given for b44e510, which signs off, and for 7cf92f5, which misses by 1.4 ps.
 | `make mutants` | all 32 mutants run (30 drawn, one written for the asperity hold's quiet release and m36 for the rebase of flagged samples): 23 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`), and m36 is killed by that testbench alone and survives the top-level asperity tests |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build on b44e510: 1,959,108 cells and 339,146 registers, 0.95 mm2, 31 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: 19 endpoint groups are worse than -150 ps before repair (worst -416 ps in a row lane's forward branch metrics, see `syn/README.rst`) |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on b44e510, with the slew repair on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +134.6 and +47.4 ps, fast +659.9 and +10.5 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`). Not met on 7cf92f5: setup at the slow corner by 1.4 ps on 3 chip enable registers of a working-bank macro column, and 2 minimum-step violations of the router on metal 8 in one net; its hold (+73.2 and +20.6 ps), slew and capacitance are met |
-| `make equiv` | the routed netlists of b44e510 (about 900 s) and of 7cf92f5 (about 11 minutes) proved equal to their RTL with no difference (`EQ_BUDGET_S=2400`) |
-| `make gate-sim` | the synthesized reduced builds of b44e510 and of 7cf92f5 pass `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make synth` | default build on a0cae7d: 1,955,723 cells and 339,131 registers, 0.95 mm2, 69 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: all of the 200 worst endpoints before repair are worse than -150 ps (worst -324 ps in a row lane's forward branch metrics, see `syn/README.rst`) |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 34b3be4, with the slew repair and the route of the router's last violations on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +117.1 and +68.3 ps, fast +663.5 and +24.8 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`) |
+| `make equiv` | the routed netlist of 34b3be4 proved equal to its RTL with no difference in about 5 minutes (`EQ_BUDGET_S=2400`) |
+| `make gate-sim` | the synthesized reduced build of 34b3be4 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: four top-level tests fail, the timing targets are missed over other
-stimulus seeds, and the synthesis, layout and proof items below are not met.
+release: five top-level tests fail, the timing targets are missed over other
+stimulus seeds, and the synthesis and proof items below are not met.
 
 Failing tests:
 
@@ -186,9 +184,22 @@ Failing tests:
   bits, at baseline shifts 8, 7 (READERS 4) and 6, and have 25, 20 and 24
   wrong decisions after the span. No error measured after the span reaches
   the samples of the 14 to 16 blocks that follow it, so a faster recovery of
-  the loop alone does not remove them (see `doc/design_review.rst`, D3). Without the asperity the loops follow the wander: `fe_loops`
-  (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6
-  at rate 0.5) decode without a wrong bit in `make test-top`.
+  the loop alone does not remove them. A recovery span that keeps the flags
+  on after the hold, with the samples and their loop errors kept, was tried
+  in the bit-exact model and not built, because none of the spans tried
+  under 52 blocks cleared the four cases, and that span added about 198 bits to every flagged
+  span and broke three cases with an asperity in the preamble (see
+  `doc/design_review.rst`, D3). Without the asperity the loops follow the
+  wander: `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and
+  `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit in
+  `make test-top`.
+- In-phase baseline wander in the READERS 4 build (`fe_wander_readers_4`). A
+  noise-free wander of 2 ADC steps over 1,500 bits on all four readers, at
+  the reset baseline shift and with no asperity, gives 75 and 96 wrong
+  decisions on track 1 in the two sectors (`make test-top`), with every
+  message matching the model, while the default build decodes the same
+  channel clean. Track 1 is carried by readers 1 and 2, which straddle two
+  tracks each. The cause was not examined.
 - Timing targets over stimulus seeds (`itr-seeds`). The unit test of the
   timing recovery meets its targets on its own seed, but over 256 seeds
   (`make itr-seeds ITR_SEEDS_ARGS=--seeds 256`) 29 of 16,640 runs miss one.
@@ -219,30 +230,14 @@ Failing tests:
 
 Not met:
 
-- Synthesis and layout of this revision. Its RTL differs from 7cf92f5 in the
-  column stage, the canceller and the reset value of `ITI_CTRL`, and neither
-  `make synth` nor `make pnr`, `make equiv` or `make gate-sim` has been run
-  on it. The figures below and in the table above are those of the revisions
-  they name.
-- Synthesis. The default build meets 2.5 ns after the repair estimate, but 19
-  endpoint groups of b44e510 are worse than -150 ps before repair, after two
-  rounds of register stages and the pipelined window read of the sync unit:
-  the row lanes' forward and warm-up branch metrics (worst -416 ps) and
-  combine, the step multiples of `sol_itr` behind the look-ahead's bank
-  select (-374 ps), the hand-over of `sol_sync` (-363 ps), and the trellis,
-  detector, loop filter and angle function of `sol_itr` (`make synth`, see
-  `syn/README.rst`). The estimate before repair moves by up to about 400 ps
-  between revisions on logic that did not change.
-- Layout of the final RTL. The layout of 7cf92f5 misses setup at the slow
-  corner by 1.4 ps on 3 chip enable registers of a working-bank macro column,
-  which the stream sequencer's `rd_en` reaches in half a clock, and the
-  router left 2 minimum-step violations on metal 8 in one net (`make pnr`,
-  `make pnr-slack PNR_STAGE=6_final`). Slew, capacitance and hold are met,
-  the netlist is proved equal and the gate-level test passes. The layout of
-  b44e510, whose RTL differs only in the drift limit of `sol_itr_acq` and
-  the phase rule of `sol_sync`, meets every check, so the miss comes from
-  the placement and routes of one run. A second layout of 7cf92f5 was not
-  run.
+- Synthesis. The default build meets 2.5 ns after the repair estimate, but
+  every one of the 200 worst endpoints before repair is worse than -150 ps,
+  after two rounds of register stages and the pipelined window read of the
+  sync unit: the row lanes' branch metrics (worst -324 ps) and combine, the
+  hand-over and span read of `sol_sync` (-313 ps), and the detector, trellis
+  and acquisition of `sol_itr` (`make synth`, see `syn/README.rst`). The
+  estimate before repair moves by up to about 400 ps between revisions on
+  logic that did not change.
 - Proofs. The order of every two sectors and the one-beat queue's freedom
   from overflow rest on one goal that no solver decided in 27 minutes: every
   one-beat entry ends at or before the sector at the writer. It holds in
