@@ -714,6 +714,13 @@ that follow the flagged span.
        of 52 blocks cleared those inputs and the four cases, but it lengthens
        every flagged span by about 198 bits, and ``leader_asperity``,
        ``ta_window_1`` and ``ta_window_2``, with their asperities in the
-       preamble, then failed. Neither was built.
+       preamble, then failed. Neither was built. In ``fe_ta_wander`` the
+       offset at the first valid bits after the span is about 14 output
+       units, near half the level spacing of 32, so many tentative decisions
+       there are wrong and their errors fold towards 0, and a step from
+       those errors stays small. Setting the baseline at the step to that of
+       the same case without the asperity removed every wrong decision
+       outside the span, so the step needs an offset estimate that does not
+       rest on the tentative decisions.
      - ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4`` and
        ``fe_ta_wander_fast``, all listed as known issues.
