@@ -127,7 +127,7 @@ acquisition budget of the timing recovery specification.
 Each figure names the target that measured it. The targets are the
 requirements' figures. The lint, test, proof, mutant and coverage figures are
 those of the integration run (`.ci/run` on a clean clone with an empty HOME)
-of revision a2950f5, which passed in 33 minutes. `make accuracy` ran on
+of revision 5e5e287, which passed in 35 minutes. `make accuracy` ran on
 42fcb07, whose RTL and models are those of 7cf92f5 and predate the column
 stage's start state and the canceller's reset shift of a2950f5, and was not
 run again. `make synth` ran on a0cae7d and the layout, equivalence and
@@ -140,7 +140,7 @@ this revision. `syn/README.rst` gives them in full.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,071, regs 922, itr 628, fe 3,693, eq2d 202, trellis 16, all passing in the simulator and Verilator |
 | `make test-model` | 15 detection and 126 sample-path model self-tests pass, among them the sync mark's bits before data bit 0 in the column stage and the canceller, the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 112 of 116 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4` and `fe_ta_wander_fast` fail as listed known issues, with every message matching the model; the 116 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` | 112 of 117 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4`, `fe_ta_wander_fast` and `fe_wander_readers_4` fail as listed known issues, with every message matching the model; the 117 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times (a target and figures for 36,864-bit sectors, since a shorter sector can take longer than two of its own sector times), and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives; at the reset canceller shift, taps loaded 24 high in tap 1 converge over six full sectors without a wrong bit (`iti_reset_shift`, and `iti_reset_tracks_2` in a READERS 4, TRACKS 2, ISI_MEM 3, WINDOWS 4, LLR_W 7 build) |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0113 bit at 0.5 and 0.0178 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75% offset) is counted as lost, flags no estimate and borrows its peer's frequency |
