@@ -708,8 +708,9 @@ that follow the flagged span.
        in the bit-exact model as a recovery span, in which the flags stay on
        after the hold and the hangover while the samples keep their values
        and their loop errors. With a step to the mean of the first 8 errors
-       of the span, a span of 20 blocks left no wrong decision on 288
-       noise-free inputs but 5 in ``fe_ta_wander``, and spans of 24 and 28
+       of the span, a span of 20 blocks left no wrong decision on a grid of
+       288 noise-free inputs (on the tracks that decode clean without the
+       asperity) but 5 in ``fe_ta_wander``, and spans of 24 and 28
        blocks left 3 and 4. A loop at baseline shift 6 or less within a span
        of 52 blocks cleared those inputs and the four cases, but it lengthens
        every flagged span by about 198 bits, and ``leader_asperity``,
