@@ -5,7 +5,8 @@ Each reader has one ``sol_fe``. It takes the reader's four ADC samples per
 clock, corrects the quadratic MR asymmetry, applies a digital gain and
 subtracts a baseline estimate. The gain and the baseline are adapted by two
 decision-directed loops that integrate the loop error returned by the reader's
-``sol_itr``. A thermal-asperity detector flags erasures and runs four blocks
+``sol_itr``, and are set from measurements of the samples on the preamble and
+after every flagged span. A thermal-asperity detector flags erasures and runs four blocks
 ahead of the samples, so a flag can reach back over the asperity's rising
 edge. Flagged samples leave as zero. The sector pulse and a falling read gate
 enter the sample stream as markers. Flags and markers leave with the samples
@@ -138,17 +139,21 @@ clock ``m + 1`` the loops are updated as follows.
 * Otherwise, if the errors of clock ``m`` are used and ``baseline_freeze`` is
   clear, ``B`` becomes ``sat(B + ((Sb * 256) >> baseline_shift), 16)``.
 
+The estimates of the preamble and of the blocks after a flagged span take the
+place of these updates (see Preamble acquisition and Baseline after a flagged
+span).
+
 The errors of clock ``m`` therefore first affect the gain of block ``m - 6``
 and the baseline of block ``m - 7``.
 
-The preamble estimates take the place of these updates once per sector (see
-Preamble acquisition). ``gain_freeze``, ``gain_shift``, ``baseline_freeze``
+``gain_freeze``, ``gain_shift``, ``baseline_freeze``
 and ``baseline_shift`` are read from the bank of block ``a``. The errors of
 clock ``m`` are used only if both of the following hold:
 
 * No block from ``a + 1`` to ``m - 7`` is the first block of a restart. A
-  restart begins at every block that carries a start marker, and at block
-  ``s + 32`` when the preamble estimates of the sector are used.
+  restart begins at every block that carries a start marker, at block
+  ``s + 32`` when the preamble estimates of the sector are used, and at block
+  ``f + 18`` when the baseline estimate after a flagged span is used.
 * No sample of block ``a`` carries an erasure flag.
 
 Every error that was measured at a gain or baseline from before the latest
@@ -329,6 +334,66 @@ third of the amplitude raises it by about 6%. The gain loop removes what
 remains. Block ``s + 32`` comes about 120 bits after the start marker at a
 ratio of 0.94, which is before the earliest reader's sync mark.
 
+Baseline after a flagged span
+-----------------------------
+
+The baseline loop drops the errors of flagged blocks, so ``B`` stays where it
+was over a flagged span while the reader's baseline moves on. Under a wander of
+3 ADC steps over 1,000 bits and a 200-bit asperity, the held baseline can be
+about 14 output units off at the first bits after the span, near half the
+level spacing of 32. The loop cannot take up such an offset in time: the
+errors of the first blocks after the span reach the baseline only 14 to 17
+blocks later (see Loop latency), and at such an offset many tentative
+decisions are wrong, so their errors point the wrong way. The unit therefore
+measures the baseline of the first blocks after the span from the samples
+themselves and sets ``B`` from that measurement, which the rebase carries back
+to the blocks still in the delay line of ``sol_itr``.
+
+A block is flagged if any of its samples carries an erasure flag. A block
+``f`` begins a measurement if block ``f - 1`` is flagged and block ``f`` is
+neither flagged nor carries a start marker. Over the 16 blocks ``f`` to
+``f + 15`` (64 samples) the unit keeps the largest value ``hi`` and the
+smallest value ``lo`` of ``r = rnd(p, 10)``, the sample at the gain in use and
+before the baseline is subtracted (see Sample path), and forms
+
+``c = sat((hi + lo) >> 1, 8)``
+
+At the update in which block ``f + 17`` has its ``x`` computed, ``B`` becomes
+``c * 256`` in place of the loop update, unless ``baseline_freeze`` of that
+block is set. Block ``f + 18`` is the first block that uses it. The estimate is
+dropped if any block from ``f + 1`` to ``f + 17`` is flagged or carries a start
+marker; a flagged block begins a new span, whose end begins a new measurement.
+A start marker or a preamble estimate never falls on the same update, because
+a start marker in blocks ``f`` to ``f + 17`` drops the estimate and a preamble
+estimate is used only if blocks ``s`` to ``s + 15`` are unflagged. Only the
+detector flags blocks, so no measurement begins while ``ta_enable`` is clear.
+
+Block ``f + 18`` leaves with ``rebase = c - bl(f - 1)``, so ``sol_itr`` sees
+block ``f - 1`` and every later block with the baseline ``c`` or its later
+updates (see Rebase). The measurement therefore acts on the first block after
+the span, although it ends 16 blocks later. Block ``f + 18`` is the first
+block of a restart, so the loops drop every error that was measured before the
+estimate.
+
+``c`` is the middle of the range of the samples. The response of the channel
+is linear in the data bits, so the largest and the smallest sample of random
+data lie at about the same distance from the baseline, and the estimate does
+not rest on any decision. In 64 samples of random data the runs of like bits
+that give the outer levels occur in both polarities. On a 2T preamble the
+range is symmetric as well, so a span that ends on the preamble also leaves a
+usable baseline. Noise widens both ends of the range alike. A residual
+asymmetry that the ``asym`` correction leaves moves both ends the same way and
+so moves ``c``; the loop takes up what remains after the restart.
+
+``make unit-fe`` checks a span end whose samples need a baseline away from
+``B``: block ``f + 18`` is the first to change, to the middle of the range,
+and its rebase carries the change back to block ``f - 1``. The top-level
+cases ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4``,
+``fe_ta_wander_fast``, ``wander_asperity`` and ``wander_asperity_readers_4``
+(each reader's baseline wandering at its own phase, with an asperity on one
+reader in each sector after the first) decide every bit outside the flagged
+span right.
+
 Thermal-asperity detector
 -------------------------
 
@@ -413,8 +478,8 @@ ordinary data once the baseline is removed, and carries its flag. The spike
 therefore does not reach the interpolator of ``sol_itr`` or the equalizer taps
 of any track. The gain and baseline loops drop the errors that belong to a
 block with a flagged sample, the preamble estimate is dropped if its window holds a flagged
-sample (see the sections above), and ``sol_itr`` returns no loop error for a
-bit that it marks as erased.
+sample, the baseline is measured again after the span (see the sections above),
+and ``sol_itr`` returns no loop error for a bit that it marks as erased.
 
 With ``q1`` the first sample whose raw flag is set and ``q3`` the last sample
 that is held, the flagged span at the output is samples ``q1 - 15`` to
