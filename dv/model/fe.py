@@ -25,6 +25,9 @@ ERROR_AGE = 39
 # A block's rebase acts on the block this many earlier, one less than the timing recovery's delay line
 REBASE_SPAN = 19
 REBASE_W = FE_W + 1
+# Blocks after a flagged span whose samples give the baseline estimate
+SPAN_BLOCKS = 16
+SPAN_APPLY = SPAN_BLOCKS + 1
 
 
 def sat_int(value, width):
@@ -118,6 +121,8 @@ class FrontEnd:
         self.baselines = deque([0] * REBASE_SPAN, maxlen=REBASE_SPAN)
         self.baseline = 0
         self.rebase = 0
+        self.after_span = None
+        self.in_span = False
 
     def _source(self, index):
         """Settings and erasure of the block that the errors of an update belong to, the first block's settings
@@ -211,6 +216,29 @@ class FrontEnd:
                 update = (gain_sums * 256) >> int(source["gain_shift"])
                 self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
 
+        # Measure the first blocks after a flagged span, and take their baseline two blocks after the window
+        span_apply = False
+        if start or erased:
+            self.after_span = None
+            self.in_span = erased
+        elif self.in_span:
+            self.in_span = False
+            self.after_span = dict(blocks=0, hi=None, lo=None)
+        after = self.after_span
+        if after is not None:
+            if after["blocks"] < SPAN_BLOCKS:
+                values = [rnd(p, 10) for p in products]
+                after["hi"] = max(values + ([after["hi"]] if after["blocks"] else []))
+                after["lo"] = min(values + ([after["lo"]] if after["blocks"] else []))
+            if after["blocks"] == SPAN_APPLY:
+                self.after_span = None
+                span_apply = not settings["baseline_freeze"]
+                span_b = sat_int((after["hi"] + after["lo"]) >> 1, FE_W)
+                if span_apply:
+                    self.restarts.append(index + 1)
+            else:
+                after["blocks"] += 1
+
         # Subtract baseline, then update the baseline loop
         base = to_signed(int(settings["baseline"]), 8) if start else self.base_acc >> 8
         x = [0 if flag else sat_int(rnd(p, 10) - base, FE_W) for p, flag in zip(products, erase)]
@@ -224,6 +252,8 @@ class FrontEnd:
         elif apply:
             if not settings["baseline_freeze"]:
                 self.base_acc = b * 256
+        elif span_apply:
+            self.base_acc = span_b * 256
         else:
             # Count the next block as restarted too, because its p is computed in the clock of this update
             source, flagged = self._source(index + 1 - ERROR_AGE)

@@ -7,7 +7,8 @@ import numpy as np
 
 from . import signed
 from .eq2d import CENTRE, EQ_COEF_W, EQ_TAPS, GPR_COEF_W, LEAD, TAP_DELAY, TARGET_DELAY, track_erasures
-from .fe import ERROR_AGE, GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, REBASE_SPAN, AsperityDetector
+from .fe import (ERROR_AGE, GAIN_START, LANES, PREAMBLE_APPLY, PREAMBLE_BLOCKS, REBASE_SPAN, SPAN_APPLY, SPAN_BLOCKS,
+                 AsperityDetector)
 from .itr import (ACQ_BLOCKS, AIDED_BITS, AIDED_KICK_DELAY, BIT_COUNT_MAX, DECISION_DELAY, DRIFT_LIMIT,
                   ESTIMATE_FLOOR, ITR_LOOKAHEAD, KICK_DELAY, LATE_FREQ_BLOCKS, LATE_KICK_BLOCKS, PEER_DELAY,
                   WINDOW_1, WINDOW_2, preamble_symbol, rebase_line, to_signed)
@@ -42,6 +43,9 @@ class FloatFrontEnd:
         self.baselines = deque([0.0] * REBASE_SPAN, maxlen=REBASE_SPAN)
         self.baseline = 0.0
         self.rebase = 0.0
+        self.after_span = None
+        self.in_span = False
+        self.span_applied = False
 
     def _source(self, index):
         if index < 0:
@@ -114,6 +118,28 @@ class FloatFrontEnd:
                 step = gain_sums * 2.0 ** (8 - int(source["gain_shift"])) / float(1 << 18)
                 self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
 
+        # Measure the middle of the samples' range after a flagged span as the fixed-point unit does
+        span_apply = False
+        if start or erased:
+            self.after_span = None
+            self.in_span = erased
+        elif self.in_span:
+            self.in_span = False
+            self.after_span = dict(blocks=0, hi=-math.inf, lo=math.inf)
+        after = self.after_span
+        if after is not None:
+            if after["blocks"] < SPAN_BLOCKS:
+                after["hi"] = max([after["hi"]] + products)
+                after["lo"] = min([after["lo"]] + products)
+            if after["blocks"] == SPAN_APPLY:
+                self.after_span = None
+                span_apply = not settings["baseline_freeze"]
+                if span_apply:
+                    self.restarts.append(index + 1)
+            else:
+                after["blocks"] += 1
+        self.span_applied = span_apply
+
         # Baseline, by the same rule one block later
         start_base = float(to_signed(int(settings["baseline"]), 8))
         base = start_base if start else self.base
@@ -123,6 +149,8 @@ class FloatFrontEnd:
         elif apply:
             if not settings["baseline_freeze"]:
                 self.base = preamble["total"] * self.gain / PREAMBLE_SAMPLES
+        elif span_apply:
+            self.base = min(max((after["hi"] + after["lo"]) / 2.0, -BASE_LIMIT), BASE_LIMIT)
         else:
             source, flagged = self._source(index + 1 - ERROR_AGE)
             used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)

@@ -1062,8 +1062,9 @@ def test_fe_preamble_baseline_at_frozen_gain():
 
 
 def test_fe_erasure_drops_the_errors_of_its_blocks():
-    # A raw flag at sample 11 flags samples 0 to 28, so the errors that belong to blocks 0 to 7 are dropped
-    settings = dict(FE_SET, ta_enable=1, ta_threshold=10)
+    # A raw flag at sample 11 flags samples 0 to 28, so the errors that belong to blocks 0 to 7 are dropped.
+    # The frozen baseline takes no estimate after the span, so no restart hides the dropped errors of the gain.
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=10, baseline_freeze=1)
     blocks = [[0] * 4, [0] * 4, [0, 0, 0, 31]] + [[0] * 4] * 47
     front, _, flags = fe_run(blocks[:9], settings)
     assert np.flatnonzero(flags).tolist() == list(range(0, 29))
@@ -1077,7 +1078,49 @@ def test_fe_erasure_drops_the_errors_of_its_blocks():
         gains.append(front.gain_acc)
         bases.append(front.base_acc)
     assert np.diff([1024 * 256] + gains).tolist() == [-1] * 39 + [0] * 8 + [-1] * 3
-    assert np.diff([0] + bases).tolist() == [1] * 38 + [0] * 8 + [1] * 4
+    assert bases == [0] * 50
+
+
+def test_fe_baseline_after_a_flagged_span():
+    # A burst flags the first blocks, and the first unflagged block f begins the measurement over blocks f to
+    # f + 15. Their samples of 10 and -2 ADC steps, whose window sums of 32 stay below the threshold, give r of
+    # 40 and -8 at gain 1.0, so the baseline becomes 16 at the update of block f + 17, and block f + 18 begins a
+    # restart that drops the errors of both loops.
+    settings = dict(FE_SET, ta_enable=1, ta_threshold=40)
+    blocks = [[0] * 4, [0] * 4, [0, 0, 31, 31]] + [[0] * 4] * 5 + [[10, -2, 10, -2]] * 62
+    front = FrontEnd()
+    for block in blocks:
+        front.detect(block, settings)
+    gains, bases, used, rebases, flagged = [], [], [], [], []
+    for block in blocks:
+        _, erase = front.block(block, False, settings, 1, 1)
+        gains.append(front.gain_acc)
+        bases.append(front.base_acc)
+        used.append(front.baseline)
+        rebases.append(front.rebase)
+        flagged.append(any(erase))
+    f = flagged.index(False)
+    assert f > 3 and not any(flagged[f:])
+    # The restart drops the errors of the 39 blocks before each block's source
+    rest = len(blocks) - f - 18 - 39
+    assert np.diff([1024 * 256] + gains).tolist() == [-1] * (f + 18) + [0] * 39 + [-1] * rest
+    assert np.diff([0] + bases).tolist() == [1] * (f + 17) + [16 * 256 - f - 17] + [0] * 38 + [1] * (rest + 1)
+    # Block f + 18 is the first to use it, and its rebase reaches block f - 1, the last flagged one
+    assert used[f + 17] == 0 and used[f + 18] == 16
+    assert rebases[f + 18] == 16 - used[f - 1]
+
+    # A flagged block within the 18 blocks drops the estimate, and a frozen baseline keeps its value
+    late = [list(b) for b in blocks]
+    late[f + 12] = [0, 0, 31, 31]
+    for freeze, stimulus, estimate in ((0, blocks, 16), (1, blocks, 0), (0, late, 0)):
+        front = FrontEnd()
+        bank = dict(settings, baseline_freeze=freeze)
+        for block in stimulus:
+            front.detect(block, bank)
+        for n, block in enumerate(stimulus):
+            front.block(block, False, bank, 0, 0)
+            if n == f + 17:
+                assert front.base_acc == estimate * 256, (freeze, n)
 
 
 # Sync
@@ -2274,16 +2317,26 @@ def test_float_fe_loops_follow_the_fixed_point_rules():
     for front in (fixed, double):
         for block, bank in zip(blocks, settings):
             front.detect(block, bank)
+    # The baseline after a flagged span is the middle of the samples' range in both, which the fixed-point unit
+    # takes at its rounded gain and rounds down, so from there on the two differ by what the estimate rounded
     baselines = []
+    offset = 0.0
+    estimates = []
     for n, (block, bank) in enumerate(zip(blocks, settings)):
         sums = int(rng.integers(-60, 61)), int(rng.integers(-60, 61))
         _, erase = fixed.block(block, n in starts, bank, *sums)
         double.block(block, n in starts, bank, *sums)
         assert fixed.gain_acc == double.gain * (1 << 18), n
-        assert fixed.base_acc == double.base * 256, n
+        if double.span_applied:
+            offset = fixed.base_acc / 256 - double.base
+            estimates.append(n)
+            assert abs(offset) <= 1.0, (n, offset)
+        assert fixed.base_acc == (double.base + offset) * 256, n
         baselines.append(double.baseline)
         assert double.rebase == baselines[n] - (baselines[n - REBASE_SPAN] if n >= REBASE_SPAN else 0.0)
     assert fixed.history[100][1] and fixed.history[300][1]
+    # The second span ends in the sector whose baseline is frozen, which keeps its baseline
+    assert len(estimates) == 1 and 100 < estimates[0] < 140, estimates
 
 
 def first_sector_of_case(name, load):
