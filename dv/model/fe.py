@@ -123,6 +123,7 @@ class FrontEnd:
         self.rebase = 0
         self.after_span = None
         self.in_span = False
+        self.level_peak = 0
 
     def _source(self, index):
         """Settings and erasure of the block that the errors of an update belong to, the first block's settings
@@ -133,16 +134,17 @@ class FrontEnd:
 
     def _restarted(self, after, until):
         """Whether a restart begins in blocks after + 1 to until."""
-        return any(after < block <= until for block in self.restarts[-2:])
+        return any(after < block <= until for block in self.restarts[-3:])
 
     def detect(self, samples, settings):
         """Run the asperity detector on the next raw block, which it sees four blocks ahead of the samples."""
         self.detector.block([int(a) for a in samples], settings)
 
-    def idle(self, settings, gain_sums, base_sums):
+    def idle(self, settings, gain_sums, base_sums, level_max=0):
         """Update the loops in a clock whose stages hold no block since reset, whose fill block takes the
         baseline in use into the rebase history."""
         self.baselines.append(self.base_acc >> 8)
+        self.level_peak = max(self.level_peak, level_max)
         if not settings["gain_freeze"]:
             update = (gain_sums * 256) >> int(settings["gain_shift"])
             self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
@@ -150,11 +152,12 @@ class FrontEnd:
             update = (base_sums * 256) >> int(settings["baseline_shift"])
             self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
 
-    def block(self, samples, start, settings, gain_sums, base_sums):
+    def block(self, samples, start, settings, gain_sums, base_sums, level_max=0):
         """Return the corrected samples and erasure flags of one block.
 
         gain_sums and base_sums are the registered loop-error sums that the
-        gain and baseline updates of this block use (Sg, Sb). The detector
+        gain and baseline updates of this block use (Sg, Sb), and level_max
+        the largest level magnitude of the same errors (Lm). The detector
         must have seen this block and the two after it. The block's baseline
         and its rebase (bl of this block less bl of the block REBASE_SPAN
         before it, 0 before reset) are left in baseline and rebase.
@@ -216,28 +219,37 @@ class FrontEnd:
                 update = (gain_sums * 256) >> int(source["gain_shift"])
                 self.gain_acc = min(max(self.gain_acc - update, 0), GAIN_ACC_MAX)
 
-        # Measure the first blocks after a flagged span, and take their baseline two blocks after the window
+        # Measure the range of the samples after a flagged span, bound the baseline a block later and take it
+        # a block after that
         span_apply = False
         if start or erased:
             self.after_span = None
             self.in_span = erased
         elif self.in_span:
             self.in_span = False
-            self.after_span = dict(blocks=0, hi=None, lo=None)
+            self.after_span = dict(blocks=0)
         after = self.after_span
         if after is not None:
-            if after["blocks"] < SPAN_BLOCKS:
+            count = after["blocks"]
+            if count < SPAN_BLOCKS:
                 values = [rnd(p, 10) for p in products]
-                after["hi"] = max(values + ([after["hi"]] if after["blocks"] else []))
-                after["lo"] = min(values + ([after["lo"]] if after["blocks"] else []))
-            if after["blocks"] == SPAN_APPLY:
-                self.after_span = None
-                span_apply = not settings["baseline_freeze"]
-                span_b = sat_int((after["hi"] + after["lo"]) >> 1, FE_W)
-                if span_apply:
-                    self.restarts.append(index + 1)
+                after["hi"] = max(values + ([after["hi"]] if count else []))
+                after["lo"] = min(values + ([after["lo"]] if count else []))
+            elif count == SPAN_BLOCKS:
+                # Take the middle if the range holds both outer levels, else the bounds that the samples set
+                level = self.level_peak
+                after["level"] = level
+                if after["hi"] - after["lo"] >= 2 * level:
+                    after["low"] = after["high"] = (after["hi"] + after["lo"]) >> 1
+                else:
+                    after["low"], after["high"] = after["hi"] - level, after["lo"] + level
             else:
-                after["blocks"] += 1
+                self.after_span = None
+                span_apply = after["level"] != 0 and not settings["baseline_freeze"]
+                span_b = min(max(self.base_acc >> 8, sat_int(after["low"], FE_W)), sat_int(after["high"], FE_W))
+                if span_apply:
+                    self.restarts.append(index - SPAN_APPLY)
+            after["blocks"] = count + 1
 
         # Subtract baseline, then update the baseline loop
         base = to_signed(int(settings["baseline"]), 8) if start else self.base_acc >> 8
@@ -261,5 +273,6 @@ class FrontEnd:
             if used and not source["baseline_freeze"]:
                 update = (base_sums * 256) >> int(source["baseline_shift"])
                 self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
+        self.level_peak = 0 if start else max(self.level_peak, level_max)
 
         return x, erase

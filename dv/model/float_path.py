@@ -46,6 +46,7 @@ class FloatFrontEnd:
         self.after_span = None
         self.in_span = False
         self.span_applied = False
+        self.level_peak = 0.0
 
     def _source(self, index):
         if index < 0:
@@ -53,13 +54,14 @@ class FloatFrontEnd:
         return self.history[index]
 
     def _restarted(self, after, until):
-        return any(after < block <= until for block in self.restarts[-2:])
+        return any(after < block <= until for block in self.restarts[-3:])
 
     def detect(self, samples, settings):
         self.detector.block([float(a) for a in samples], settings)
 
-    def idle(self, settings, gain_sums, base_sums):
+    def idle(self, settings, gain_sums, base_sums, level_max=0):
         self.baselines.append(self.base)
+        self.level_peak = max(self.level_peak, float(level_max))
         if not settings["gain_freeze"]:
             step = gain_sums * 2.0 ** (8 - int(settings["gain_shift"])) / float(1 << 18)
             self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
@@ -67,7 +69,7 @@ class FloatFrontEnd:
             self.base = min(max(self.base + base_sums / 2.0 ** int(settings["baseline_shift"]), -BASE_LIMIT),
                             BASE_LIMIT)
 
-    def block(self, samples, start, settings, gain_sums, base_sums):
+    def block(self, samples, start, settings, gain_sums, base_sums, level_max=0):
         asym = to_signed(int(settings["asym"]), 8)
         corrected = [4.0 * a + asym * a * a / 1024.0 for a in (float(v) for v in samples)]
 
@@ -118,7 +120,7 @@ class FloatFrontEnd:
                 step = gain_sums * 2.0 ** (8 - int(source["gain_shift"])) / float(1 << 18)
                 self.gain = min(max(self.gain - step, 0.0), GAIN_MAX)
 
-        # Measure the middle of the samples' range after a flagged span as the fixed-point unit does
+        # Bound the baseline after a flagged span as the fixed-point unit does
         span_apply = False
         if start or erased:
             self.after_span = None
@@ -128,16 +130,24 @@ class FloatFrontEnd:
             self.after_span = dict(blocks=0, hi=-math.inf, lo=math.inf)
         after = self.after_span
         if after is not None:
-            if after["blocks"] < SPAN_BLOCKS:
+            count = after["blocks"]
+            if count < SPAN_BLOCKS:
                 after["hi"] = max([after["hi"]] + products)
                 after["lo"] = min([after["lo"]] + products)
-            if after["blocks"] == SPAN_APPLY:
-                self.after_span = None
-                span_apply = not settings["baseline_freeze"]
-                if span_apply:
-                    self.restarts.append(index + 1)
+            elif count == SPAN_BLOCKS:
+                level = self.level_peak
+                after["level"] = level
+                if after["hi"] - after["lo"] >= 2 * level:
+                    after["low"] = after["high"] = (after["hi"] + after["lo"]) / 2.0
+                else:
+                    after["low"], after["high"] = after["hi"] - level, after["lo"] + level
             else:
-                after["blocks"] += 1
+                self.after_span = None
+                span_apply = after["level"] != 0 and not settings["baseline_freeze"]
+                span_base = min(max(self.base, after["low"]), after["high"])
+                if span_apply:
+                    self.restarts.append(index - SPAN_APPLY)
+            after["blocks"] = count + 1
         self.span_applied = span_apply
 
         # Baseline, by the same rule one block later
@@ -150,7 +160,7 @@ class FloatFrontEnd:
             if not settings["baseline_freeze"]:
                 self.base = preamble["total"] * self.gain / PREAMBLE_SAMPLES
         elif span_apply:
-            self.base = min(max((after["hi"] + after["lo"]) / 2.0, -BASE_LIMIT), BASE_LIMIT)
+            self.base = min(max(span_base, -BASE_LIMIT), BASE_LIMIT)
         else:
             source, flagged = self._source(index + 1 - ERROR_AGE)
             used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
@@ -162,6 +172,7 @@ class FloatFrontEnd:
         self.baseline = base
         self.rebase = base - self.baselines[0]
         self.baselines.append(base)
+        self.level_peak = 0.0 if start else max(self.level_peak, float(level_max))
         return x, erase
 
 

@@ -143,6 +143,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
     fe_erase = np.zeros((clocks, readers, LANES), dtype=bool)
     gain_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
     base_sums = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
+    level_maxes = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
     rebases = np.zeros((FILL_BLOCKS + clocks, readers), dtype=value)
     fe_baseline = np.zeros((clocks, readers), dtype=value)
     itr_blocks = [[None] * readers for _ in range(clocks)]
@@ -185,13 +186,14 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         b_index = n - BASE_SUM_DELAY
         sg = gain_sums[g_index + FILL_BLOCKS, r].item() if g_index >= -FILL_BLOCKS else 0
         sb = base_sums[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
-        return sg, sb
+        lm = level_maxes[b_index + FILL_BLOCKS, r].item() if b_index >= -FILL_BLOCKS else 0
+        return sg, sb, lm
 
     # Resample the fill blocks whose windows hold only the pipeline's zeros
     fill_blocks = [[None] * readers for _ in range(FILL_BLOCKS)]
     for c in range(-FILL_BLOCKS, -2):
         _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
-                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, rebases, 0)
+                   fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, level_maxes, rebases, 0)
 
     # Update the loops in the clocks whose stages hold no block yet, because the first loop errors can
     # reach the front end before the input register's block does
@@ -206,7 +208,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         flat_e[r][-LANES:] = erase
         rebases[FILL_BLOCKS - 1, r] = fronts[r].rebase
     _itr_block(-2, readers, timers, flat_x, flat_e, False, False, fill_settings,
-               fill_blocks[-2 + FILL_BLOCKS], gain_sums, base_sums, rebases, 0)
+               fill_blocks[-2 + FILL_BLOCKS], gain_sums, base_sums, level_maxes, rebases, 0)
 
     for n in range(clocks):
         settings = block_settings[n]
@@ -225,10 +227,10 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
         c = n - 1
         if c >= 0:
             _itr_block(c, readers, timers, flat_x, flat_e, bool(pulse[c]), bool(fall[c]),
-                       block_settings[c], itr_blocks[c], gain_sums, base_sums, rebases, delayed_bank(c), raised)
+                       block_settings[c], itr_blocks[c], gain_sums, base_sums, level_maxes, rebases, delayed_bank(c), raised)
         else:
             _itr_block(c, readers, timers, flat_x, flat_e, False, False, fill_settings,
-                       fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, rebases, 0)
+                       fill_blocks[c + FILL_BLOCKS], gain_sums, base_sums, level_maxes, rebases, 0)
 
     # Raise no_estimate on the output clock after each block J without an estimate
     for index, r in raised:
@@ -275,7 +277,7 @@ def run_sample_path(cfg, adc, gate, pulse, settings_sequence=(), trace=False, un
 
 
 def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, block_out,
-               gain_sums, base_sums, rebases, bank, raised=None):
+               gain_sums, base_sums, level_maxes, rebases, bank, raised=None):
     settings = block_settings["itr"]
     first = LANES * (c + FILL_BLOCKS)
     row = c + FILL_BLOCKS
@@ -298,13 +300,16 @@ def _itr_block(c, readers, timers, flat_x, flat_e, pulse, fall, block_settings, 
             raised.append((c + 1 - ITR_LAT, r))
         sg = 0
         sb = 0
+        lm = 0
         for bit in bits:
             if bit["valid"]:
                 sign = (bit["level"] > 0) - (bit["level"] < 0)
                 sg += sign * bit["err"]
                 sb += bit["err"]
+                lm = max(lm, abs(bit["level"]))
         gain_sums[row, r] = sg
         base_sums[row, r] = sb
+        level_maxes[row, r] = lm
 
 
 def _record(cfg, start, sector, equalizer, value):

@@ -1084,8 +1084,8 @@ def test_fe_erasure_drops_the_errors_of_its_blocks():
 def test_fe_baseline_after_a_flagged_span():
     # A burst flags the first blocks, and the first unflagged block f begins the measurement over blocks f to
     # f + 15. Their samples of 10 and -2 ADC steps, whose window sums of 32 stay below the threshold, give r of
-    # 40 and -8 at gain 1.0, so the baseline becomes 16 at the update of block f + 17, and block f + 18 begins a
-    # restart that drops the errors of both loops.
+    # 40 and -8 at gain 1.0. With outer levels of 24 the range of 48 holds both, so the baseline becomes their
+    # middle of 16 at the update of block f + 17, and the restart at block f drops the errors that follow.
     settings = dict(FE_SET, ta_enable=1, ta_threshold=40)
     blocks = [[0] * 4, [0] * 4, [0, 0, 31, 31]] + [[0] * 4] * 5 + [[10, -2, 10, -2]] * 62
     front = FrontEnd()
@@ -1093,7 +1093,7 @@ def test_fe_baseline_after_a_flagged_span():
         front.detect(block, settings)
     gains, bases, used, rebases, flagged = [], [], [], [], []
     for block in blocks:
-        _, erase = front.block(block, False, settings, 1, 1)
+        _, erase = front.block(block, False, settings, 1, 1, 24)
         gains.append(front.gain_acc)
         bases.append(front.base_acc)
         used.append(front.baseline)
@@ -1101,26 +1101,29 @@ def test_fe_baseline_after_a_flagged_span():
         flagged.append(any(erase))
     f = flagged.index(False)
     assert f > 3 and not any(flagged[f:])
-    # The restart drops the errors of the 39 blocks before each block's source
-    rest = len(blocks) - f - 18 - 39
-    assert np.diff([1024 * 256] + gains).tolist() == [-1] * (f + 18) + [0] * 39 + [-1] * rest
-    assert np.diff([0] + bases).tolist() == [1] * (f + 17) + [16 * 256 - f - 17] + [0] * 38 + [1] * (rest + 1)
+    rest = len(blocks) - f - 39
+    assert np.diff([1024 * 256] + gains).tolist() == [-1] * (f + 18) + [0] * 21 + [-1] * rest
+    assert np.diff([0] + bases).tolist() == [1] * (f + 17) + [16 * 256 - f - 17] + [0] * 20 + [1] * (rest + 1)
     # Block f + 18 is the first to use it, and its rebase reaches block f - 1, the last flagged one
     assert used[f + 17] == 0 and used[f + 18] == 16
     assert rebases[f + 18] == 16 - used[f - 1]
 
-    # A flagged block within the 18 blocks drops the estimate, and a frozen baseline keeps its value
+    # With outer levels of 30 the range lacks one of them, so the baseline moves only as far as the samples
+    # demand, to 40 - 30. Outer levels of 40 allow the held baseline. No level, a frozen baseline and a flagged
+    # block within the 18 blocks each drop the estimate.
     late = [list(b) for b in blocks]
     late[f + 12] = [0, 0, 31, 31]
-    for freeze, stimulus, estimate in ((0, blocks, 16), (1, blocks, 0), (0, late, 0)):
+    for level, freeze, stimulus, estimate in ((30, 0, blocks, 10), (40, 0, blocks, 0), (0, 0, blocks, None),
+                                              (24, 1, blocks, None), (24, 0, late, None)):
         front = FrontEnd()
         bank = dict(settings, baseline_freeze=freeze)
         for block in stimulus:
             front.detect(block, bank)
         for n, block in enumerate(stimulus):
-            front.block(block, False, bank, 0, 0)
+            front.block(block, False, bank, 0, 0, level)
             if n == f + 17:
-                assert front.base_acc == estimate * 256, (freeze, n)
+                assert front.base_acc == (estimate or 0) * 256, (level, freeze, n)
+                assert (f in front.restarts) == (estimate is not None), (level, freeze)
 
 
 # Sync
@@ -2323,7 +2326,7 @@ def test_float_fe_loops_follow_the_fixed_point_rules():
     offset = 0.0
     estimates = []
     for n, (block, bank) in enumerate(zip(blocks, settings)):
-        sums = int(rng.integers(-60, 61)), int(rng.integers(-60, 61))
+        sums = int(rng.integers(-60, 61)), int(rng.integers(-60, 61)), 10
         _, erase = fixed.block(block, n in starts, bank, *sums)
         double.block(block, n in starts, bank, *sums)
         assert fixed.gain_acc == double.gain * (1 << 18), n
