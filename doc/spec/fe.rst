@@ -124,8 +124,9 @@ bit is set, with ``e`` the error and ``l`` the level:
 
 * ``Sg = sum(sign(l) * e)``, where ``sign(0)`` is 0
 * ``Sb = sum(e)``
+* ``Lm = max(|l|)``, 0 if no lane is valid
 
-Both sums are registered and used in clock ``m + 1``, in which block
+All three are registered and used in clock ``m + 1``, in which block
 ``m - 7`` has its ``p`` computed and block ``m - 8`` its ``x``. The errors of
 clock ``m`` belong to block ``a = m - 46`` (see Loop latency). At the end of
 clock ``m + 1`` the loops are updated as follows.
@@ -153,7 +154,7 @@ clock ``m`` are used only if both of the following hold:
 * No block from ``a + 1`` to ``m - 7`` is the first block of a restart. A
   restart begins at every block that carries a start marker, at block
   ``s + 32`` when the preamble estimates of the sector are used, and at block
-  ``f + 18`` when the baseline estimate after a flagged span is used.
+  ``f`` when the baseline estimate after a flagged span is used.
 * No sample of block ``a`` carries an erasure flag.
 
 Every error that was measured at a gain or baseline from before the latest
@@ -354,41 +355,66 @@ A block is flagged if any of its samples carries an erasure flag. A block
 neither flagged nor carries a start marker. Over the 16 blocks ``f`` to
 ``f + 15`` (64 samples) the unit keeps the largest value ``hi`` and the
 smallest value ``lo`` of ``r = rnd(p, 10)``, the sample at the gain in use and
-before the baseline is subtracted (see Sample path), and forms
+before the baseline is subtracted (see Sample path).
 
-``c = sat((hi + lo) >> 1, 8)``
+The unit also keeps ``A``, the outer level: at every update ``A`` becomes 0 if
+the block whose ``x`` is computed carries a start marker, and
+``max(A, Lm)`` otherwise (0 after reset). At the update in which block
+``f + 16`` has its ``x`` computed, the unit takes ``A`` as it was before that
+update and forms two bounds:
 
-At the update in which block ``f + 17`` has its ``x`` computed, ``B`` becomes
-``c * 256`` in place of the loop update, unless ``baseline_freeze`` of that
-block is set. Block ``f + 18`` is the first block that uses it. The estimate is
-dropped if any block from ``f + 1`` to ``f + 17`` is flagged or carries a start
-marker; a flagged block begins a new span, whose end begins a new measurement.
-A start marker or a preamble estimate never falls on the same update, because
-a start marker in blocks ``f`` to ``f + 17`` drops the estimate and a preamble
-estimate is used only if blocks ``s`` to ``s + 15`` are unflagged. Only the
-detector flags blocks, so no measurement begins while ``ta_enable`` is clear.
+* If ``hi - lo >= 2 * A``, both are ``(hi + lo) >> 1``.
+* Otherwise the low bound is ``hi - A`` and the high bound is ``lo + A``.
 
-Block ``f + 18`` leaves with ``rebase = c - bl(f - 1)``, so ``sol_itr`` sees
-block ``f - 1`` and every later block with the baseline ``c`` or its later
-updates (see Rebase). The measurement therefore acts on the first block after
-the span, although it ends 16 blocks later. Block ``f + 18`` is the first
-block of a restart, so the loops drop every error that was measured before the
-estimate.
+Both bounds are saturated to 8 bits. At the update in which block ``f + 17``
+has its ``x`` computed, with ``bl`` the baseline that block uses, ``B``
+becomes ``c * 256`` in place of the loop update, where
 
-``c`` is the middle of the range of the samples. The response of the channel
-is linear in the data bits, so the largest and the smallest sample of random
-data lie at about the same distance from the baseline, and the estimate does
-not rest on any decision. In 64 samples of random data the runs of like bits
-that give the outer levels occur in both polarities. On a 2T preamble the
-range is symmetric as well, so a span that ends on the preamble also leaves a
-usable baseline. Noise widens both ends of the range alike. A residual
-asymmetry that the ``asym`` correction leaves moves both ends the same way and
-so moves ``c``; the loop takes up what remains after the restart.
+``c = min(max(bl, low bound), high bound)``
+
+The estimate is dropped if ``A`` was 0, if ``baseline_freeze`` of block
+``f + 17`` is set, or if any block from ``f + 1`` to ``f + 17`` is flagged or
+carries a start marker. A flagged block begins a new span, whose end begins a
+new measurement. A start marker or a preamble estimate never falls on the same
+update, because a start marker in blocks ``f`` to ``f + 17`` drops the estimate
+and a preamble estimate is used only if blocks ``s`` to ``s + 15`` are
+unflagged. Only the detector flags blocks, so no measurement begins while
+``ta_enable`` is clear.
+
+Block ``f + 18`` is the first block that uses ``c``, and it leaves with
+``rebase = c - bl(f - 1)``, so ``sol_itr`` sees block ``f - 1`` and every
+later block with the baseline ``c`` or its later updates (see Rebase). The
+measurement therefore acts on the first block after the span, although it ends
+16 blocks later. When the estimate is used, block ``f`` is the first block of a
+restart. The loops then drop the errors of the blocks before ``f``, which were
+measured at the held baseline, and keep those of blocks ``f`` to ``f + 17``,
+which were measured at ``c``.
+
+``A`` is the largest level of the tentative decisions since the start marker,
+which is the sample that the outer level of the target gives. The response is
+linear in the data bits, so no sample lies farther than ``A`` from the
+baseline, apart from noise and the difference between the channel and the
+target. When the window holds the outer level of both polarities, its range is
+``2 * A`` and ``c`` is its middle, which rests on no decision. When the window
+lacks one of them, the middle can be half a level spacing off. Random data do
+so in some windows, more often at low rates, where 64 samples span fewer bits,
+and all-ones or periodic data always. The samples then bound the baseline to
+the range from ``hi - A`` to ``lo + A``, and ``c`` is the point of that range
+nearest to the held baseline. A held baseline that was right stays, and one
+that the samples rule out moves only as far as they demand. On a 2T preamble
+the range is symmetric but smaller than ``2 * A``, so a span that ends on the
+preamble moves the baseline only if the samples rule it out.
+
+The estimate measures the baseline over the window. An asperity tail that
+outlasts the hold and ``ta_hangover`` lifts the samples of the window, and the
+baseline then follows the tail, which is wrong once the tail has gone, until
+the loop takes the offset up. ``ta_hangover`` must therefore cover the tail
+that the hold leaves (see Erasure flags and replaced samples).
 
 ``make unit-fe`` checks a span end whose samples need a baseline away from
-``B``: block ``f + 18`` is the first to change, to the middle of the range,
-and its rebase carries the change back to block ``f - 1``. The top-level
-cases ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4``,
+``B``: block ``f + 18`` is the first to change, to the middle of the range or
+to the nearest bound, and its rebase carries the change back to block
+``f - 1``. The top-level cases ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4``,
 ``fe_ta_wander_fast``, ``wander_asperity`` and ``wander_asperity_readers_4``
 (each reader's baseline wandering at its own phase, with an asperity on one
 reader in each sector after the first) decide every bit outside the flagged
