@@ -45,7 +45,8 @@ class Channel:
     # data bit added, at which it crosses zero (rising for a positive amplitude). An asperity is (sector,
     # reader, first bit counted from the first data bit, length in bits, amplitude). It falls linearly to
     # zero over its length, or exponentially with a sixth value, its time constant in samples, and then
-    # ends abruptly.
+    # ends abruptly. It rises with a time constant of 2 bits, or with a seventh value, its rise time
+    # constant in samples. A sixth value of None keeps the linear fall under a given rise.
     wander: list = field(default_factory=list)
     asperities: list = field(default_factory=list)
 
@@ -213,9 +214,9 @@ def readback_pr121(bits, jitter_pos, u, span=24):
     return out
 
 
-def asperity_shape(x, length, amplitude, decay=None):
+def asperity_shape(x, length, amplitude, decay=None, rise_time=2.0):
     inside = (x >= 0) & (x < length)
-    rise = 1.0 - np.exp(-np.maximum(x, 0.0) / 2.0)
+    rise = 1.0 - np.exp(-np.maximum(x, 0.0) / rise_time)
     if decay is None:
         fall = 1.0 - np.maximum(x, 0.0) / length
     else:
@@ -316,12 +317,14 @@ def generate(chan, sectors, seed=1, keep_analog=False):
                 index, bit = crossing
                 phase = -2.0 * np.pi * (marks[int(index)]["data"] + bit) / period
             level += amplitude * np.sin(2.0 * np.pi * u / period + phase)
-        for index, reader, first, length, amplitude, *decay in chan.asperities:
+        for index, reader, first, length, amplitude, *shape in chan.asperities:
             if reader == r:
                 start = marks[index]["data"] + first
-                # Take the time constant in bits at the sampling rate
-                scale = decay[0] * bits_per_sample if decay else None
-                level += asperity_shape(u - start, length, amplitude, scale)
+                # Take the time constants in bits at the sampling rate
+                decay = shape[0] if shape else None
+                scale = decay * bits_per_sample if decay is not None else None
+                rise_time = shape[1] * bits_per_sample if len(shape) > 1 else 2.0
+                level += asperity_shape(u - start, length, amplitude, scale, rise_time)
         analog[r] = level
 
     # Add noise and quantize
