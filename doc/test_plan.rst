@@ -131,6 +131,11 @@ Test                      Where                           What it drives
                                                           bits in phase on all four readers, at the
                                                           reset baseline shift and with no asperity,
                                                           no wrong bit on any track
+``wander_asperity``       top                             wander of 3 ADC steps over 1,100 bits at
+                                                          each reader's own phase, skewed readers,
+                                                          two passes and an asperity on one reader
+                                                          in each of four sectors, no wrong bit
+                                                          outside the flagged spans
 ``ta_sync_reset``         top                             asperity over one reader's mark after reset
 ``ta_sync_skew``          top                             asperity over one reader's mark after a
                                                           sector that measured the skew
