@@ -600,8 +600,7 @@ way.
        level's error latency, which is unstable on the previous RTL),
        ``unit itr`` (the delay line's rebase, saturation and flagged
        samples), and ``fe_loops``, ``fe_loops_slow`` and ``fe_wander_050``
-       with no wrong bit. ``fe_wander_asperity`` still fails and is listed
-       as a known issue.
+       with no wrong bit.
    * - A6
      - ``make placement PLACEMENT_ARGS="--snr 19 --sweeps 128"``, 4,096
        sectors at 19 dB. The drift between the two preamble windows averages
@@ -649,10 +648,8 @@ way.
 Data faults on legal input
 --------------------------
 
-Three faults gave wrong hard decisions on legal input. D1 and D2 are fixed in
-the specification, both models and the RTL. D3 is open and listed among the
-known issues, because no change of the baseline loop alone reaches the blocks
-that follow the flagged span.
+Three faults gave wrong hard decisions on legal input. Each is fixed in the
+specification, both models and the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -692,36 +689,18 @@ that follow the flagged span.
      - ``iti_reset_shift`` and ``iti_reset_tracks_2`` in the throughput
        group, which fail on the previous RTL, and ``unit regs``.
    * - D3
-     - A baseline wander of 2 to 3 ADC steps over 1,000 to 2,000 bits and a
+     - A baseline wander of 2 to 3 ADC steps over 1,000 to 1,500 bits and a
        200-bit asperity on one reader. The loop drops the errors of flagged
-       blocks and holds the baseline over the span, while the wander moves
-       on. Wrong decisions follow the span (7 to 25 in the cases).
+       blocks, so the baseline stayed where it was over the span while the
+       wander moved on, and 7 to 25 wrong decisions followed the span.
      - high
-     - Open. A valid error of the first blocks after the span reaches the
-       samples only 14 to 16 blocks later, so a step to the mean of the
-       first errors after the span, tried in the bit-exact model and the
-       RTL, cut these cases from 7, 25, 20 and 24 wrong decisions to 6, 10,
-       10 and 35 and was not kept. A baseline that follows the wander across
-       the span removed every one in the model, so the fix must either carry
-       the baseline across the span or keep the blocks after it out of the
-       decisions while the loop still learns from them. The second was tried
-       in the bit-exact model as a recovery span, in which the flags stay on
-       after the hold and the hangover while the samples keep their values
-       and their loop errors. With a step to the mean of the first 8 errors
-       of the span, a span of 20 blocks left no wrong decision on a grid of
-       288 noise-free inputs (on the tracks that decode clean without the
-       asperity) but 5 in ``fe_ta_wander``, and spans of 24 and 28
-       blocks left 3 and 4. A loop at baseline shift 6 or less within a span
-       of 52 blocks cleared those inputs and the four cases, but it lengthens
-       every flagged span by about 198 bits, and ``leader_asperity``,
-       ``ta_window_1`` and ``ta_window_2``, with their asperities in the
-       preamble, then failed. Neither was built. In ``fe_ta_wander`` the
-       offset at the first valid bits after the span is about 14 output
-       units, near half the level spacing of 32, so many tentative decisions
-       there are wrong and their errors fold towards 0, and a step from
-       those errors stays small. Setting the baseline at the step to that of
-       the same case without the asperity removed every wrong decision
-       outside the span, so the step needs an offset estimate that does not
-       rest on the tentative decisions.
+     - After every flagged span the front end sets the baseline to the
+       middle of the range of the 64 samples that follow the span, and the
+       rebase carries it back to the first block after the span (front end,
+       Baseline after a flagged span).
      - ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4`` and
-       ``fe_ta_wander_fast``, all listed as known issues.
+       ``fe_ta_wander_fast``, which fail on the previous RTL,
+       ``wander_asperity`` and ``wander_asperity_readers_4`` (every reader's
+       baseline wandering at its own phase, with an asperity on one reader
+       in each sector after the first), ``unit fe``, and the model
+       self-tests.

@@ -212,7 +212,8 @@ Test                      Where                           What it drives
                           ISI_MEM 3 and 2                 clean PR(1,2,1) channel, two passes, rate
                                                           offset of 0.4%, equalizer adapting
 ``unit fe``               ``dv/unit/fe``                  preamble estimate, freezes, restarts,
-                                                          erasure flags, tail holds and their limit
+                                                          erasure flags, tail holds and their limit,
+                                                          the baseline after a flagged span
 ``unit eq2d``             ``dv/unit/eq2d``                periodic data, wrong start phases, spikes,
                                                           gaps in the input stream, no target drift
                                                           under zero-mean noise

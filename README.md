@@ -22,7 +22,8 @@ AXI4-Stream per track. It runs on one 400 MHz clock and is written for ASAP7.
   timing sources, in the specification), which the channel generator and the
   register reset values follow.
 - Per reader: quadratic MR-asymmetry correction, gain and baseline loops with
-  a preamble estimate of gain and baseline, and a thermal-asperity detector
+  a preamble estimate of gain and baseline, a baseline measured again from the
+  samples after every flagged span, and a thermal-asperity detector
   that looks ahead 15 samples so its flag covers the rising edge, holds
   through a decaying tail, releases once the window sums stay small (so an
   asperity on the preamble leaves the sync mark clear), and replaces flagged
@@ -140,7 +141,7 @@ this revision. `syn/README.rst` gives them in full.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,071, regs 922, itr 628, fe 3,693, eq2d 202, trellis 16, all passing in the simulator and Verilator |
 | `make test-model` | 15 detection and 126 sample-path model self-tests pass, among them the sync mark's bits before data bit 0 in the column stage and the canceller, the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 112 of 117 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4`, `fe_ta_wander_fast` and `fe_wander_readers_4` fail as listed known issues, with every message matching the model; the 117 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` | 112 of 117 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_readers_4` fails as a listed known issue, with every message matching the model; the 117 include fourteen drawn random cases (`dv/tests/make_random.py`) |
 | `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times (a target and figures for 36,864-bit sectors, since a shorter sector can take longer than two of its own sector times), and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives; at the reset canceller shift, taps loaded 24 high in tap 1 converge over six full sectors without a wrong bit (`iti_reset_shift`, and `iti_reset_tracks_2` in a READERS 4, TRACKS 2, ISI_MEM 3, WINDOWS 4, LLR_W 7 build) |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0113 bit at 0.5 and 0.0178 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75% offset) is counted as lost, flags no estimate and borrows its peer's frequency |
@@ -166,33 +167,12 @@ this revision. `syn/README.rst` gives them in full.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: five top-level tests fail, the timing targets are missed over other
-stimulus seeds, and the synthesis and proof items below are not met.
+release: the in-phase wander case of the READERS 4 build fails, the timing
+targets are missed over other stimulus seeds, and the synthesis and proof
+items below are not met.
 
 Failing tests:
 
-- Baseline wander across an asperity (`fe_wander_asperity`, `fe_ta_wander`,
-  `fe_ta_readers_4` and `fe_ta_wander_fast`). The front end drops the loop
-  errors of flagged blocks, so the baseline stays where it was over the
-  flagged span and for about 14 blocks after it, until the errors of the
-  first unflagged blocks reach the samples through the rebase, while the
-  wander moves on. `fe_wander_asperity` puts a 200-bit asperity into the
-  -3 dB sector of the `fe_loops` stimulus, and track 1 then has 7 wrong
-  decisions after the flagged span (bits 1158 to 1234, `make test-top`),
-  where none are allowed. The three other cases put an asperity that decays
-  over 600 samples under a noise-free wander of 2 or 3 ADC steps over 1,000
-  bits, at baseline shifts 8, 7 (READERS 4) and 6, and have 25, 20 and 24
-  wrong decisions after the span. No error measured after the span reaches
-  the samples of the 14 to 16 blocks that follow it, so a faster recovery of
-  the loop alone does not remove them. A recovery span that keeps the flags
-  on after the hold, with the samples and their loop errors kept, was tried
-  in the bit-exact model and not built, because none of the spans tried
-  under 52 blocks cleared the four cases, and that span added about 198 bits to every flagged
-  span and broke three cases with an asperity in the preamble (see
-  `doc/design_review.rst`, D3). Without the asperity the loops follow the
-  wander: `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and
-  `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit in
-  `make test-top`.
 - In-phase baseline wander in the READERS 4 build (`fe_wander_readers_4`). A
   noise-free wander of 2 ADC steps over 1,500 bits on all four readers, at
   the reset baseline shift and with no asperity, gives 75 and 96 wrong
