@@ -136,6 +136,12 @@ Test                      Where                           What it drives
                                                           two passes and an asperity on one reader
                                                           in each of four sectors, no wrong bit
                                                           outside the flagged spans
+``fe_span_one_sided``     top                             the asperity case on data whose 64 samples
+                                                          after the span lack one outer level, no
+                                                          wrong decision outside the flagged span
+``fe_span_tail_050``      top                             the asperity case at rate 0.5, whose tail
+                                                          outlasts the hold and the hangover, no
+                                                          wrong decision outside the flagged span
 ``ta_sync_reset``         top                             asperity over one reader's mark after reset
 ``ta_sync_skew``          top                             asperity over one reader's mark after a
                                                           sector that measured the skew

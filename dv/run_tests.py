@@ -82,6 +82,8 @@ DEFAULT_SUITE = [
     test("fe_ta_wander_fast", "fe_ta_wander_fast.yaml", seed=1),
     test("fe_wander_readers_4", "fe_wander_readers_4.yaml", seed=9, build=dict(READERS=4)),
     test("wander_asperity", "wander_asperity.yaml", seed=6),
+    test("fe_span_one_sided", "fe_span_one_sided.yaml", seed=3),
+    test("fe_span_tail_050", "fe_span_tail_050.yaml", seed=1),
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
     test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
