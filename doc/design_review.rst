@@ -645,6 +645,75 @@ way.
        rule at the top level, and the first of them also passes on the
        previous RTL.
 
+Review of the baseline after a flagged span
+-------------------------------------------
+
+A review of the first form of the D3 fix, which took the middle of the range
+alone, found five faults, S1 to S5, working cases through the specification and
+running them in the bit-exact model. S1, S2, S4 and S5 are fixed in the
+specification, both models and the RTL. S3 is accepted and listed as a known
+issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - All-ones data, then ``1110`` repeated, each sector with a 200-bit
+       asperity on reader 1. The range of the samples after the span holds
+       one level only, so its middle is the signal itself (70 and 37 output
+       units against held baselines of 8 and 4), and 347 and 190 decisions
+       after the span were wrong.
+     - high
+     - The front end keeps the outer level ``A`` of its tentative decisions
+       since the start marker and takes the middle only when the range is at
+       least ``2 * A``. Otherwise it moves the held baseline to the nearest
+       value that every sample allows (front end, Baseline after a flagged
+       span).
+     - ``unit fe`` and the model self-tests.
+   * - S2
+     - The ``asperity`` case on seed 3. The 64 samples after the span lack
+       the outer level of one polarity, so their middle lies 16 output units
+       below a baseline without wander, and 48 decisions after the span were
+       wrong. Random data at rate 0.5 and a straddling reader's samples lack
+       an outer level more often.
+     - high
+     - As S1.
+     - ``fe_span_one_sided``, which fails with the middle alone, ``unit
+       fe`` and the model self-tests.
+   * - S3
+     - The ``asperity`` case at rate 0.5. The linear fall is still about 7
+       ADC steps high when the hold ends, and the reset ``ta_hangover`` of
+       16 samples covers 8 bits, so the rest of the tail lifts the samples
+       of the window. The baseline follows the tail, and 44 decisions after
+       the span are wrong once the tail has gone.
+     - medium
+     - None in the rule, which measures the baseline that the window shows.
+       ``ta_hangover`` must cover the tail that the hold leaves (front end,
+       Baseline after a flagged span). A ``ta_hangover`` of 80 clears the
+       case.
+     - ``fe_span_tail_050``, listed as a known issue.
+   * - S4
+     - ``baseline_freeze`` set with an adapting gain. The specification did
+       not say whether a frozen baseline still begins the estimate's
+       restart, which drops errors of the gain loop.
+     - medium
+     - A frozen baseline drops the estimate, and a dropped estimate begins
+       no restart.
+     - ``unit fe`` and the model self-tests.
+   * - S5
+     - Any span. The restart began at block ``f + 18``, so both loops
+       dropped the errors of blocks ``f`` to ``f + 17``, which the timing
+       recovery had measured at the new baseline through the rebase.
+     - low
+     - The restart begins at block ``f``.
+     - ``unit fe`` and the model self-tests.
+
 Data faults on legal input
 --------------------------
 
@@ -694,13 +763,14 @@ specification, both models and the RTL.
        blocks, so the baseline stayed where it was over the span while the
        wander moved on, and 7 to 25 wrong decisions followed the span.
      - high
-     - After every flagged span the front end sets the baseline to the
-       middle of the range of the 64 samples that follow the span, and the
-       rebase carries it back to the first block after the span (front end,
-       Baseline after a flagged span).
-     - ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4`` and
-       ``fe_ta_wander_fast``, which fail on the previous RTL,
-       ``wander_asperity`` and ``wander_asperity_readers_4`` (every reader's
+     - After every flagged span the front end measures the range of the 64
+       samples that follow the span. It takes the middle of the range when
+       the range holds both outer levels of the tentative decisions, and
+       otherwise moves the held baseline only as far as the samples demand.
+       The rebase carries the result back to the first block after the span
+       (front end, Baseline after a flagged span).
+     - ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4``,
+       ``fe_ta_wander_fast`` and ``wander_asperity`` (every reader's
        baseline wandering at its own phase, with an asperity on one reader
-       in each sector after the first), ``unit fe``, and the model
-       self-tests.
+       in each sector after the first), which fail on the previous RTL,
+       ``fe_span_one_sided``, ``unit fe``, and the model self-tests.

@@ -414,11 +414,12 @@ that the hold leaves (see Erasure flags and replaced samples).
 ``make unit-fe`` checks a span end whose samples need a baseline away from
 ``B``: block ``f + 18`` is the first to change, to the middle of the range or
 to the nearest bound, and its rebase carries the change back to block
-``f - 1``. The top-level cases ``fe_wander_asperity``, ``fe_ta_wander``, ``fe_ta_readers_4``,
-``fe_ta_wander_fast``, ``wander_asperity`` and ``wander_asperity_readers_4``
-(each reader's baseline wandering at its own phase, with an asperity on one
-reader in each sector after the first) decide every bit outside the flagged
-span right.
+``f - 1``. The top-level cases ``fe_wander_asperity``, ``fe_ta_wander``,
+``fe_ta_readers_4``, ``fe_ta_wander_fast`` and ``wander_asperity`` (each
+reader's baseline wandering at its own phase, with an asperity on one reader
+in each sector after the first) decide every bit outside the flagged span
+right, and ``fe_span_one_sided`` does so on data whose window lacks one outer
+level.
 
 Thermal-asperity detector
 -------------------------
