@@ -74,6 +74,12 @@ module sol_fe #(
   localparam int unsigned ERR_LAG = sol_pkg::ITR_LOOKAHEAD + 19;
   localparam int unsigned AGE_W = $clog2(ERR_LAG + 1);
   localparam int unsigned REBASE_SPAN = sol_pkg::ITR_LOOKAHEAD - 1;
+  localparam int unsigned SPAN_BLOCKS = 16;
+  localparam int unsigned SPAN_APPLY = SPAN_BLOCKS + 1;
+  localparam int unsigned SPAN_COUNT_W = $clog2(SPAN_APPLY + 3);
+  localparam int unsigned SPAN_IDLE = 2 ** SPAN_COUNT_W - 1;
+  localparam int unsigned SPAN_FLAGGED = 2 ** SPAN_COUNT_W - 2;
+  localparam int unsigned SPAN_W = P_W - GAIN_FRAC;
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
@@ -448,6 +454,35 @@ module sol_fe #(
     end
   end
 
+  // Baseline after a flagged span
+  // The index is formed with the block in the gain stage, so that the use of the estimate is a
+  // register, as acq_base_now is. The freeze is read from the bank that set5 takes in that clock.
+  logic        [SPAN_COUNT_W-1:0] span_index;
+  logic        [SPAN_COUNT_W-1:0] span_next;
+  logic signed [      SPAN_W-1:0] span_high;
+  logic signed [      SPAN_W-1:0] span_low;
+  logic signed [      BASE_W-1:0] span_base;
+  logic                           span_used;
+
+  // Number the blocks after the last flagged block
+  always_comb begin
+    if (erase4 != '0) span_next = SPAN_COUNT_W'(SPAN_FLAGGED);
+    else if (mark4.start) span_next = SPAN_COUNT_W'(SPAN_IDLE);
+    else if (span_index == SPAN_COUNT_W'(SPAN_FLAGGED)) span_next = '0;
+    else if (span_index < SPAN_COUNT_W'(SPAN_APPLY)) span_next = span_index + 1'b1;
+    else span_next = SPAN_COUNT_W'(SPAN_IDLE);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_index <= SPAN_COUNT_W'(SPAN_IDLE);
+      span_used  <= 1'b0;
+    end else begin
+      span_index <= span_next;
+      span_used  <= span_next == SPAN_COUNT_W'(SPAN_APPLY) && !set_bank[mark4.bank].baseline_freeze;
+    end
+  end
+
   // Blocks since the latest restart and flags of the blocks the errors belong to
   // The bank never changes without a restart, so errors that pass the age test share the banks of
   // the two stages and need no bank of their own.
@@ -456,7 +491,7 @@ module sol_fe #(
   logic [ERR_LAG-1:0] erased_record;
   logic               errors_used;
 
-  assign age_now = (mark4.start || acq_base_now) ? '0
+  assign age_now = (mark4.start || acq_base_now || span_used) ? '0
                  : (restart_age == AGE_W'(ERR_LAG)) ? restart_age : restart_age + 1'b1;
   assign errors_used = age_now == AGE_W'(ERR_LAG) && !erased_record[ERR_LAG-1];
 
@@ -520,6 +555,7 @@ module sol_fe #(
   logic signed [   B_W-1:0] base_acc;
   logic signed [BASE_W-1:0] base_use;
   logic signed [BASE_W-1:0] base_history[REBASE_SPAN];
+  logic signed [RESULT_W-1:0] scaled[LANES];
 
   // Select the baseline stage's bank a clock early, as for the flag stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -528,6 +564,15 @@ module sol_fe #(
   end
 
   assign base_use = mark5.start ? set5.baseline : base_acc[B_W-1-:BASE_W];
+
+  // Round the products
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [P_W-1:0] product;
+      product   = loaded[FILL_STAGES-1] ? p5[k] : '0;
+      scaled[k] = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,6 +584,8 @@ module sol_fe #(
         base_acc <= {set5.baseline, B_EXTRA'(0)};
       end else if (acq_base_now) begin
         if (!set5.baseline_freeze) base_acc <= {acq_base, B_EXTRA'(0)};
+      end else if (span_used) begin
+        base_acc <= {span_base, B_EXTRA'(0)};
       end else if (!set5.baseline_freeze && errors_used) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [  STEP_W:0] next;
@@ -549,12 +596,8 @@ module sol_fe #(
         else base_acc <= B_W'(next);
       end
       for (int k = 0; k < LANES; k++) begin
-        logic signed [RESULT_W-1:0] scaled;
         logic signed [RESULT_W-1:0] shifted;
-        logic signed [P_W-1:0] product;
-        product = loaded[FILL_STAGES-1] ? p5[k] : '0;
-        scaled  = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
-        shifted = scaled - RESULT_W'(base_use);
+        shifted = scaled[k] - RESULT_W'(base_use);
         // Replace a flagged sample by the zero that data average to after the baseline
         if (erase5[k]) out.x[k] <= '0;
         else if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
@@ -569,6 +612,38 @@ module sol_fe #(
       base_history[0] <= base_use;
       for (int b = 1; b < REBASE_SPAN; b++) base_history[b] <= base_history[b-1];
     end
+  end
+
+  // Keep the range of the samples after a flagged span
+  // The samples fit SPAN_W bits at any gain, because the rounding drops GAIN_FRAC bits of p.
+  always_ff @(posedge clk) begin
+    logic signed [SPAN_W-1:0] pair_high[2];
+    logic signed [SPAN_W-1:0] pair_low [2];
+    logic signed [SPAN_W-1:0] block_high;
+    logic signed [SPAN_W-1:0] block_low;
+    for (int i = 0; i < 2; i++) begin
+      logic signed [SPAN_W-1:0] first;
+      logic signed [SPAN_W-1:0] second;
+      first  = SPAN_W'(scaled[2*i]);
+      second = SPAN_W'(scaled[2*i+1]);
+      pair_high[i] = (first > second) ? first : second;
+      pair_low[i]  = (first < second) ? first : second;
+    end
+    block_high = (pair_high[0] > pair_high[1]) ? pair_high[0] : pair_high[1];
+    block_low  = (pair_low[0] < pair_low[1]) ? pair_low[0] : pair_low[1];
+    if (span_index < SPAN_COUNT_W'(SPAN_BLOCKS)) begin
+      if (span_index == '0 || block_high > span_high) span_high <= block_high;
+      if (span_index == '0 || block_low < span_low) span_low <= block_low;
+    end
+  end
+
+  // Form the middle a clock before its use, to keep the add and the saturation off the baseline update
+  always_ff @(posedge clk) begin
+    logic signed [SPAN_W:0] middle;
+    middle = ((SPAN_W + 1)'(span_high) + (SPAN_W + 1)'(span_low)) >>> 1;
+    if (middle > (SPAN_W + 1)'(2 ** (BASE_W - 1) - 1)) span_base <= BASE_W'(2 ** (BASE_W - 1) - 1);
+    else if (middle < -(SPAN_W + 1)'(2 ** (BASE_W - 1))) span_base <= BASE_W'(-(2 ** (BASE_W - 1)));
+    else span_base <= BASE_W'(middle);
   end
 
 `ifndef SYNTHESIS
@@ -591,6 +666,13 @@ module sol_fe #(
   else $error("sol_fe: preamble acquisition produced a zero gain");
   assert property (@(posedge clk) disable iff (!rst_n) acq_base_now |-> !mark5.start)
   else $error("sol_fe: preamble acquisition applied to a start block");
+
+  // Span estimate invariants
+  assert property (@(posedge clk) disable iff (!rst_n) span_used |-> !mark5.start && !acq_base_now
+                   && erase5 == '0)
+  else $error("sol_fe: span estimate applied to a start block, a flagged block or with the preamble estimate");
+  assert property (@(posedge clk) disable iff (!rst_n) span_used |-> !set5.baseline_freeze)
+  else $error("sol_fe: span estimate applied under a frozen baseline");
 `endif
 
 endmodule
