@@ -60,6 +60,17 @@ module sol_fe_tb;
   localparam int FAST_KEEP_HIGH = 15;
   localparam int FAST_LAG_LOW = 44;
   localparam int FAST_KEEP_LOW = 8;
+  localparam int SPAN_WINDOW = 16;
+  localparam int SPAN_APPLY = SPAN_WINDOW + 1;
+  localparam int MIDDLE_BLOCKS = 120;
+  localparam int MIDDLE_BURST = 30;
+  localparam int MIDDLE_OFFSET = 6;
+  localparam int MIDDLE_STEP = 4;
+  localparam int MIDDLE_HIGH = 16;
+  localparam int MIDDLE_LOW = -2;
+  localparam int MIDDLE_OUTSIDE = -6;
+  localparam int MIDDLE_SECOND = 8;
+  localparam int MIDDLE_START = 9;
   localparam int STABLE_LEVELS[5][LANES] = '{
       '{64, -32, 32, -64},
       '{0, 64, -64, 0},
@@ -111,6 +122,15 @@ module sol_fe_tb;
   int pulse_bank[BLOCKS];
   sector_t sectors[SECTORS];
   int rebase_moved = 0;
+  int base_expected[BLOCKS];
+  int span_count = -1;
+  int span_high = 0;
+  int span_low = 0;
+  bit span_flagged = 0;
+  bit span_set = 0;
+  int span_base = 0;
+  int span_from = 0;
+  int spans_used = 0;
   int passed = 0;
   int failed = 0;
 
@@ -254,6 +274,39 @@ module sol_fe_tb;
     end
   endtask
 
+  // Follow the baseline estimate after a flagged span up to block n, which must come in order
+  // The loops of this run see no errors, so the estimate holds until the next start marker.
+  task automatic span_estimate(input int n, input int gain, inout int baseline);
+    bit flagged, start;
+    flagged = 0;
+    for (int k = 0; k < LANES; k++) flagged |= erased(n, k);
+    start = pulse_bank[n] >= 0;
+    if (start) span_set = 0;
+    if (flagged || start) span_count = -1;
+    else if (span_flagged) span_count = 0;
+    else if (span_count >= 0) span_count++;
+    span_flagged = flagged;
+    if (span_count >= 0 && span_count < SPAN_WINDOW) begin
+      for (int k = 0; k < LANES; k++) begin
+        int u, r;
+        u = corrected(samples[n][k], $signed(set_bank[current_bank(n)].asym));
+        r = int'((longint'(u) * gain + 512) >>> 10);
+        if (span_count == 0 && k == 0 || r > span_high) span_high = r;
+        if (span_count == 0 && k == 0 || r < span_low) span_low = r;
+      end
+    end
+    if (span_count == SPAN_APPLY) begin
+      span_count = -1;
+      if (!set_bank[current_bank(n)].baseline_freeze) begin
+        span_set = 1;
+        span_base = saturate((span_high + span_low) >>> 1, 8);
+        span_from = n + 1;
+        spans_used++;
+      end
+    end
+    if (span_set && n >= span_from) baseline = span_base;
+  endtask
+
   // Flag the thermal asperities of block n as the specification gives them
   task automatic reference_flags(input int n);
     sol_fe_set_t set;
@@ -317,8 +370,11 @@ module sol_fe_tb;
     int gain, baseline, old_gain, old_baseline, rebase;
     bit bad;
     expected_loop(n, gain, baseline);
+    span_estimate(n, gain, baseline);
+    base_expected[n] = baseline;
     old_baseline = 0;
-    if (n >= REBASE_SPAN) expected_loop(n - REBASE_SPAN, old_gain, old_baseline);
+    if (n - REBASE_SPAN >= SETTLE) old_baseline = base_expected[n-REBASE_SPAN];
+    else if (n >= REBASE_SPAN) expected_loop(n - REBASE_SPAN, old_gain, old_baseline);
     rebase = baseline - old_baseline;
     bad = 0;
     for (int k = 0; k < LANES; k++) begin
@@ -773,6 +829,159 @@ module sol_fe_tb;
     end
   endtask
 
+  // Play blocks with a start marker where pulse is set and capture each block's output
+  task automatic play_blocks(input int stimulus[], input bit pulse[], output bit out_erase[], output int out_x[],
+                             output int out_rebase[]);
+    int blocks;
+    blocks = pulse.size();
+    out_erase = new[blocks*LANES];
+    out_x = new[blocks*LANES];
+    out_rebase = new[blocks];
+    for (int c = 0; c < blocks + FE_LAT; c++) begin
+      @(negedge clk);
+      if (c >= FE_LAT) begin
+        out_rebase[c-FE_LAT] = $signed(out.rebase);
+        for (int k = 0; k < LANES; k++) begin
+          out_erase[LANES*(c-FE_LAT)+k] = out.erase[k];
+          out_x[LANES*(c-FE_LAT)+k] = $signed(out.x[k]);
+        end
+      end
+      sector_pulse = c < blocks && pulse[c];
+      start_bank = 1'b0;
+      for (int k = 0; k < LANES; k++) adc[k] = (c < blocks) ? ADC_W'(stimulus[LANES*c+k]) : '0;
+    end
+    sector_pulse = 1'b0;
+    adc = '0;
+  endtask
+
+  // Write a burst of 12 samples at the lowest ADC value from the first sample of block n
+  function automatic void add_burst(ref int stimulus[], input int n);
+    for (int position = LANES * n; position < LANES * n + SPAN_WIDTH; position++) stimulus[position] = -32;
+  endfunction
+
+  // First block after the last flagged block that follows block n, or -1
+  function automatic int span_end(input bit out_erase[], input int n);
+    int last;
+    last = -1;
+    for (int position = LANES * n; position < out_erase.size(); position++)
+      if (out_erase[position]) last = position / LANES;
+    return (last < 0) ? -1 : last + 1;
+  endfunction
+
+  // Baseline of every block by the rule for the blocks after a flagged span, at unit gain
+  function automatic void span_reference(input int stimulus[], input bit pulse[], input bit out_erase[],
+                                         input bit freeze, output int base[]);
+    int count, high, low, current;
+    bit previous;
+    base = new[pulse.size()];
+    count = -1;
+    previous = 0;
+    current = 0;
+    high = 0;
+    low = 0;
+    foreach (base[n]) begin
+      bit flagged;
+      flagged = 0;
+      for (int k = 0; k < LANES; k++) flagged |= out_erase[LANES*n+k];
+      if (pulse[n]) current = 0;
+      base[n] = current;
+      if (flagged || pulse[n]) count = -1;
+      else if (previous) count = 0;
+      else if (count >= 0) count++;
+      previous = flagged;
+      if (count >= 0 && count < SPAN_WINDOW) begin
+        for (int k = 0; k < LANES; k++) begin
+          int r;
+          r = 4 * stimulus[LANES*n+k];
+          if (count == 0 && k == 0 || r > high) high = r;
+          if (count == 0 && k == 0 || r < low) low = r;
+        end
+      end
+      if (count == SPAN_APPLY) begin
+        count = -1;
+        if (!freeze) current = saturate((high + low) >>> 1, 8);
+      end
+    end
+  endfunction
+
+  // Take the baseline from the middle of the samples after a span, or drop it
+  // The data need a baseline of 4 * MIDDLE_OFFSET against the start baseline of 0. Block f holds
+  // the lowest sample and block f + 15 the highest, and block f + 16 a lower one outside the window.
+  // A drop case adds a second burst or a start marker within blocks f + 1 to f + 17, or freezes the
+  // baseline.
+  task automatic run_span_baseline();
+    typedef enum int {
+      MIDDLE_KEPT,
+      MIDDLE_FLAGGED,
+      MIDDLE_MARKER,
+      MIDDLE_FROZEN
+    } middle_e;
+    int stimulus[], out_x[], out_rebase[], base[];
+    bit pulse[], out_erase[];
+    int f, moved_at, wrong, expected_at, middle;
+    set_bank[0] = asperity_set();
+    stimulus = new[MIDDLE_BLOCKS * LANES];
+    pulse = new[MIDDLE_BLOCKS];
+    foreach (pulse[n]) pulse[n] = n == 0;
+    foreach (stimulus[position]) stimulus[position] = MIDDLE_OFFSET + MIDDLE_STEP * random_range(-1, 1);
+    add_burst(stimulus, MIDDLE_BURST);
+
+    // Find the end of the span, which the samples after it do not move
+    play_blocks(stimulus, pulse, out_erase, out_x, out_rebase);
+    f = span_end(out_erase, MIDDLE_BURST);
+    stimulus[LANES*f+1] = MIDDLE_LOW;
+    stimulus[LANES*(f+SPAN_WINDOW-1)+2] = MIDDLE_HIGH;
+    stimulus[LANES*(f+SPAN_WINDOW)] = MIDDLE_OUTSIDE;
+    middle = (4 * MIDDLE_HIGH + 4 * MIDDLE_LOW) >>> 1;
+    $display("sol_fe_tb: span of a burst at block %0d ends before block %0d, samples %0d to %0d after it",
+             MIDDLE_BURST, f, 4 * MIDDLE_LOW, 4 * MIDDLE_HIGH);
+
+    for (int i = 0; i <= MIDDLE_FROZEN; i++) begin
+      middle_e kind;
+      int case_stimulus[];
+      bit case_pulse[];
+      int f_case;
+      kind = middle_e'(i);
+      case_stimulus = stimulus;
+      case_pulse = pulse;
+      set_bank[0] = asperity_set();
+      if (kind == MIDDLE_FLAGGED) add_burst(case_stimulus, f + MIDDLE_SECOND);
+      if (kind == MIDDLE_MARKER) case_pulse[f+MIDDLE_START] = 1'b1;
+      if (kind == MIDDLE_FROZEN) set_bank[0].baseline_freeze = 1'b1;
+      play_blocks(case_stimulus, case_pulse, out_erase, out_x, out_rebase);
+      f_case = span_end(out_erase, MIDDLE_BURST);
+      span_reference(case_stimulus, case_pulse, out_erase, kind == MIDDLE_FROZEN, base);
+
+      // Compare every block with the rule and find the first block whose baseline moves
+      wrong = 0;
+      moved_at = -1;
+      foreach (base[n]) begin
+        for (int k = 0; k < LANES; k++) begin
+          int want;
+          want = out_erase[LANES*n+k] ? 0 : saturate(4 * case_stimulus[LANES*n+k] - base[n], FE_W);
+          if (out_x[LANES*n+k] != want) wrong++;
+        end
+        if (n >= REBASE_SPAN && out_rebase[n] != base[n] - base[n-REBASE_SPAN]) wrong++;
+        if (n >= REBASE_SPAN && moved_at < 0 && out_rebase[n] != 0) moved_at = n;
+      end
+      case (kind)
+        MIDDLE_KEPT: expected_at = f + SPAN_APPLY + 1;
+        MIDDLE_FLAGGED: expected_at = f_case + SPAN_APPLY + 1;
+        default: expected_at = -1;
+      endcase
+      $display("sol_fe_tb: %s, last span ends before block %0d, first baseline change at block %0d (rebase %0d), expected at %0d, %0d samples or rebases off the rule",
+               kind.name(), f_case, moved_at, (moved_at < 0) ? 0 : out_rebase[moved_at], expected_at, wrong);
+      if (wrong == 0 && moved_at == expected_at && f_case >= f
+          && (kind != MIDDLE_KEPT || f_case == f && out_rebase[moved_at] == middle && base[f-1] == 0)
+          && (kind != MIDDLE_FLAGGED || f_case > f + MIDDLE_SECOND)) begin
+        passed++;
+      end else begin
+        failed++;
+        $error("sol_fe_tb: baseline after the span wrong in case %s", kind.name());
+      end
+    end
+  endtask
+
   initial begin
     build_stimulus();
     set_bank[0] = '0;
@@ -810,10 +1019,11 @@ module sol_fe_tb;
     end
     $display("sol_fe_tb: %0d of %0d bursts flagged from their first sample", edges_flagged, edges);
     $display("sol_fe_tb: %0d flagged samples left as zero, %0d kept their value", replaced, kept);
-    $display("sol_fe_tb: %0d blocks checked with a rebase other than 0", rebase_moved);
-    if (rebase_moved == 0) begin
+    $display("sol_fe_tb: %0d blocks checked with a rebase other than 0, %0d baselines taken after a span",
+             rebase_moved, spans_used);
+    if (rebase_moved == 0 || spans_used == 0) begin
       failed++;
-      $error("sol_fe_tb: the stimulus never moved the baseline within the rebase span");
+      $error("sol_fe_tb: the stimulus never moved the baseline within the rebase span or after a span");
     end
     if (edges == 0 || edges_flagged != edges || replaced == 0 || kept != 0) begin
       failed++;
@@ -822,6 +1032,7 @@ module sol_fe_tb;
     run_span();
     run_preamble(1);
     run_preamble(-1);
+    run_span_baseline();
     run_frozen_then_adapting(LAG_MIN);
     run_frozen_then_adapting(LAG_MAX);
     run_preset_restart(LAG_MIN);
