@@ -80,9 +80,16 @@ module sol_fe #(
   localparam int unsigned SPAN_IDLE = 2 ** SPAN_COUNT_W - 1;
   localparam int unsigned SPAN_FLAGGED = 2 ** SPAN_COUNT_W - 2;
   localparam int unsigned SPAN_W = P_W - GAIN_FRAC;
+  localparam int unsigned SPAN_AGE = SPAN_APPLY + 1;
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
+
+  function automatic logic signed [BASE_W-1:0] saturate_base(logic signed [P_W-GAIN_FRAC+1:0] value);
+    if (value > (P_W - GAIN_FRAC + 2)'(2 ** (BASE_W - 1) - 1)) return BASE_W'(2 ** (BASE_W - 1) - 1);
+    if (value < -(P_W - GAIN_FRAC + 2)'(2 ** (BASE_W - 1))) return BASE_W'(-(2 ** (BASE_W - 1)));
+    return BASE_W'(value);
+  endfunction
 
   // Input stage
   logic        gate_q;
@@ -425,32 +432,41 @@ module sol_fe #(
     end
   end
 
-  // Loop error sums
+  // Loop error sums and the largest level
   logic signed [SUM_W-1:0] gain_sum;
   logic signed [SUM_W-1:0] base_sum;
+  logic        [  Y_W-1:0] level_max;
+  logic        [  Y_W-1:0] level_peak;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_sum <= '0;
-      base_sum <= '0;
+      gain_sum  <= '0;
+      base_sum  <= '0;
+      level_max <= '0;
     end else begin
       logic signed [SUM_W-1:0] sum_g;
       logic signed [SUM_W-1:0] sum_b;
-      sum_g = '0;
-      sum_b = '0;
+      logic        [  Y_W-1:0] largest;
+      sum_g   = '0;
+      sum_b   = '0;
+      largest = '0;
       for (int i = 0; i < LANES; i++) begin
         if (loop_err.valid[i]) begin
           logic signed [ERR_W-1:0] e;
           logic signed [  Y_W-1:0] l;
+          logic        [  Y_W-1:0] magnitude;
           e = loop_err.err[i];
           l = loop_err.level[i];
+          magnitude = l[Y_W-1] ? Y_W'(-l) : Y_W'(l);
           sum_b = sum_b + SUM_W'(e);
           if (l > 0) sum_g = sum_g + SUM_W'(e);
           else if (l < 0) sum_g = sum_g - SUM_W'(e);
+          if (magnitude > largest) largest = magnitude;
         end
       end
-      gain_sum <= sum_g;
-      base_sum <= sum_b;
+      gain_sum  <= sum_g;
+      base_sum  <= sum_b;
+      level_max <= largest;
     end
   end
 
@@ -461,7 +477,8 @@ module sol_fe #(
   logic        [SPAN_COUNT_W-1:0] span_next;
   logic signed [      SPAN_W-1:0] span_high;
   logic signed [      SPAN_W-1:0] span_low;
-  logic signed [      BASE_W-1:0] span_base;
+  logic signed [      BASE_W-1:0] span_floor;
+  logic signed [      BASE_W-1:0] span_ceiling;
   logic                           span_used;
 
   // Number the blocks after the last flagged block
@@ -479,7 +496,8 @@ module sol_fe #(
       span_used  <= 1'b0;
     end else begin
       span_index <= span_next;
-      span_used  <= span_next == SPAN_COUNT_W'(SPAN_APPLY) && !set_bank[mark4.bank].baseline_freeze;
+      span_used  <= span_next == SPAN_COUNT_W'(SPAN_APPLY) && !set_bank[mark4.bank].baseline_freeze
+                    && level_peak != '0;
     end
   end
 
@@ -491,8 +509,15 @@ module sol_fe #(
   logic [ERR_LAG-1:0] erased_record;
   logic               errors_used;
 
-  assign age_now = (mark4.start || acq_base_now || span_used) ? '0
-                 : (restart_age == AGE_W'(ERR_LAG)) ? restart_age : restart_age + 1'b1;
+  // Date the estimate's restart back to block f, which the gain stage passed SPAN_AGE blocks ago
+  always_comb begin
+    logic [AGE_W-1:0] older;
+    older = (restart_age == AGE_W'(ERR_LAG)) ? restart_age : restart_age + 1'b1;
+    if (mark4.start || acq_base_now) age_now = '0;
+    else if (span_used && older > AGE_W'(SPAN_AGE)) age_now = AGE_W'(SPAN_AGE);
+    else age_now = older;
+  end
+
   assign errors_used = age_now == AGE_W'(ERR_LAG) && !erased_record[ERR_LAG-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -574,6 +599,13 @@ module sol_fe #(
     end
   end
 
+  // Keep the outer level since the start marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_peak <= '0;
+    else if (mark5.start) level_peak <= '0;
+    else if (level_max > level_peak) level_peak <= level_max;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_acc     <= '0;
@@ -585,7 +617,11 @@ module sol_fe #(
       end else if (acq_base_now) begin
         if (!set5.baseline_freeze) base_acc <= {acq_base, B_EXTRA'(0)};
       end else if (span_used) begin
-        base_acc <= {span_base, B_EXTRA'(0)};
+        logic signed [BASE_W-1:0] held;
+        held = base_acc[B_W-1-:BASE_W];
+        if (held < span_floor) base_acc <= {span_floor, B_EXTRA'(0)};
+        else if (held > span_ceiling) base_acc <= {span_ceiling, B_EXTRA'(0)};
+        else base_acc <= {held, B_EXTRA'(0)};
       end else if (!set5.baseline_freeze && errors_used) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [  STEP_W:0] next;
@@ -637,13 +673,25 @@ module sol_fe #(
     end
   end
 
-  // Form the middle a clock before its use, to keep the add and the saturation off the baseline update
+  // Bound the baseline a clock before its use, to keep the adds and the saturation off the update
+  // A range that holds both outer levels gives its middle. A narrower one allows every baseline from
+  // its top less the level to its bottom plus the level.
   always_ff @(posedge clk) begin
-    logic signed [SPAN_W:0] middle;
-    middle = ((SPAN_W + 1)'(span_high) + (SPAN_W + 1)'(span_low)) >>> 1;
-    if (middle > (SPAN_W + 1)'(2 ** (BASE_W - 1) - 1)) span_base <= BASE_W'(2 ** (BASE_W - 1) - 1);
-    else if (middle < -(SPAN_W + 1)'(2 ** (BASE_W - 1))) span_base <= BASE_W'(-(2 ** (BASE_W - 1)));
-    else span_base <= BASE_W'(middle);
+    logic signed [SPAN_W+1:0] range;
+    logic signed [SPAN_W+1:0] reach;
+    logic signed [SPAN_W+1:0] floor;
+    logic signed [SPAN_W+1:0] ceiling;
+    range = (SPAN_W + 2)'(span_high) - (SPAN_W + 2)'(span_low);
+    reach = (SPAN_W + 2)'({1'b0, level_peak});
+    if (range >= reach + reach) begin
+      floor   = ((SPAN_W + 2)'(span_high) + (SPAN_W + 2)'(span_low)) >>> 1;
+      ceiling = floor;
+    end else begin
+      floor   = (SPAN_W + 2)'(span_high) - reach;
+      ceiling = (SPAN_W + 2)'(span_low) + reach;
+    end
+    span_floor   <= saturate_base(floor);
+    span_ceiling <= saturate_base(ceiling);
   end
 
 `ifndef SYNTHESIS
@@ -673,6 +721,8 @@ module sol_fe #(
   else $error("sol_fe: span estimate applied to a start block, a flagged block or with the preamble estimate");
   assert property (@(posedge clk) disable iff (!rst_n) span_used |-> !set5.baseline_freeze)
   else $error("sol_fe: span estimate applied under a frozen baseline");
+  assert property (@(posedge clk) disable iff (!rst_n) span_used |-> span_floor <= span_ceiling)
+  else $error("sol_fe: span estimate bounds out of order");
 `endif
 
 endmodule
