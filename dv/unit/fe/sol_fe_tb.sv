@@ -62,7 +62,7 @@ module sol_fe_tb;
   localparam int FAST_KEEP_LOW = 8;
   localparam int SPAN_WINDOW = 16;
   localparam int SPAN_APPLY = SPAN_WINDOW + 1;
-  localparam int MIDDLE_BLOCKS = 120;
+  localparam int MIDDLE_BLOCKS = 130;
   localparam int MIDDLE_BURST = 30;
   localparam int MIDDLE_OFFSET = 6;
   localparam int MIDDLE_STEP = 4;
@@ -71,6 +71,19 @@ module sol_fe_tb;
   localparam int MIDDLE_OUTSIDE = -6;
   localparam int MIDDLE_SECOND = 8;
   localparam int MIDDLE_START = 9;
+  localparam int MIDDLE_THIRD = 70;
+  localparam int MIDDLE_LEVEL = 36;
+  localparam int MIDDLE_NARROW = 37;
+  localparam int MIDDLE_WIDE = 70;
+  localparam int MIDDLE_STRAY = 100;
+  localparam int MIDDLE_BEFORE = 20;
+  localparam int MIDDLE_LATER = 62;
+  localparam int MIDDLE_ERROR_BEFORE = 3;
+  localparam int MIDDLE_ERROR_AFTER = 5;
+  localparam int MIDDLE_ERROR_LATER = -4;
+  localparam int ERR_AGE = 46;
+  localparam int LEVEL_AGE = 8;
+  localparam int SECTOR_LEVELS[8] = '{0, 24, 64, 127, 24, 127, 40, 127};
   localparam int STABLE_LEVELS[5][LANES] = '{
       '{64, -32, 32, -64},
       '{0, 64, -64, 0},
@@ -130,7 +143,17 @@ module sol_fe_tb;
   bit span_set = 0;
   int span_base = 0;
   int span_from = 0;
+  int span_peak = 0;
+  int span_floor = 0;
+  int span_ceiling = 0;
+  int span_reach = 0;
   int spans_used = 0;
+  int spans_middle = 0;
+  int spans_moved = 0;
+  int spans_kept = 0;
+  int spans_unleveled = 0;
+  int err_level[BLOCKS][LANES];
+  bit err_valid[BLOCKS][LANES];
   int passed = 0;
   int failed = 0;
 
@@ -167,7 +190,11 @@ module sol_fe_tb;
   task automatic build_stimulus();
     for (int n = 0; n < BLOCKS; n++) begin
       pulse_bank[n] = -1;
-      for (int k = 0; k < LANES; k++) samples[n][k] = 0;
+      for (int k = 0; k < LANES; k++) begin
+        samples[n][k] = 0;
+        err_valid[n][k] = 1'b0;
+        err_level[n][k] = 0;
+      end
     end
     for (int i = 0; i < SECTORS; i++) begin
       sector_t sector;
@@ -235,6 +262,21 @@ module sol_fe_tb;
         end
       end
     end
+
+    // Return levels with zero errors, up to a ceiling that changes every five sectors
+    // The largest level sits in the last clock before the start marker clears the peak.
+    for (int i = 0; i < SECTORS; i++) begin
+      int first;
+      first = (i + 1) * SECTOR_BLOCKS;
+      for (int c = first; c < first + SECTOR_BLOCKS; c++) begin
+        for (int k = 0; k < LANES; k++) begin
+          err_valid[c][k] = $urandom_range(1) == 1;
+          err_level[c][k] = random_range(-SECTOR_LEVELS[(i/5)%8], SECTOR_LEVELS[(i/5)%8]);
+        end
+      end
+      err_valid[first+LEVEL_AGE][0] = 1'b1;
+      err_level[first+LEVEL_AGE][0] = -128;
+    end
   endtask
 
   // Gain and baseline that the specification gives for block n
@@ -274,18 +316,32 @@ module sol_fe_tb;
     end
   endtask
 
+  // Largest level magnitude of the valid loop errors driven in clock c
+  function automatic int level_max(int c);
+    int largest;
+    largest = 0;
+    if (c < 0 || c >= BLOCKS) return 0;
+    for (int k = 0; k < LANES; k++)
+      if (err_valid[c][k] && (err_level[c][k] < 0 ? -err_level[c][k] : err_level[c][k]) > largest)
+        largest = err_level[c][k] < 0 ? -err_level[c][k] : err_level[c][k];
+    return largest;
+  endfunction
+
   // Follow the baseline estimate after a flagged span up to block n, which must come in order
-  // The loops of this run see no errors, so the estimate holds until the next start marker.
+  // The loops of this run see zero errors, so the estimate holds until the next start marker.
   task automatic span_estimate(input int n, input int gain, inout int baseline);
     bit flagged, start;
     flagged = 0;
     for (int k = 0; k < LANES; k++) flagged |= erased(n, k);
     start = pulse_bank[n] >= 0;
     if (start) span_set = 0;
+    if (span_set && n >= span_from) baseline = span_base;
     if (flagged || start) span_count = -1;
     else if (span_flagged) span_count = 0;
     else if (span_count >= 0) span_count++;
     span_flagged = flagged;
+
+    // Track the range of the window
     if (span_count >= 0 && span_count < SPAN_WINDOW) begin
       for (int k = 0; k < LANES; k++) begin
         int u, r;
@@ -295,16 +351,37 @@ module sol_fe_tb;
         if (span_count == 0 && k == 0 || r < span_low) span_low = r;
       end
     end
-    if (span_count == SPAN_APPLY) begin
-      span_count = -1;
-      if (!set_bank[current_bank(n)].baseline_freeze) begin
-        span_set = 1;
-        span_base = saturate((span_high + span_low) >>> 1, 8);
-        span_from = n + 1;
-        spans_used++;
+
+    // Form the bounds with the peak before this block's update
+    if (span_count == SPAN_WINDOW) begin
+      span_reach = span_peak;
+      if (span_high - span_low >= 2 * span_peak) begin
+        span_floor = saturate((span_high + span_low) >>> 1, 8);
+        span_ceiling = span_floor;
+      end else begin
+        span_floor = saturate(span_high - span_peak, 8);
+        span_ceiling = saturate(span_low + span_peak, 8);
       end
     end
-    if (span_set && n >= span_from) baseline = span_base;
+
+    // Clamp the held baseline into the bounds
+    if (span_count == SPAN_APPLY) begin
+      span_count = -1;
+      if (span_reach == 0) begin
+        spans_unleveled++;
+      end else if (!set_bank[current_bank(n)].baseline_freeze) begin
+        span_set = 1;
+        span_base = (baseline < span_floor) ? span_floor : (baseline > span_ceiling) ? span_ceiling : baseline;
+        span_from = n + 1;
+        spans_used++;
+        if (span_floor == span_ceiling) spans_middle++;
+        else if (span_base != baseline) spans_moved++;
+        else spans_kept++;
+      end
+    end
+
+    // Update the peak with the levels of clock n + 8
+    span_peak = start ? 0 : (level_max(n + LEVEL_AGE) > span_peak) ? level_max(n + LEVEL_AGE) : span_peak;
   endtask
 
   // Flag the thermal asperities of block n as the specification gives them
@@ -830,8 +907,9 @@ module sol_fe_tb;
   endtask
 
   // Play blocks with a start marker where pulse is set and capture each block's output
-  task automatic play_blocks(input int stimulus[], input bit pulse[], output bit out_erase[], output int out_x[],
-                             output int out_rebase[]);
+  // Lane 0 of loop_err carries the error of each clock and lane 1 its level, each valid when not 0.
+  task automatic play_blocks(input int stimulus[], input bit pulse[], input int level[], input int error[],
+                             output bit out_erase[], output int out_x[], output int out_rebase[]);
     int blocks;
     blocks = pulse.size();
     out_erase = new[blocks*LANES];
@@ -849,9 +927,17 @@ module sol_fe_tb;
       sector_pulse = c < blocks && pulse[c];
       start_bank = 1'b0;
       for (int k = 0; k < LANES; k++) adc[k] = (c < blocks) ? ADC_W'(stimulus[LANES*c+k]) : '0;
+      loop_err = '0;
+      if (c < level.size()) begin
+        loop_err.err[0] = ERR_W'(error[c]);
+        loop_err.valid[0] = error[c] != 0;
+        loop_err.level[1] = Y_W'(level[c]);
+        loop_err.valid[1] = level[c] != 0;
+      end
     end
     sector_pulse = 1'b0;
     adc = '0;
+    loop_err = '0;
   endtask
 
   // Write a burst of 12 samples at the lowest ADC value from the first sample of block n
@@ -869,26 +955,44 @@ module sol_fe_tb;
   endfunction
 
   // Baseline of every block by the rule for the blocks after a flagged span, at unit gain
+  // The baseline loop runs at shift 0, so an error that is used moves the baseline by its own value.
   function automatic void span_reference(input int stimulus[], input bit pulse[], input bit out_erase[],
-                                         input bit freeze, output int base[]);
-    int count, high, low, current;
+                                         input bit freeze, input int level[], input int error[],
+                                         output int base[], output int peak_at_bounds);
+    int count, high, low, current, peak, floor, ceiling, reach;
+    int restarts[$];
     bit previous;
+    bit flagged[];
     base = new[pulse.size()];
+    flagged = new[pulse.size()];
+    foreach (flagged[n]) begin
+      flagged[n] = 0;
+      for (int k = 0; k < LANES; k++) flagged[n] |= out_erase[LANES*n+k];
+    end
     count = -1;
     previous = 0;
     current = 0;
     high = 0;
     low = 0;
+    peak = 0;
+    reach = 0;
+    floor = 0;
+    ceiling = 0;
+    peak_at_bounds = -1;
     foreach (base[n]) begin
-      bit flagged;
-      flagged = 0;
-      for (int k = 0; k < LANES; k++) flagged |= out_erase[LANES*n+k];
-      if (pulse[n]) current = 0;
+      bit span_used;
+      int m, a, magnitude;
+      if (pulse[n]) begin
+        current = 0;
+        restarts.push_back(n);
+      end
       base[n] = current;
-      if (flagged || pulse[n]) count = -1;
+      if (flagged[n] || pulse[n]) count = -1;
       else if (previous) count = 0;
       else if (count >= 0) count++;
-      previous = flagged;
+      previous = flagged[n];
+
+      // Track the range and form the bounds
       if (count >= 0 && count < SPAN_WINDOW) begin
         for (int k = 0; k < LANES; k++) begin
           int r;
@@ -897,37 +1001,75 @@ module sol_fe_tb;
           if (count == 0 && k == 0 || r < low) low = r;
         end
       end
+      if (count == SPAN_WINDOW) begin
+        reach = peak;
+        peak_at_bounds = peak;
+        if (high - low >= 2 * peak) begin
+          floor = saturate((high + low) >>> 1, 8);
+          ceiling = floor;
+        end else begin
+          floor = saturate(high - peak, 8);
+          ceiling = saturate(low + peak, 8);
+        end
+      end
+      span_used = 0;
       if (count == SPAN_APPLY) begin
         count = -1;
-        if (!freeze) current = saturate((high + low) >>> 1, 8);
+        span_used = reach != 0 && !freeze;
+      end
+
+      // Update the peak and the baseline with the errors of clock n + 8, which belong to block n - 38
+      m = n + LEVEL_AGE;
+      a = m - ERR_AGE;
+      magnitude = (m < level.size()) ? ((level[m] < 0) ? -level[m] : level[m]) : 0;
+      peak = pulse[n] ? 0 : (magnitude > peak) ? magnitude : peak;
+      if (pulse[n]) begin
+        current = 0;
+      end else if (span_used) begin
+        current = (current < floor) ? floor : (current > ceiling) ? ceiling : current;
+        restarts.push_back(n - SPAN_APPLY);
+      end else if (!freeze && a >= 0 && m < error.size() && !flagged[a]) begin
+        bit used;
+        used = !(n + 1 < pulse.size() && pulse[n+1]);
+        foreach (restarts[i]) if (restarts[i] > a && restarts[i] <= n + 1) used = 0;
+        if (used) current = saturate(current + error[m], 8);
       end
     end
   endfunction
 
-  // Take the baseline from the middle of the samples after a span, or drop it
+  // Take the baseline from the samples after a span and the outer level, or drop it
   // The data need a baseline of 4 * MIDDLE_OFFSET against the start baseline of 0. Block f holds
   // the lowest sample and block f + 15 the highest, and block f + 16 a lower one outside the window.
-  // A drop case adds a second burst or a start marker within blocks f + 1 to f + 17, or freezes the
-  // baseline.
+  // One level counts towards the peak, in the last clock before the bounds, and a larger one lies
+  // just outside on either side. Errors of blocks MIDDLE_BEFORE, f and MIDDLE_LATER show which
+  // restarts the loop has seen. A drop case returns no level, adds a second burst or a start
+  // marker within blocks f + 1 to f + 17, or freezes the baseline.
   task automatic run_span_baseline();
     typedef enum int {
-      MIDDLE_KEPT,
+      MIDDLE_RANGE,
+      MIDDLE_CLAMP_MOVED,
+      MIDDLE_CLAMP_KEPT,
+      MIDDLE_NO_LEVEL,
       MIDDLE_FLAGGED,
       MIDDLE_MARKER,
       MIDDLE_FROZEN
     } middle_e;
-    int stimulus[], out_x[], out_rebase[], base[];
+    int stimulus[], out_x[], out_rebase[], base[], level[], error[];
     bit pulse[], out_erase[];
-    int f, moved_at, wrong, expected_at, middle;
+    int f, moved_at, wrong, expected_at, expected_rebase, middle, peak;
     set_bank[0] = asperity_set();
     stimulus = new[MIDDLE_BLOCKS * LANES];
     pulse = new[MIDDLE_BLOCKS];
+    level = new[MIDDLE_BLOCKS + FE_LAT];
+    error = new[MIDDLE_BLOCKS + FE_LAT];
     foreach (pulse[n]) pulse[n] = n == 0;
+    foreach (level[c]) level[c] = 0;
+    foreach (error[c]) error[c] = 0;
     foreach (stimulus[position]) stimulus[position] = MIDDLE_OFFSET + MIDDLE_STEP * random_range(-1, 1);
     add_burst(stimulus, MIDDLE_BURST);
 
     // Find the end of the span, which the samples after it do not move
-    play_blocks(stimulus, pulse, out_erase, out_x, out_rebase);
+    play_blocks(stimulus, pulse, level, error, out_erase, out_x, out_rebase);
     f = span_end(out_erase, MIDDLE_BURST);
     stimulus[LANES*f+1] = MIDDLE_LOW;
     stimulus[LANES*(f+SPAN_WINDOW-1)+2] = MIDDLE_HIGH;
@@ -938,19 +1080,44 @@ module sol_fe_tb;
 
     for (int i = 0; i <= MIDDLE_FROZEN; i++) begin
       middle_e kind;
-      int case_stimulus[];
+      int case_stimulus[], case_level[], case_error[];
       bit case_pulse[];
-      int f_case;
+      int f_case, first_change;
       kind = middle_e'(i);
       case_stimulus = stimulus;
       case_pulse = pulse;
+      case_level = level;
+      case_error = error;
       set_bank[0] = asperity_set();
+
+      // Place the levels and errors of the case
+      case_level[LEVEL_AGE] = MIDDLE_STRAY;
+      case_level[f+SPAN_WINDOW+LEVEL_AGE] = MIDDLE_STRAY;
+      case (kind)
+        MIDDLE_CLAMP_MOVED: case_level[f+SPAN_WINDOW+LEVEL_AGE-1] = -MIDDLE_NARROW;
+        MIDDLE_CLAMP_KEPT: case_level[f+SPAN_WINDOW+LEVEL_AGE-1] = -MIDDLE_WIDE;
+        MIDDLE_NO_LEVEL: ;
+        MIDDLE_MARKER: begin
+          case_level[f+SPAN_WINDOW+LEVEL_AGE] = 0;
+          case_level[f+MIDDLE_SECOND] = -MIDDLE_LEVEL;
+          case_level[f+MIDDLE_START+LEVEL_AGE] = MIDDLE_STRAY;
+        end
+        default: case_level[f+SPAN_WINDOW+LEVEL_AGE-1] = -MIDDLE_LEVEL;
+      endcase
+      case_error[MIDDLE_BEFORE+ERR_AGE] = MIDDLE_ERROR_BEFORE;
+      case_error[f+ERR_AGE] = MIDDLE_ERROR_AFTER;
+      case_error[MIDDLE_LATER+ERR_AGE] = MIDDLE_ERROR_LATER;
       if (kind == MIDDLE_FLAGGED) add_burst(case_stimulus, f + MIDDLE_SECOND);
-      if (kind == MIDDLE_MARKER) case_pulse[f+MIDDLE_START] = 1'b1;
+      if (kind == MIDDLE_MARKER) begin
+        case_pulse[f+MIDDLE_START] = 1'b1;
+        add_burst(case_stimulus, MIDDLE_THIRD);
+      end
       if (kind == MIDDLE_FROZEN) set_bank[0].baseline_freeze = 1'b1;
-      play_blocks(case_stimulus, case_pulse, out_erase, out_x, out_rebase);
+
+      play_blocks(case_stimulus, case_pulse, case_level, case_error, out_erase, out_x, out_rebase);
       f_case = span_end(out_erase, MIDDLE_BURST);
-      span_reference(case_stimulus, case_pulse, out_erase, kind == MIDDLE_FROZEN, base);
+      span_reference(case_stimulus, case_pulse, out_erase, kind == MIDDLE_FROZEN, case_level, case_error, base,
+                     peak);
 
       // Compare every block with the rule and find the first block whose baseline moves
       wrong = 0;
@@ -964,16 +1131,41 @@ module sol_fe_tb;
         if (n >= REBASE_SPAN && out_rebase[n] != base[n] - base[n-REBASE_SPAN]) wrong++;
         if (n >= REBASE_SPAN && moved_at < 0 && out_rebase[n] != 0) moved_at = n;
       end
+
+      // Give the first change that the case must show
       case (kind)
-        MIDDLE_KEPT: expected_at = f + SPAN_APPLY + 1;
-        MIDDLE_FLAGGED: expected_at = f_case + SPAN_APPLY + 1;
-        default: expected_at = -1;
+        MIDDLE_RANGE: begin
+          expected_at = f + SPAN_APPLY + 1;
+          expected_rebase = middle;
+        end
+        MIDDLE_CLAMP_MOVED: begin
+          expected_at = f + SPAN_APPLY + 1;
+          expected_rebase = 4 * MIDDLE_HIGH - MIDDLE_NARROW;
+        end
+        MIDDLE_CLAMP_KEPT: begin
+          expected_at = f + ERR_AGE - LEVEL_AGE + 1;
+          expected_rebase = MIDDLE_ERROR_AFTER;
+        end
+        MIDDLE_NO_LEVEL, MIDDLE_FLAGGED: begin
+          expected_at = MIDDLE_BEFORE + ERR_AGE - LEVEL_AGE + 1;
+          expected_rebase = MIDDLE_ERROR_BEFORE;
+        end
+        MIDDLE_MARKER: begin
+          expected_at = MIDDLE_LATER + ERR_AGE - LEVEL_AGE + 1;
+          expected_rebase = MIDDLE_ERROR_LATER;
+        end
+        default: begin
+          expected_at = -1;
+          expected_rebase = 0;
+        end
       endcase
-      $display("sol_fe_tb: %s, last span ends before block %0d, first baseline change at block %0d (rebase %0d), expected at %0d, %0d samples or rebases off the rule",
-               kind.name(), f_case, moved_at, (moved_at < 0) ? 0 : out_rebase[moved_at], expected_at, wrong);
-      if (wrong == 0 && moved_at == expected_at && f_case >= f
-          && (kind != MIDDLE_KEPT || f_case == f && out_rebase[moved_at] == middle && base[f-1] == 0)
-          && (kind != MIDDLE_FLAGGED || f_case > f + MIDDLE_SECOND)) begin
+      first_change = (moved_at < 0) ? 0 : out_rebase[moved_at];
+      $display("sol_fe_tb: %s, last span ends before block %0d, peak %0d at the bounds, first baseline change at block %0d (rebase %0d), expected at %0d (rebase %0d), %0d samples or rebases off the rule",
+               kind.name(), f_case, peak, moved_at, first_change, expected_at, expected_rebase, wrong);
+      if (wrong == 0 && moved_at == expected_at && first_change == expected_rebase && f_case >= f && base[f-1] == 0
+          && (kind == MIDDLE_FLAGGED || kind == MIDDLE_MARKER || f_case == f)
+          && (kind != MIDDLE_FLAGGED || f_case > f + MIDDLE_SECOND)
+          && (kind != MIDDLE_MARKER || f_case > MIDDLE_THIRD && peak == 0)) begin
         passed++;
       end else begin
         failed++;
@@ -1002,11 +1194,17 @@ module sol_fe_tb;
       end
       if (c < BLOCKS) begin
         reference_flags(c);
-        for (int k = 0; k < LANES; k++) adc[k] = ADC_W'(samples[c][k]);
+        for (int k = 0; k < LANES; k++) begin
+          adc[k] = ADC_W'(samples[c][k]);
+          loop_err.err[k] = '0;
+          loop_err.level[k] = Y_W'(err_level[c][k]);
+          loop_err.valid[k] = err_valid[c][k];
+        end
         sector_pulse = pulse_bank[c] >= 0;
         start_bank = (pulse_bank[c] > 0);
       end else begin
         adc = '0;
+        loop_err = '0;
         sector_pulse = 1'b0;
       end
     end
@@ -1021,6 +1219,8 @@ module sol_fe_tb;
     $display("sol_fe_tb: %0d flagged samples left as zero, %0d kept their value", replaced, kept);
     $display("sol_fe_tb: %0d blocks checked with a rebase other than 0, %0d baselines taken after a span",
              rebase_moved, spans_used);
+    $display("sol_fe_tb: after a span %0d middles, %0d clamps that moved the baseline, %0d that kept it, %0d dropped without a level",
+             spans_middle, spans_moved, spans_kept, spans_unleveled);
     if (rebase_moved == 0 || spans_used == 0) begin
       failed++;
       $error("sol_fe_tb: the stimulus never moved the baseline within the rebase span or after a span");
