@@ -74,9 +74,22 @@ module sol_fe #(
   localparam int unsigned ERR_LAG = sol_pkg::ITR_LOOKAHEAD + 19;
   localparam int unsigned AGE_W = $clog2(ERR_LAG + 1);
   localparam int unsigned REBASE_SPAN = sol_pkg::ITR_LOOKAHEAD - 1;
+  localparam int unsigned SPAN_BLOCKS = 16;
+  localparam int unsigned SPAN_APPLY = SPAN_BLOCKS + 1;
+  localparam int unsigned SPAN_COUNT_W = $clog2(SPAN_APPLY + 3);
+  localparam int unsigned SPAN_IDLE = 2 ** SPAN_COUNT_W - 1;
+  localparam int unsigned SPAN_FLAGGED = 2 ** SPAN_COUNT_W - 2;
+  localparam int unsigned SPAN_W = P_W - GAIN_FRAC;
+  localparam int unsigned SPAN_AGE = SPAN_APPLY + 1;
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
+
+  function automatic logic signed [BASE_W-1:0] saturate_base(logic signed [P_W-GAIN_FRAC+1:0] value);
+    if (value > (P_W - GAIN_FRAC + 2)'(2 ** (BASE_W - 1) - 1)) return BASE_W'(2 ** (BASE_W - 1) - 1);
+    if (value < -(P_W - GAIN_FRAC + 2)'(2 ** (BASE_W - 1))) return BASE_W'(-(2 ** (BASE_W - 1)));
+    return BASE_W'(value);
+  endfunction
 
   // Input stage
   logic        gate_q;
@@ -419,32 +432,72 @@ module sol_fe #(
     end
   end
 
-  // Loop error sums
+  // Loop error sums and the largest level
   logic signed [SUM_W-1:0] gain_sum;
   logic signed [SUM_W-1:0] base_sum;
+  logic        [  Y_W-1:0] level_max;
+  logic        [  Y_W-1:0] level_peak;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_sum <= '0;
-      base_sum <= '0;
+      gain_sum  <= '0;
+      base_sum  <= '0;
+      level_max <= '0;
     end else begin
       logic signed [SUM_W-1:0] sum_g;
       logic signed [SUM_W-1:0] sum_b;
-      sum_g = '0;
-      sum_b = '0;
+      logic        [  Y_W-1:0] largest;
+      sum_g   = '0;
+      sum_b   = '0;
+      largest = '0;
       for (int i = 0; i < LANES; i++) begin
         if (loop_err.valid[i]) begin
           logic signed [ERR_W-1:0] e;
           logic signed [  Y_W-1:0] l;
+          logic        [  Y_W-1:0] magnitude;
           e = loop_err.err[i];
           l = loop_err.level[i];
+          magnitude = l[Y_W-1] ? Y_W'(-l) : Y_W'(l);
           sum_b = sum_b + SUM_W'(e);
           if (l > 0) sum_g = sum_g + SUM_W'(e);
           else if (l < 0) sum_g = sum_g - SUM_W'(e);
+          if (magnitude > largest) largest = magnitude;
         end
       end
-      gain_sum <= sum_g;
-      base_sum <= sum_b;
+      gain_sum  <= sum_g;
+      base_sum  <= sum_b;
+      level_max <= largest;
+    end
+  end
+
+  // Baseline after a flagged span
+  // The index is formed with the block in the gain stage, so that the use of the estimate is a
+  // register, as acq_base_now is. The freeze is read from the bank that set5 takes in that clock.
+  logic        [SPAN_COUNT_W-1:0] span_index;
+  logic        [SPAN_COUNT_W-1:0] span_next;
+  logic signed [      SPAN_W-1:0] span_high;
+  logic signed [      SPAN_W-1:0] span_low;
+  logic signed [      BASE_W-1:0] span_floor;
+  logic signed [      BASE_W-1:0] span_ceiling;
+  logic                           span_used;
+
+  // Number the blocks after the last flagged block
+  always_comb begin
+    if (erase4 != '0) span_next = SPAN_COUNT_W'(SPAN_FLAGGED);
+    else if (mark4.start) span_next = SPAN_COUNT_W'(SPAN_IDLE);
+    else if (span_index == SPAN_COUNT_W'(SPAN_FLAGGED)) span_next = '0;
+    else if (span_index < SPAN_COUNT_W'(SPAN_APPLY)) span_next = span_index + 1'b1;
+    else span_next = SPAN_COUNT_W'(SPAN_IDLE);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_index <= SPAN_COUNT_W'(SPAN_IDLE);
+      span_used  <= 1'b0;
+    end else begin
+      span_index <= span_next;
+      span_used  <= span_next == SPAN_COUNT_W'(SPAN_APPLY) && !set_bank[mark4.bank].baseline_freeze
+                    && level_peak != '0;
     end
   end
 
@@ -456,8 +509,15 @@ module sol_fe #(
   logic [ERR_LAG-1:0] erased_record;
   logic               errors_used;
 
-  assign age_now = (mark4.start || acq_base_now) ? '0
-                 : (restart_age == AGE_W'(ERR_LAG)) ? restart_age : restart_age + 1'b1;
+  // Date the estimate's restart back to block f, which the gain stage passed SPAN_AGE blocks ago
+  always_comb begin
+    logic [AGE_W-1:0] older;
+    older = (restart_age == AGE_W'(ERR_LAG)) ? restart_age : restart_age + 1'b1;
+    if (mark4.start || acq_base_now) age_now = '0;
+    else if (span_used && older > AGE_W'(SPAN_AGE)) age_now = AGE_W'(SPAN_AGE);
+    else age_now = older;
+  end
+
   assign errors_used = age_now == AGE_W'(ERR_LAG) && !erased_record[ERR_LAG-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -520,6 +580,7 @@ module sol_fe #(
   logic signed [   B_W-1:0] base_acc;
   logic signed [BASE_W-1:0] base_use;
   logic signed [BASE_W-1:0] base_history[REBASE_SPAN];
+  logic signed [RESULT_W-1:0] scaled[LANES];
 
   // Select the baseline stage's bank a clock early, as for the flag stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -528,6 +589,22 @@ module sol_fe #(
   end
 
   assign base_use = mark5.start ? set5.baseline : base_acc[B_W-1-:BASE_W];
+
+  // Round the products
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      logic signed [P_W-1:0] product;
+      product   = loaded[FILL_STAGES-1] ? p5[k] : '0;
+      scaled[k] = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
+    end
+  end
+
+  // Keep the outer level since the start marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_peak <= '0;
+    else if (mark5.start) level_peak <= '0;
+    else if (level_max > level_peak) level_peak <= level_max;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,6 +616,12 @@ module sol_fe #(
         base_acc <= {set5.baseline, B_EXTRA'(0)};
       end else if (acq_base_now) begin
         if (!set5.baseline_freeze) base_acc <= {acq_base, B_EXTRA'(0)};
+      end else if (span_used) begin
+        logic signed [BASE_W-1:0] held;
+        held = base_acc[B_W-1-:BASE_W];
+        if (held < span_floor) base_acc <= {span_floor, B_EXTRA'(0)};
+        else if (held > span_ceiling) base_acc <= {span_ceiling, B_EXTRA'(0)};
+        else base_acc <= {held, B_EXTRA'(0)};
       end else if (!set5.baseline_freeze && errors_used) begin
         logic signed [STEP_W-1:0] delta;
         logic signed [  STEP_W:0] next;
@@ -549,12 +632,8 @@ module sol_fe #(
         else base_acc <= B_W'(next);
       end
       for (int k = 0; k < LANES; k++) begin
-        logic signed [RESULT_W-1:0] scaled;
         logic signed [RESULT_W-1:0] shifted;
-        logic signed [P_W-1:0] product;
-        product = loaded[FILL_STAGES-1] ? p5[k] : '0;
-        scaled  = RESULT_W'((product + P_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC);
-        shifted = scaled - RESULT_W'(base_use);
+        shifted = scaled[k] - RESULT_W'(base_use);
         // Replace a flagged sample by the zero that data average to after the baseline
         if (erase5[k]) out.x[k] <= '0;
         else if (shifted > 2 ** (FE_W - 1) - 1) out.x[k] <= fe_t'(2 ** (FE_W - 1) - 1);
@@ -569,6 +648,50 @@ module sol_fe #(
       base_history[0] <= base_use;
       for (int b = 1; b < REBASE_SPAN; b++) base_history[b] <= base_history[b-1];
     end
+  end
+
+  // Keep the range of the samples after a flagged span
+  // The samples fit SPAN_W bits at any gain, because the rounding drops GAIN_FRAC bits of p.
+  always_ff @(posedge clk) begin
+    logic signed [SPAN_W-1:0] pair_high[2];
+    logic signed [SPAN_W-1:0] pair_low [2];
+    logic signed [SPAN_W-1:0] block_high;
+    logic signed [SPAN_W-1:0] block_low;
+    for (int i = 0; i < 2; i++) begin
+      logic signed [SPAN_W-1:0] first;
+      logic signed [SPAN_W-1:0] second;
+      first  = SPAN_W'(scaled[2*i]);
+      second = SPAN_W'(scaled[2*i+1]);
+      pair_high[i] = (first > second) ? first : second;
+      pair_low[i]  = (first < second) ? first : second;
+    end
+    block_high = (pair_high[0] > pair_high[1]) ? pair_high[0] : pair_high[1];
+    block_low  = (pair_low[0] < pair_low[1]) ? pair_low[0] : pair_low[1];
+    if (span_index < SPAN_COUNT_W'(SPAN_BLOCKS)) begin
+      if (span_index == '0 || block_high > span_high) span_high <= block_high;
+      if (span_index == '0 || block_low < span_low) span_low <= block_low;
+    end
+  end
+
+  // Bound the baseline a clock before its use, to keep the adds and the saturation off the update
+  // A range that holds both outer levels gives its middle. A narrower one allows every baseline from
+  // its top less the level to its bottom plus the level.
+  always_ff @(posedge clk) begin
+    logic signed [SPAN_W+1:0] range;
+    logic signed [SPAN_W+1:0] reach;
+    logic signed [SPAN_W+1:0] floor;
+    logic signed [SPAN_W+1:0] ceiling;
+    range = (SPAN_W + 2)'(span_high) - (SPAN_W + 2)'(span_low);
+    reach = (SPAN_W + 2)'({1'b0, level_peak});
+    if (range >= reach + reach) begin
+      floor   = ((SPAN_W + 2)'(span_high) + (SPAN_W + 2)'(span_low)) >>> 1;
+      ceiling = floor;
+    end else begin
+      floor   = (SPAN_W + 2)'(span_high) - reach;
+      ceiling = (SPAN_W + 2)'(span_low) + reach;
+    end
+    span_floor   <= saturate_base(floor);
+    span_ceiling <= saturate_base(ceiling);
   end
 
 `ifndef SYNTHESIS
@@ -591,6 +714,15 @@ module sol_fe #(
   else $error("sol_fe: preamble acquisition produced a zero gain");
   assert property (@(posedge clk) disable iff (!rst_n) acq_base_now |-> !mark5.start)
   else $error("sol_fe: preamble acquisition applied to a start block");
+
+  // Span estimate invariants
+  assert property (@(posedge clk) disable iff (!rst_n) span_used |-> !mark5.start && !acq_base_now
+                   && erase5 == '0)
+  else $error("sol_fe: span estimate applied to a start block, a flagged block or with the preamble estimate");
+  assert property (@(posedge clk) disable iff (!rst_n) span_used |-> !set5.baseline_freeze)
+  else $error("sol_fe: span estimate applied under a frozen baseline");
+  assert property (@(posedge clk) disable iff (!rst_n) span_used |-> span_floor <= span_ceiling)
+  else $error("sol_fe: span estimate bounds out of order");
 `endif
 
 endmodule
