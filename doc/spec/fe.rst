@@ -357,11 +357,15 @@ neither flagged nor carries a start marker. Over the 16 blocks ``f`` to
 smallest value ``lo`` of ``r = rnd(p, 10)``, the sample at the gain in use and
 before the baseline is subtracted (see Sample path).
 
-The unit also keeps ``A``, the outer level: at every update ``A`` becomes 0 if
-the block whose ``x`` is computed carries a start marker, and
-``max(A, Lm)`` otherwise (0 after reset). At the update in which block
-``f + 16`` has its ``x`` computed, the unit takes ``A`` as it was before that
-update and forms two bounds:
+The unit also keeps ``A``, the outer level (0 after reset). At every update
+``A`` becomes 0 if the block whose ``x`` is computed carries a start marker,
+and ``max(A, Lm)`` if the errors of the clock are used by the baseline loop
+(see Gain and baseline loops). The errors that a restart drops therefore never
+enter ``A``, so a span that ends before the loop uses errors of the sector
+again, on the preamble or early in the data, keeps its held baseline.
+
+At the update in which block ``f + 16`` has its ``x`` computed, the unit takes
+``A`` as it was before that update and forms two bounds:
 
 * If ``hi - lo >= 2 * A``, both are ``(hi + lo) >> 1``.
 * Otherwise the low bound is ``hi - A`` and the high bound is ``lo + A``.
@@ -390,20 +394,23 @@ restart. The loops then drop the errors of the blocks before ``f``, which were
 measured at the held baseline, and keep those of blocks ``f`` to ``f + 17``,
 which were measured at ``c``.
 
-``A`` is the largest level of the tentative decisions since the start marker,
-which is the sample that the outer level of the target gives. The response is
+``A`` is the largest level of the tentative decisions that the loop used since
+the start marker, which is the sample that the outer level of the target
+gives. The response is
 linear in the data bits, so no sample lies farther than ``A`` from the
 baseline, apart from noise and the difference between the channel and the
 target. When the window holds the outer level of both polarities, its range is
 ``2 * A`` and ``c`` is its middle, which rests on no decision. When the window
 lacks one of them, the middle can be half a level spacing off. Random data do
 so in some windows, more often at low rates, where 64 samples span fewer bits,
-and all-ones or periodic data always. The samples then bound the baseline to
-the range from ``hi - A`` to ``lo + A``, and ``c`` is the point of that range
-nearest to the held baseline. A held baseline that was right stays, and one
-that the samples rule out moves only as far as they demand. On a 2T preamble
-the range is symmetric but smaller than ``2 * A``, so a span that ends on the
-preamble moves the baseline only if the samples rule it out.
+and all-ones or periodic data always. The samples then allow the baselines
+from ``hi - A`` to ``lo + A``, and ``c`` is the point of that range nearest
+to the held baseline. A held baseline that was right stays, and one that the
+samples rule out moves only as far as they demand. A straddling reader, whose
+samples sum two tracks, seldom reaches its outer level at both ends, and its
+estimate mostly takes this branch. Under a wander a held baseline that the
+samples still allow stays where it was, so this branch removes only the part
+of the offset that the samples rule out.
 
 The estimate measures the baseline over the window. An asperity tail that
 outlasts the hold and ``ta_hangover`` lifts the samples of the window, and the

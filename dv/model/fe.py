@@ -259,6 +259,9 @@ class FrontEnd:
         self.baseline = base
         self.rebase = base - self.baselines[0]
         self.baselines.append(base)
+        # Count the next block as restarted too, because its p is computed in the clock of this update
+        source, flagged = self._source(index + 1 - ERROR_AGE)
+        used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
         if start:
             self.base_acc = to_signed(int(settings["baseline"]), 8) * 256
         elif apply:
@@ -266,13 +269,14 @@ class FrontEnd:
                 self.base_acc = b * 256
         elif span_apply:
             self.base_acc = span_b * 256
-        else:
-            # Count the next block as restarted too, because its p is computed in the clock of this update
-            source, flagged = self._source(index + 1 - ERROR_AGE)
-            used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
-            if used and not source["baseline_freeze"]:
-                update = (base_sums * 256) >> int(source["baseline_shift"])
-                self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
-        self.level_peak = 0 if start else max(self.level_peak, level_max)
+        elif used and not source["baseline_freeze"]:
+            update = (base_sums * 256) >> int(source["baseline_shift"])
+            self.base_acc = sat_int(self.base_acc + update, BASE_ACC_W)
+
+        # Keep the outer level of the errors that the loops use since the start marker
+        if start:
+            self.level_peak = 0
+        elif used:
+            self.level_peak = max(self.level_peak, level_max)
 
         return x, erase

@@ -154,6 +154,8 @@ class FloatFrontEnd:
         start_base = float(to_signed(int(settings["baseline"]), 8))
         base = start_base if start else self.base
         x = [0.0 if flag else p - base for p, flag in zip(products, erase)]
+        source, flagged = self._source(index + 1 - ERROR_AGE)
+        used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
         if start:
             self.base = start_base
         elif apply:
@@ -161,18 +163,18 @@ class FloatFrontEnd:
                 self.base = preamble["total"] * self.gain / PREAMBLE_SAMPLES
         elif span_apply:
             self.base = min(max(span_base, -BASE_LIMIT), BASE_LIMIT)
-        else:
-            source, flagged = self._source(index + 1 - ERROR_AGE)
-            used = not flagged and not self._restarted(index + 1 - ERROR_AGE, index + 1)
-            if used and not source["baseline_freeze"]:
-                self.base = min(max(self.base + base_sums / 2.0 ** int(source["baseline_shift"]), -BASE_LIMIT),
-                                BASE_LIMIT)
+        elif used and not source["baseline_freeze"]:
+            self.base = min(max(self.base + base_sums / 2.0 ** int(source["baseline_shift"]), -BASE_LIMIT),
+                            BASE_LIMIT)
 
         # Keep the change of baseline since the block that the delay line rebases with it
         self.baseline = base
         self.rebase = base - self.baselines[0]
         self.baselines.append(base)
-        self.level_peak = 0.0 if start else max(self.level_peak, float(level_max))
+        if start:
+            self.level_peak = 0.0
+        elif used:
+            self.level_peak = max(self.level_peak, float(level_max))
         return x, erase
 
 

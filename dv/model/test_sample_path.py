@@ -1108,12 +1108,13 @@ def test_fe_baseline_after_a_flagged_span():
     assert used[f + 17] == 0 and used[f + 18] == 16
     assert rebases[f + 18] == 16 - used[f - 1]
 
-    # With outer levels of 30 the range lacks one of them, so the baseline moves only as far as the samples
-    # demand, to 40 - 30. Outer levels of 40 allow the held baseline. No level, a frozen baseline and a flagged
-    # block within the 18 blocks each drop the estimate.
+    # With outer levels of 30 the range lacks one of them, and the samples allow baselines from 40 - 30 to
+    # -8 + 30, so the held baseline of 0 moves only as far as the bound of 10. Outer levels of 40 and 44 allow
+    # it. No level, a frozen baseline and a flagged block within the 18 blocks each drop the estimate.
     late = [list(b) for b in blocks]
     late[f + 12] = [0, 0, 31, 31]
-    for level, freeze, stimulus, estimate in ((30, 0, blocks, 10), (40, 0, blocks, 0), (0, 0, blocks, None),
+    for level, freeze, stimulus, estimate in ((30, 0, blocks, 10), (40, 0, blocks, 0), (44, 0, blocks, 0),
+                                              (0, 0, blocks, None),
                                               (24, 1, blocks, None), (24, 0, late, None)):
         front = FrontEnd()
         bank = dict(settings, baseline_freeze=freeze)
