@@ -599,11 +599,11 @@ module sol_fe #(
     end
   end
 
-  // Keep the outer level since the start marker
+  // Keep the outer level of the used errors since the start marker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) level_peak <= '0;
     else if (mark5.start) level_peak <= '0;
-    else if (level_max > level_peak) level_peak <= level_max;
+    else if (errors_used && level_max > level_peak) level_peak <= level_max;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
