@@ -136,6 +136,10 @@ Test                      Where                           What it drives
                                                           two passes and an asperity on one reader
                                                           in each of four sectors, no wrong bit
                                                           outside the flagged spans
+``wander_asperity_held``  top                             the channel of ``wander_asperity`` on a
+                                                          seed whose window after one span lacks an
+                                                          outer level, no wrong bit outside the
+                                                          flagged spans
 ``fe_span_one_sided``     top                             the asperity case on data whose 64 samples
                                                           after the span lack one outer level, no
                                                           wrong decision outside the flagged span
