@@ -81,6 +81,7 @@ module sol_fe_tb;
   localparam int MIDDLE_ERROR_BEFORE = 3;
   localparam int MIDDLE_ERROR_AFTER = 5;
   localparam int MIDDLE_ERROR_LATER = -4;
+  localparam int MIDDLE_EARLY = 29;
   localparam int ERR_AGE = 46;
   localparam int LEVEL_AGE = 8;
   localparam int SECTOR_LEVELS[8] = '{0, 24, 64, 127, 24, 127, 40, 127};
@@ -152,6 +153,7 @@ module sol_fe_tb;
   int spans_moved = 0;
   int spans_kept = 0;
   int spans_unleveled = 0;
+  bit span_restart[BLOCKS];
   int err_level[BLOCKS][LANES];
   bit err_valid[BLOCKS][LANES];
   int passed = 0;
@@ -190,6 +192,7 @@ module sol_fe_tb;
   task automatic build_stimulus();
     for (int n = 0; n < BLOCKS; n++) begin
       pulse_bank[n] = -1;
+      span_restart[n] = 0;
       for (int k = 0; k < LANES; k++) begin
         samples[n][k] = 0;
         err_valid[n][k] = 1'b0;
@@ -264,7 +267,7 @@ module sol_fe_tb;
     end
 
     // Return levels with zero errors, up to a ceiling that changes every five sectors
-    // The largest level sits in the last clock before the start marker clears the peak.
+    // The largest level sits in the clock of the start marker's update, whose errors the loop drops.
     for (int i = 0; i < SECTORS; i++) begin
       int first;
       first = (i + 1) * SECTOR_BLOCKS;
@@ -327,6 +330,38 @@ module sol_fe_tb;
     return largest;
   endfunction
 
+  // Whether any sample of block n is flagged
+  function automatic bit block_flagged(int n);
+    bit flagged;
+    flagged = 0;
+    if (n < 0 || n >= BLOCKS) return 0;
+    for (int k = 0; k < LANES; k++) flagged |= erased(n, k);
+    return flagged;
+  endfunction
+
+  // Whether a restart begins at block n, from a start marker, a used preamble estimate or a used span estimate
+  function automatic bit restart_at(int n);
+    int start;
+    if (n < 0 || n >= BLOCKS) return 0;
+    if (pulse_bank[n] >= 0 || span_restart[n]) return 1;
+    start = n - APPLY;
+    if (start < SECTOR_BLOCKS || pulse_bank[start] < 0) return 0;
+    for (int m = start + 1; m < n; m++) if (pulse_bank[m] >= 0) return 0;
+    if (sectors[start/SECTOR_BLOCKS-1].set.preamble_level == 0) return 0;
+    for (int m = start; m < start + WINDOW; m++) if (block_flagged(m)) return 0;
+    return 1;
+  endfunction
+
+  // Whether the baseline loop uses the errors of the update in which block n has its x computed
+  // Those errors belong to block n - 38, and the restart check reaches block n + 1, whose p is computed then.
+  function automatic bit errors_used(int n);
+    int a;
+    a = n + LEVEL_AGE - ERR_AGE;
+    if (block_flagged(a)) return 0;
+    for (int m = a + 1; m <= n + 1; m++) if (restart_at(m)) return 0;
+    return 1;
+  endfunction
+
   // Follow the baseline estimate after a flagged span up to block n, which must come in order
   // The loops of this run see zero errors, so the estimate holds until the next start marker.
   task automatic span_estimate(input int n, input int gain, inout int baseline);
@@ -373,6 +408,7 @@ module sol_fe_tb;
         span_set = 1;
         span_base = (baseline < span_floor) ? span_floor : (baseline > span_ceiling) ? span_ceiling : baseline;
         span_from = n + 1;
+        span_restart[n-SPAN_APPLY] = 1;
         spans_used++;
         if (span_floor == span_ceiling) spans_middle++;
         else if (span_base != baseline) spans_moved++;
@@ -380,8 +416,9 @@ module sol_fe_tb;
       end
     end
 
-    // Update the peak with the levels of clock n + 8
-    span_peak = start ? 0 : (level_max(n + LEVEL_AGE) > span_peak) ? level_max(n + LEVEL_AGE) : span_peak;
+    // Update the peak with the used levels of clock n + 8
+    if (start) span_peak = 0;
+    else if (errors_used(n) && level_max(n + LEVEL_AGE) > span_peak) span_peak = level_max(n + LEVEL_AGE);
   endtask
 
   // Flag the thermal asperities of block n as the specification gives them
@@ -980,7 +1017,7 @@ module sol_fe_tb;
     ceiling = 0;
     peak_at_bounds = -1;
     foreach (base[n]) begin
-      bit span_used;
+      bit span_used, used;
       int m, a, magnitude;
       if (pulse[n]) begin
         current = 0;
@@ -1018,22 +1055,20 @@ module sol_fe_tb;
         span_used = reach != 0 && !freeze;
       end
 
-      // Update the peak and the baseline with the errors of clock n + 8, which belong to block n - 38
+      // Find whether the loop uses the errors of clock n + 8, which belong to block n - 38
       m = n + LEVEL_AGE;
       a = m - ERR_AGE;
+      if (span_used) restarts.push_back(n - SPAN_APPLY);
+      used = a >= 0 && !flagged[a] && !(n + 1 < pulse.size() && pulse[n+1]);
+      foreach (restarts[i]) if (restarts[i] > a && restarts[i] <= n + 1) used = 0;
+
+      // Update the peak and the baseline
       magnitude = (m < level.size()) ? ((level[m] < 0) ? -level[m] : level[m]) : 0;
-      peak = pulse[n] ? 0 : (magnitude > peak) ? magnitude : peak;
-      if (pulse[n]) begin
-        current = 0;
-      end else if (span_used) begin
-        current = (current < floor) ? floor : (current > ceiling) ? ceiling : current;
-        restarts.push_back(n - SPAN_APPLY);
-      end else if (!freeze && a >= 0 && m < error.size() && !flagged[a]) begin
-        bit used;
-        used = !(n + 1 < pulse.size() && pulse[n+1]);
-        foreach (restarts[i]) if (restarts[i] > a && restarts[i] <= n + 1) used = 0;
-        if (used) current = saturate(current + error[m], 8);
-      end
+      if (pulse[n]) peak = 0;
+      else if (used && magnitude > peak) peak = magnitude;
+      if (pulse[n]) current = 0;
+      else if (span_used) current = (current < floor) ? floor : (current > ceiling) ? ceiling : current;
+      else if (!freeze && used && m < error.size()) current = saturate(current + error[m], 8);
     end
   endfunction
 
@@ -1043,7 +1078,9 @@ module sol_fe_tb;
   // One level counts towards the peak, in the last clock before the bounds, and a larger one lies
   // just outside on either side. Errors of blocks MIDDLE_BEFORE, f and MIDDLE_LATER show which
   // restarts the loop has seen. A drop case returns no level, adds a second burst or a start
-  // marker within blocks f + 1 to f + 17, or freezes the baseline.
+  // marker within blocks f + 1 to f + 17, or freezes the baseline. Two more drop cases return their
+  // only level with errors that the loop drops, in the 38 blocks after the start marker or from a
+  // block of the first span ahead of the bounds of a second span, and must keep the held baseline.
   task automatic run_span_baseline();
     typedef enum int {
       MIDDLE_RANGE,
@@ -1052,6 +1089,8 @@ module sol_fe_tb;
       MIDDLE_NO_LEVEL,
       MIDDLE_FLAGGED,
       MIDDLE_MARKER,
+      MIDDLE_START_LEVEL,
+      MIDDLE_FLAGGED_LEVEL,
       MIDDLE_FROZEN
     } middle_e;
     int stimulus[], out_x[], out_rebase[], base[], level[], error[];
@@ -1097,6 +1136,11 @@ module sol_fe_tb;
         MIDDLE_CLAMP_MOVED: case_level[f+SPAN_WINDOW+LEVEL_AGE-1] = -MIDDLE_NARROW;
         MIDDLE_CLAMP_KEPT: case_level[f+SPAN_WINDOW+LEVEL_AGE-1] = -MIDDLE_WIDE;
         MIDDLE_NO_LEVEL: ;
+        MIDDLE_START_LEVEL: case_level[MIDDLE_EARLY+LEVEL_AGE] = -MIDDLE_LEVEL;
+        MIDDLE_FLAGGED_LEVEL: begin
+          case_level[f+SPAN_WINDOW+LEVEL_AGE] = 0;
+          case_level[MIDDLE_BURST+1+ERR_AGE] = -MIDDLE_LEVEL;
+        end
         MIDDLE_MARKER: begin
           case_level[f+SPAN_WINDOW+LEVEL_AGE] = 0;
           case_level[f+MIDDLE_SECOND] = -MIDDLE_LEVEL;
@@ -1107,7 +1151,7 @@ module sol_fe_tb;
       case_error[MIDDLE_BEFORE+ERR_AGE] = MIDDLE_ERROR_BEFORE;
       case_error[f+ERR_AGE] = MIDDLE_ERROR_AFTER;
       case_error[MIDDLE_LATER+ERR_AGE] = MIDDLE_ERROR_LATER;
-      if (kind == MIDDLE_FLAGGED) add_burst(case_stimulus, f + MIDDLE_SECOND);
+      if (kind == MIDDLE_FLAGGED || kind == MIDDLE_FLAGGED_LEVEL) add_burst(case_stimulus, f + MIDDLE_SECOND);
       if (kind == MIDDLE_MARKER) begin
         case_pulse[f+MIDDLE_START] = 1'b1;
         add_burst(case_stimulus, MIDDLE_THIRD);
@@ -1146,7 +1190,7 @@ module sol_fe_tb;
           expected_at = f + ERR_AGE - LEVEL_AGE + 1;
           expected_rebase = MIDDLE_ERROR_AFTER;
         end
-        MIDDLE_NO_LEVEL, MIDDLE_FLAGGED: begin
+        MIDDLE_NO_LEVEL, MIDDLE_FLAGGED, MIDDLE_START_LEVEL, MIDDLE_FLAGGED_LEVEL: begin
           expected_at = MIDDLE_BEFORE + ERR_AGE - LEVEL_AGE + 1;
           expected_rebase = MIDDLE_ERROR_BEFORE;
         end
@@ -1163,9 +1207,12 @@ module sol_fe_tb;
       $display("sol_fe_tb: %s, last span ends before block %0d, peak %0d at the bounds, first baseline change at block %0d (rebase %0d), expected at %0d (rebase %0d), %0d samples or rebases off the rule",
                kind.name(), f_case, peak, moved_at, first_change, expected_at, expected_rebase, wrong);
       if (wrong == 0 && moved_at == expected_at && first_change == expected_rebase && f_case >= f && base[f-1] == 0
-          && (kind == MIDDLE_FLAGGED || kind == MIDDLE_MARKER || f_case == f)
+          && (kind == MIDDLE_FLAGGED || kind == MIDDLE_FLAGGED_LEVEL || kind == MIDDLE_MARKER || f_case == f)
           && (kind != MIDDLE_FLAGGED || f_case > f + MIDDLE_SECOND)
-          && (kind != MIDDLE_MARKER || f_case > MIDDLE_THIRD && peak == 0)) begin
+          && (kind != MIDDLE_MARKER || f_case > MIDDLE_THIRD && peak == 0)
+          && (kind != MIDDLE_START_LEVEL || peak == 0)
+          && (kind != MIDDLE_FLAGGED_LEVEL || peak == 0 && out_erase[LANES*(MIDDLE_BURST+1)]
+              && f_case + SPAN_WINDOW > MIDDLE_BURST + 1 + ERR_AGE - LEVEL_AGE)) begin
         passed++;
       end else begin
         failed++;
