@@ -652,7 +652,7 @@ A review of the first form of the D3 fix, which took the middle of the range
 alone, found five faults, S1 to S5, working cases through the specification and
 running them in the bit-exact model. S1, S2, S4 and S5 are fixed in the
 specification, both models and the RTL. S3 is accepted and listed as a known
-issue.
+issue. S6 was found in the fixed form by a top-level case and is open.
 
 .. list-table::
    :header-rows: 1
@@ -713,6 +713,19 @@ issue.
      - low
      - The restart begins at block ``f``.
      - ``unit fe`` and the model self-tests.
+   * - S6
+     - ``wander_asperity`` on seed 27. The 64 samples after one span lack
+       the top outer level, so the samples allow baselines from -23 to 1
+       output units. The held baseline of -9 lies among them and stays,
+       although the wander has moved the baseline to about -3, and 19
+       decisions after the span are wrong.
+     - high
+     - Open. Taking the bound nearer to the held baseline cleared this case
+       but moved the baseline of straddling readers, whose range seldom
+       reaches twice the outer level. A fix needs a
+       prediction of the wander over the span, against which the bounds are
+       taken.
+     - ``wander_asperity_held``, listed as a known issue.
 
 Data faults on legal input
 --------------------------

@@ -197,8 +197,9 @@ Note that a baseline set at a start marker or by the preamble estimate reaches
 the 19 blocks before it as well, because they are still in the delay line.
 
 ``make unit-fe`` checks the ``rebase`` of every block against this rule over
-40 sectors, whose start markers, restarts and preamble estimates move the
-baseline (1,102 blocks with a ``rebase`` other than 0).
+40 sectors, whose start markers, restarts, preamble estimates and estimates
+after flagged spans move the baseline (1,140 blocks with a ``rebase`` other
+than 0).
 
 Loop latency
 ------------
@@ -341,8 +342,7 @@ Baseline after a flagged span
 The baseline loop drops the errors of flagged blocks, so ``B`` stays where it
 was over a flagged span while the reader's baseline moves on. Under a wander of
 3 ADC steps over 1,000 bits and a 200-bit asperity, the held baseline can be
-about 14 output units off at the first bits after the span, near half the
-level spacing of 32. The loop cannot take up such an offset in time: the
+off by nearly half the level spacing of 32 at the first bits after the span. The loop cannot take up such an offset in time: the
 errors of the first blocks after the span reach the baseline only 14 to 17
 blocks later (see Loop latency), and at such an offset many tentative
 decisions are wrong, so their errors point the wrong way. The unit therefore
@@ -390,15 +390,14 @@ Block ``f + 18`` is the first block that uses ``c``, and it leaves with
 later block with the baseline ``c`` or its later updates (see Rebase). The
 measurement therefore acts on the first block after the span, although it ends
 16 blocks later. When the estimate is used, block ``f`` is the first block of a
-restart. The loops then drop the errors of the blocks before ``f``, which were
+restart from that update on. The loops then drop the errors of the blocks before ``f``, which were
 measured at the held baseline, and keep those of blocks ``f`` to ``f + 17``,
 which were measured at ``c``.
 
 ``A`` is the largest level of the tentative decisions that the loop used since
 the start marker, which is the sample that the outer level of the target
-gives. The response is
-linear in the data bits, so no sample lies farther than ``A`` from the
-baseline, apart from noise and the difference between the channel and the
+gives. The response is linear in the data bits, so no sample lies farther
+than ``A`` from the baseline, apart from noise and the difference between the channel and the
 target. When the window holds the outer level of both polarities, its range is
 ``2 * A`` and ``c`` is its middle, which rests on no decision. When the window
 lacks one of them, the middle can be half a level spacing off. Random data do

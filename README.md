@@ -167,11 +167,31 @@ this revision. `syn/README.rst` gives them in full.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: the in-phase wander case of the READERS 4 build fails, the timing
-targets are missed over other stimulus seeds, and the synthesis and proof
-items below are not met.
+release: three front-end cases fail (in-phase wander in the READERS 4 build,
+a baseline that the samples after a flagged span leave unsettled under a
+wander, and an asperity tail that outlasts the hangover at rate 0.5), the
+timing targets are missed over other stimulus seeds, and the synthesis and
+proof items below are not met.
 
 Failing tests:
+
+- Baseline after a flagged span under a wander (`wander_asperity_held`).
+  After every flagged span the front end takes the middle of the range of
+  the 64 samples that follow it, but only when the range holds both outer
+  levels. Otherwise it keeps the held baseline if the samples allow it. On
+  seed 27 of the `wander_asperity` channel the window after one span lacks
+  the top outer level, the samples allow baselines from -23 to 1 output
+  units, and the held baseline of -9 stays while the wander has moved the
+  baseline to about -3. Track 2 then has 19 wrong decisions after the span.
+  A fix needs a prediction of the wander over the span (see
+  `doc/design_review.rst`, S6).
+- Asperity tail at rate 0.5 (`fe_span_tail_050`). The `asperity` case at
+  rate 0.5 ends its hold while the linear fall is still about 7 ADC steps
+  high, and the reset `ta_hangover` of 16 samples covers only 8 bits. The
+  window after the span then carries the rest of the tail, the baseline
+  follows it, and track 1 has 44 wrong decisions once the tail has gone.
+  A `ta_hangover` of 80 covers the tail, as the front end's specification
+  asks of the hangover.
 
 - In-phase baseline wander in the READERS 4 build (`fe_wander_readers_4`). A
   noise-free wander of 2 ADC steps over 1,500 bits on all four readers, at
@@ -227,6 +247,20 @@ Not met:
   proved bound and is checked in simulation only.
 
 Limitations:
+
+- The erasure check of the top-level tests allows a flagged run to end 14
+  samples of hold after the asperity, as on a quiet background. Under a
+  baseline wander, an asperity that ends abruptly while the wander lifts the
+  data can be held longer, by the hold rule of the specification, and the
+  check then reports the run as too long. The wander cases use seeds on
+  which this does not happen. On all-ones or periodic data the hold runs to
+  its 64-block limit after an asperity, with the same report and no wrong
+  decision outside the flags.
+- In the READERS 4, TRACKS 2 build under a baseline wander, an asperity on
+  one reader can give wrong decisions during the asperity on the track that
+  takes no flag from that reader, because that track loses the reader's
+  term unflagged. The front end before the baseline estimate after a span
+  gave the same decisions.
 
 - A reader that misses its mark in the first sector after reset has no
   stored skew unless firmware has loaded the head's skews into `SYNC_SKEW`.
