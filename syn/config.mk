@@ -56,14 +56,6 @@ export HOLD_SLACK_MARGIN = 70
 # 15 pins over the limit where the routed layout had 120 (worst 431 ps).
 export SLEW_MARGIN = 30
 
-# Repair slew and load again on the extracted wires of the detailed route, and
-# route the nets that the repair changed. The flow repairs them only on the
-# global route's estimate, and the routed wires of 211e8bd left 14 pins over
-# the slew limit on macro write data nets. The script then routes again the
-# nets of any violation that the router left (syn/routed_drc.tcl), because
-# several layouts ended with minimum-step violations on metal 8 in one net.
-export POST_DETAIL_ROUTE_TCL = syn/routed_slew.tcl
-
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
