@@ -188,6 +188,24 @@ reader corrected for distance, gave the same table, errors and gap to the
 digit, in 4.4 minutes of the models on three processes, and the three replays
 matched.
 
+``make accuracy`` on revision a502f28, which adds the column stage's start
+state, the canceller's reset shift and the front end's baseline after a
+flagged span, gave the table below in 13.1 minutes of the models on three
+processes. No sector was lost, no track misaligned, and the three replays
+matched the model's messages.
+
+=======  ===================================  ===================================
+SNR dB   Fixed-point BER (errors, lost, mis)  Double-precision BER (same)
+=======  ===================================  ===================================
+19.0     1.923e-03 (4,041, 0, 0)              1.746e-03 (3,668, 0, 0)
+20.0     7.405e-04 (1,556, 0, 0)              6.101e-04 (1,282, 0, 0)
+21.0     2.646e-04 (556, 0, 0)                2.023e-04 (425, 0, 0)
+=======  ===================================  ===================================
+
+The fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision
+chain at 19.53 dB, a gap of 0.16 dB. The accuracy channel has no asperity, so
+the baseline estimate after a span never acts in it.
+
 Equalizer adaptation
 ~~~~~~~~~~~~~~~~~~~~
 

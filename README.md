@@ -106,7 +106,7 @@ run one at a time.
 | `make lint` | Verilator `-Wall` and slang on every build of the parameter ranges, and a check that READERS 2 with TRACKS 3 is refused |
 | `make elab` | synthesis elaboration of every build, refusing latches, loops and bad drivers |
 | `make test` | unit testbenches in the simulator and Verilator, the model self-tests, the top-level suite and the throughput group |
-| `make mutants` | all 32 mutants run (30 drawn, one written for the asperity hold's quiet release and one, m36, for the rebase of flagged samples): 23 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound, which alone kills m36, because no top-level output depends on the value of a flagged sample (see `dv/mutants/README.rst`) |
+| `make mutants` | all 35 mutants run (30 drawn and five written by hand, for the asperity hold's quiet release, the rebase of flagged samples and the baseline after a flagged span): 26 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound, which alone kills m36, because no top-level output depends on the value of a flagged sample (see `dv/mutants/README.rst`) |
 | `make formal` | proofs of the scheduler and sector-buffer handoff, and the same properties in simulation |
 | `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 
@@ -128,21 +128,20 @@ acquisition budget of the timing recovery specification.
 Each figure names the target that measured it. The targets are the
 requirements' figures. The lint, test, proof, mutant and coverage figures are
 those of the integration run (`.ci/run` on a clean clone with an empty HOME)
-of revision 5e5e287, which passed in 35 minutes. `make accuracy` ran on
-42fcb07, whose RTL and models are those of 7cf92f5 and predate the column
-stage's start state and the canceller's reset shift of a2950f5, and was not
-run again. `make synth` ran on a0cae7d and the layout, equivalence and
-gate-level test on 34b3be4, both with the RTL of a2950f5, which is the RTL of
-this revision. `syn/README.rst` gives them in full.
+of revision a3b554f, which passed in 43 minutes. The commits after it change
+only documents, the counts in `dv/known_issues.txt` and the layout's settings
+(`syn/config.mk`). `make accuracy` ran on a502f28, `make synth` on c4c48db,
+and the layout, equivalence and gate-level test on 6fa4c32. All of them carry
+the RTL of this revision. `syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
 | `make lint` | 15 builds (the default, every parameter value alone, READERS 2 with TRACKS 2) clean in Verilator `-Wall` and slang, and READERS 2 with TRACKS 3 refused with the rule by Verilator, slang and the synthesis elaboration |
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
-| `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,071, regs 922, itr 628, fe 3,693, eq2d 202, trellis 16, all passing in the simulator and Verilator |
-| `make test-model` | 15 detection and 126 sample-path model self-tests pass, among them the sync mark's bits before data bit 0 in the column stage and the canceller, the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 112 of 117 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_readers_4` fails as a listed known issue, with every message matching the model; the 117 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 10 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,071, regs 922, itr 628, fe 3,702, eq2d 202, trellis 16, all passing in the simulator and Verilator |
+| `make test-model` | 15 detection and 127 sample-path model self-tests pass, among them the baseline after a flagged span, among them the sync mark's bits before data bit 0 in the column stage and the canceller, the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
+| `make test-top` | 118 of 121 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4`, `fe_ta_wander_fast` and `wander_asperity` (an asperity in each of four sectors under a wander at each reader's own phase) decide every bit outside the flagged spans right, and so does `fe_span_one_sided`, whose samples after the span lack one outer level; `fe_wander_readers_4`, `wander_asperity_held` and `fe_span_tail_050` fail as listed known issues, with every message matching the model; the 121 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 11 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times (a target and figures for 36,864-bit sectors, since a shorter sector can take longer than two of its own sector times), and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives; at the reset canceller shift, taps loaded 24 high in tap 1 converge over six full sectors without a wrong bit (`iti_reset_shift`, and `iti_reset_tracks_2` in a READERS 4, TRACKS 2, ISI_MEM 3, WINDOWS 4, LLR_W 7 build) |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0113 bit at 0.5 and 0.0178 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75% offset) is counted as lost, flags no estimate and borrows its peer's frequency |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
@@ -153,15 +152,15 @@ this revision. `syn/README.rst` gives them in full.
 | `make placement` | 512 sectors per SNR of the rate-0.94 sweep channel in the bit-exact model: no track placed off its bits at 19 dB or 18.5 dB; 1 track lost at 19 dB and 2 at 18.5 dB, each where a reader misses its mark in the first sector after reset (a listed limitation) |
 | `make placement PLACEMENT_ARGS="--snr 19 --snr 18.5 --load"` | the same sweeps with the head's skews loaded into `SYNC_SKEW` after reset: no track lost or placed off its bits at either SNR, with a missing reader in 13 sectors at 19 dB and 15 at 18.5 dB |
 | `make placement PLACEMENT_ARGS="--snr 19 --sweeps 128 --jobs 3"` | 4,096 sectors at 19 dB, with a reader missing its mark in 66 sectors: no track placed off its bits and no track lost after the first sector; 3 tracks lost, each in the first sector after reset where a reader misses its mark (a listed limitation). The drift between the preamble windows is +328.7 and -326.3/1024 bit at +0.5% and -0.5%, with standard deviations of 55.5 and 56.3; 7 drifts wrap past half a bit and 209 more exceed the limit of 448, and each counts as a lost window 2. Before the drift limit and the phase rule for a reader corrected for distance the same run lost 7 tracks after the first sector and placed 1 a bit late, and on revision 8f5d323, before the timing look-ahead, it placed 5 tracks off their bits and lost 12 |
-| `make accuracy` | met on revision 42fcb07, whose RTL and models are those of 7cf92f5: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision chain at 19.53 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
+| `make accuracy` | met on revision a502f28: on a channel with 0.05-bit jitter, reader skews over the deskew range and rate offsets within 0.5%, 2,101,248 bits per model at each of 19, 20 and 21 dB with no lost sector and no misaligned track; the fixed-point chain reaches BER 1e-3 at 19.69 dB and the double-precision chain at 19.53 dB, a gap of 0.16 dB against 0.3 dB, and the simulator matched the first sector of each point (see `doc/performance.rst`) |
 | `make accuracy ACCURACY_ARGS=--layouts` | the reader layout of every (READERS, TRACKS) pair at ideal timing and 30 dB, 10,240 bits per track in one pass, on revision 7e409ee: all 8 layouts decode without a wrong bit |
-| `make mutants` | all 32 mutants run (30 drawn, one written for the asperity hold's quiet release and m36 for the rebase of flagged samples): 23 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`), and m36 is killed by that testbench alone and survives the top-level asperity tests |
+| `make mutants` | all 35 mutants run (30 drawn and five written by hand): 26 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`), and m36 is killed by that testbench alone and survives the top-level asperity tests; m37 to m39, in the baseline after a flagged span, are killed by `unit-fe` |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | default build on a0cae7d: 1,955,723 cells and 339,131 registers, 0.95 mm2, 69 ps of setup slack at 2.5 ns at the slow corner after the repair estimate; not met: all of the 200 worst endpoints before repair are worse than -150 ps (worst -324 ps in a row lane's forward branch metrics, see `syn/README.rst`) |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 34b3be4, with the slew repair and the route of the router's last violations on the routed wires: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +117.1 and +68.3 ps, fast +663.5 and +24.8 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`, and `6_finish.rpt`) |
-| `make equiv` | the routed netlist of 34b3be4 proved equal to its RTL with no difference in about 5 minutes (`EQ_BUDGET_S=2400`) |
-| `make gate-sim` | the synthesized reduced build of 34b3be4 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make synth` | not met: default build on c4c48db, 1,957,654 cells and 339,066 registers, 0.95 mm2, -10 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (a tap accumulator of the canceller's adaptation), and all of the 200 worst endpoints before repair worse than -150 ps (worst -357 ps in `sol_sync`, see `syn/README.rst`) |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 6fa4c32: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +130.2 and +63.9 ps, fast +685.4 and +5.2 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`); the slew repair and the route of the router's last violations on the routed wires (`syn/routed_slew.tcl` and `syn/routed_drc.tcl`) are no longer in the flow, and they run at c4c48db, whose layout they left unchanged |
+| `make equiv` | the routed netlist of 6fa4c32 proved equal to its RTL with no difference in about 5 minutes (`EQ_BUDGET_S=2400`) |
+| `make gate-sim` | the synthesized reduced build of 6fa4c32 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
@@ -230,14 +229,17 @@ Failing tests:
 
 Not met:
 
-- Synthesis. The default build meets 2.5 ns after the repair estimate, but
-  every one of the 200 worst endpoints before repair is worse than -150 ps,
-  after two rounds of register stages and the pipelined window read of the
-  sync unit: the row lanes' branch metrics (worst -324 ps) and combine, the
-  hand-over and span read of `sol_sync` (-313 ps), and the detector, trellis
-  and acquisition of `sol_itr` (`make synth`, see `syn/README.rst`). The
-  estimate before repair moves by up to about 400 ps between revisions on
-  logic that did not change.
+- Synthesis. The default build misses 2.5 ns after the repair estimate by
+  10 ps, on a path into a tap accumulator of the canceller's adaptation,
+  which the latest change did not touch, and every one of the 200 worst
+  endpoints before repair is worse than -150 ps, after two rounds of
+  register stages and the pipelined window read of the sync unit: the
+  hand-over and ring of `sol_sync` (worst -357 ps), the row lanes' branch
+  metrics and the front end's preamble acquisition (`make synth`, see
+  `syn/README.rst`). The revision before met the clock after the repair
+  estimate by 69 ps. The estimate before repair moves by up to about 400 ps
+  between revisions on logic that did not change. The reduced build meets
+  both corners after layout.
 - Proofs. The order of every two sectors and the one-beat queue's freedom
   from overflow rest on one goal that no solver decided in 27 minutes: every
   one-beat entry ends at or before the sector at the writer. It holds in
