@@ -184,6 +184,18 @@ module sol_fe_tb;
     return int'(value);
   endfunction
 
+  // Bound the baseline after a span by the window's range and the outer level
+  function automatic void span_bounds(input int high, input int low, input int peak, output int floor,
+                                      output int ceiling);
+    if (high - low >= 2 * peak) begin
+      floor   = saturate((high + low) >>> 1, 8);
+      ceiling = floor;
+    end else begin
+      floor   = saturate(high - peak, 8);
+      ceiling = saturate(low + peak, 8);
+    end
+  endfunction
+
   function automatic int corrected(int a, int asym);
     return 4 * a + int'((longint'(asym) * a * a + 512) >>> 10);
   endfunction
@@ -390,13 +402,7 @@ module sol_fe_tb;
     // Form the bounds with the peak before this block's update
     if (span_count == SPAN_WINDOW) begin
       span_reach = span_peak;
-      if (span_high - span_low >= 2 * span_peak) begin
-        span_floor = saturate((span_high + span_low) >>> 1, 8);
-        span_ceiling = span_floor;
-      end else begin
-        span_floor = saturate(span_high - span_peak, 8);
-        span_ceiling = saturate(span_low + span_peak, 8);
-      end
+      span_bounds(span_high, span_low, span_peak, span_floor, span_ceiling);
     end
 
     // Clamp the held baseline into the bounds
@@ -1041,13 +1047,7 @@ module sol_fe_tb;
       if (count == SPAN_WINDOW) begin
         reach = peak;
         peak_at_bounds = peak;
-        if (high - low >= 2 * peak) begin
-          floor = saturate((high + low) >>> 1, 8);
-          ceiling = floor;
-        end else begin
-          floor = saturate(high - peak, 8);
-          ceiling = saturate(low + peak, 8);
-        end
+        span_bounds(high, low, peak, floor, ceiling);
       end
       span_used = 0;
       if (count == SPAN_APPLY) begin
