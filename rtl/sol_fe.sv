@@ -85,9 +85,9 @@ module sol_fe #(
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [FE_W-1:0] fe_t;
 
-  function automatic logic signed [BASE_W-1:0] saturate_base(logic signed [P_W-GAIN_FRAC+1:0] value);
-    if (value > (P_W - GAIN_FRAC + 2)'(2 ** (BASE_W - 1) - 1)) return BASE_W'(2 ** (BASE_W - 1) - 1);
-    if (value < -(P_W - GAIN_FRAC + 2)'(2 ** (BASE_W - 1))) return BASE_W'(-(2 ** (BASE_W - 1)));
+  function automatic logic signed [BASE_W-1:0] saturate_base(logic signed [SPAN_W+1:0] value);
+    if (value > (SPAN_W + 2)'(2 ** (BASE_W - 1) - 1)) return BASE_W'(2 ** (BASE_W - 1) - 1);
+    if (value < -(SPAN_W + 2)'(2 ** (BASE_W - 1))) return BASE_W'(-(2 ** (BASE_W - 1)));
     return BASE_W'(value);
   endfunction
 
