@@ -127,8 +127,9 @@ module sol_iti_adapt #(
       end
 
       // Accumulate over the pass
+      // Select the start after the adder to keep its wide fanout off the front of the carry chain.
       always_ff @(posedge clk) begin
-        acc <= (start_aligned ? '0 : acc) + ACC_W'(node[1]);
+        acc <= start_aligned ? ACC_W'(node[1]) : acc + ACC_W'(node[1]);
       end
 
       // Round by halves in two steps
