@@ -102,7 +102,11 @@ module sol_sync_reader #(
   } scan_t;
 
   // Input register
-  bits_t bits_q;
+  logic [LANES-1:0][Y_W-1:0] y_q;
+  logic [LANES-1:0] dec_q;
+  logic [LANES-1:0] erase_q;
+  logic bank_q;
+  logic no_estimate_q;
 
   // Search context
   logic a_started;
@@ -131,6 +135,11 @@ module sol_sync_reader #(
   logic has_fall;
   lane_t start_lane;
   lane_t fall_lane;
+  lane_t count_next;
+  logic has_start_next;
+  logic has_fall_next;
+  lane_t start_lane_next;
+  lane_t fall_lane_next;
   logic a_fall_kill;
   logic a_restart_kill;
   logic d_fall_kill;
@@ -282,32 +291,38 @@ module sol_sync_reader #(
     return result;
   endfunction
 
-  // Find markers and the sectors they end
+  // Find the markers of the incoming bits
+  // Decode them ahead of the input register, because the marker lanes steer the search, the bank
+  // choice and the kills of every reader in the clock after it.
   always_comb begin
-    count = (bits_q.count > 3'(LANES)) ? lane_t'(LANES) : lane_t'(bits_q.count);
-    has_start = 1'b0;
-    has_fall = 1'b0;
-    start_lane = count;
-    fall_lane = count;
+    count_next = (bits.count > 3'(LANES)) ? lane_t'(LANES) : lane_t'(bits.count);
+    has_start_next = 1'b0;
+    has_fall_next = 1'b0;
+    start_lane_next = count_next;
+    fall_lane_next = count_next;
     for (int i = LANES - 1; i >= 0; i--) begin
-      if (i < int'(count) && bits_q.start[i]) begin
-        has_start  = 1'b1;
-        start_lane = lane_t'(i);
+      if (i < int'(count_next) && bits.start[i]) begin
+        has_start_next  = 1'b1;
+        start_lane_next = lane_t'(i);
       end
-      if (i < int'(count) && bits_q.fall[i]) begin
-        has_fall  = 1'b1;
-        fall_lane = lane_t'(i);
+      if (i < int'(count_next) && bits.fall[i]) begin
+        has_fall_next  = 1'b1;
+        fall_lane_next = lane_t'(i);
       end
     end
     // A fall is taken no later than the start lane because it ends the older sector.
-    if (fall_lane > start_lane) fall_lane = start_lane;
+    if (fall_lane_next > start_lane_next) fall_lane_next = start_lane_next;
+  end
+
+  // Find the sectors that the markers end
+  always_comb begin
     a_fall_kill = has_fall && a_started && (!resolved || a_owed > OWED_W'(fall_lane));
     a_restart_kill = has_start && a_started;
     d_fall_kill = has_fall && !a_started && d_active && d_owed > OWED_W'(fall_lane);
     d_start_kill = has_start && !a_started && d_active && d_owed > OWED_W'(start_lane);
     d_writes = (!a_started && d_active) ? lane_min(start_lane, d_owed) : '0;
     search_kill = a_fall_kill || a_restart_kill;
-    start_bank = bits_q.bank;
+    start_bank = bank_q;
   end
 
   // Scan the lanes
@@ -322,8 +337,8 @@ module sol_sync_reader #(
         init,
         1'b0,
         1'b0,
-        bits_q.dec,
-        bits_q.erase,
+        dec_q,
+        erase_q,
         start_set.window,
         start_set.pattern,
         (start_set.threshold > 2'(THRESHOLD_MAX)) ? 2'(THRESHOLD_MAX) : start_set.threshold
@@ -349,8 +364,8 @@ module sol_sync_reader #(
         init,
         resolved,
         frozen,
-        bits_q.dec,
-        bits_q.erase,
+        dec_q,
+        erase_q,
         window,
         pattern,
         (threshold > 2'(THRESHOLD_MAX)) ? 2'(THRESHOLD_MAX) : threshold
@@ -364,8 +379,8 @@ module sol_sync_reader #(
       int lane;
       lane = (k < int'(d_writes)) ? k : int'(scan.first_lane) + k - int'(d_writes);
       if (lane >= LANES) lane = LANES - 1;
-      wr_data[k] = {bits_q.erase[lane], bits_q.y[lane]};
-      wr_dec[k] = bits_q.dec[lane];
+      wr_data[k] = {erase_q[lane], y_q[lane]};
+      wr_dec[k] = dec_q[lane];
     end
 
     // Check ring occupancy of both contexts
@@ -489,10 +504,31 @@ module sol_sync_reader #(
         calc_t'(scan.pos) - calc_t'(a_mark) + calc_t'(PRE_BITS) > calc_t'(RING_BITS));
   end
 
-  // Register the input
+  // Register the input and its markers
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bits_q <= '0;
-    else bits_q <= bits;
+    if (!rst_n) begin
+      y_q <= '0;
+      dec_q <= '0;
+      erase_q <= '0;
+      bank_q <= 1'b0;
+      no_estimate_q <= 1'b0;
+      count <= '0;
+      has_start <= 1'b0;
+      has_fall <= 1'b0;
+      start_lane <= '0;
+      fall_lane <= '0;
+    end else begin
+      y_q <= bits.y;
+      dec_q <= bits.dec;
+      erase_q <= bits.erase;
+      bank_q <= bits.bank;
+      no_estimate_q <= bits.no_estimate;
+      count <= count_next;
+      has_start <= has_start_next;
+      has_fall <= has_fall_next;
+      start_lane <= start_lane_next;
+      fall_lane <= fall_lane_next;
+    end
   end
 
   // Update the search context
@@ -537,8 +573,8 @@ module sol_sync_reader #(
       end
 
       // Collect missing frequency estimates for the newest sector
-      if (has_start) a_no_estimate <= bits_q.no_estimate;
-      else if (keep) a_no_estimate <= a_no_estimate | bits_q.no_estimate;
+      if (has_start) a_no_estimate <= no_estimate_q;
+      else if (keep) a_no_estimate <= a_no_estimate | no_estimate_q;
       else a_no_estimate <= 1'b0;
 
       // Take the placed start
