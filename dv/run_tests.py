@@ -85,6 +85,7 @@ DEFAULT_SUITE = [
     test("wander_asperity_held", "wander_asperity_held.yaml", seed=27),
     test("fe_span_one_sided", "fe_span_one_sided.yaml", seed=3),
     test("fe_span_tail_050", "fe_span_tail_050.yaml", seed=1),
+    test("tail_fade_050", "tail_fade_050.yaml", seed=5),
     test("ta_sync_reset", "ta_sync_reset.yaml", seed=31),
     test("ta_sync_skew", "ta_sync_skew.yaml", seed=32),
     test("ta_sync_lead", "ta_sync_lead.yaml", seed=38),
