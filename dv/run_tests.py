@@ -83,6 +83,7 @@ DEFAULT_SUITE = [
     test("fe_wander_readers_4", "fe_wander_readers_4.yaml", seed=9, build=dict(READERS=4)),
     test("wander_asperity", "wander_asperity.yaml", seed=32),
     test("wander_asperity_held", "wander_asperity_held.yaml", seed=27),
+    test("wander_span_drift", "wander_span_drift.yaml", seed=841),
     test("fe_span_one_sided", "fe_span_one_sided.yaml", seed=3),
     test("fe_span_tail_050", "fe_span_tail_050.yaml", seed=1),
     test("tail_fade_050", "tail_fade_050.yaml", seed=5),
