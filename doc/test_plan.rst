@@ -140,12 +140,22 @@ Test                      Where                           What it drives
                                                           seed whose window after one span lacks an
                                                           outer level, no wrong bit outside the
                                                           flagged spans
+``wander_span_drift``     top                             wander of 2.41 ADC steps over 1,009 bits at
+                                                          each reader's own phase, two passes and an
+                                                          abrupt asperity on reader 0 in the second
+                                                          sector, on a seed whose window after the
+                                                          span lacks an outer level, no wrong bit
+                                                          outside the flagged span
 ``fe_span_one_sided``     top                             the asperity case on data whose 64 samples
                                                           after the span lack one outer level, no
                                                           wrong decision outside the flagged span
 ``fe_span_tail_050``      top                             the asperity case at rate 0.5, whose tail
                                                           outlasts the hold and the hangover, no
                                                           wrong decision outside the flagged span
+``tail_fade_050``         top                             three asperities at rate 0.5 whose linear
+                                                          or exponential falls fade under the data
+                                                          level, at the reset threshold and hangover,
+                                                          no wrong decision outside the flagged spans
 ``ta_sync_reset``         top                             asperity over one reader's mark after reset
 ``ta_sync_skew``          top                             asperity over one reader's mark after a
                                                           sector that measured the skew
