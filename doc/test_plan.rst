@@ -146,6 +146,11 @@ Test                      Where                           What it drives
                                                           sector, on a seed whose window after the
                                                           span lacks an outer level, no wrong bit
                                                           outside the flagged span
+``wander_span_drift_r4``  top, READERS 4, TRACKS 2        the wander of ``wander_span_drift`` on
+                                                          READERS 4, TRACKS 2, ISI_MEM 3, WINDOWS 4
+                                                          and LLR_W 7, whose window after the span
+                                                          gives a middle off the wander, no wrong bit
+                                                          outside the flagged span
 ``fe_span_one_sided``     top                             the asperity case on data whose 64 samples
                                                           after the span lack one outer level, no
                                                           wrong decision outside the flagged span

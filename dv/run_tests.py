@@ -84,6 +84,8 @@ DEFAULT_SUITE = [
     test("wander_asperity", "wander_asperity.yaml", seed=32),
     test("wander_asperity_held", "wander_asperity_held.yaml", seed=27),
     test("wander_span_drift", "wander_span_drift.yaml", seed=841),
+    test("wander_span_drift_r4", "wander_span_drift_r4.yaml", seed=1517,
+         build=dict(READERS=4, TRACKS=2, ISI_MEM=3, WINDOWS=4, LLR_W=7)),
     test("fe_span_one_sided", "fe_span_one_sided.yaml", seed=3),
     test("fe_span_tail_050", "fe_span_tail_050.yaml", seed=1),
     test("tail_fade_050", "tail_fade_050.yaml", seed=5),
