@@ -312,7 +312,9 @@ Shadow set
 The shadow registers hold the settings for the next sector that is armed.
 They are read back as written. Each field goes to the ``sol_set_t`` field of
 the same name, whose meaning and scale are given in the section of the unit
-that uses it.
+that uses it. Set ``TA_HANGOVER`` and the timing loop's shifts for the rate of
+the zone, from the table in the front end's section on erasure flags and from
+the timing recovery's section on the timing error detector and loop filter.
 
 ===========  ===================  ===========  ===================================================
 Offset       Register             Reset        Fields

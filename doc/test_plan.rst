@@ -155,12 +155,14 @@ Test                      Where                           What it drives
                                                           after the span lack one outer level, no
                                                           wrong decision outside the flagged span
 ``fe_span_tail_050``      top                             the asperity case at rate 0.5, whose tail
-                                                          outlasts the hold and the hangover, no
-                                                          wrong decision outside the flagged span
+                                                          outlasts the hold, at the hangover of the
+                                                          rate, no wrong decision outside the
+                                                          flagged span
 ``tail_fade_050``         top                             three asperities at rate 0.5 whose linear
                                                           or exponential falls fade under the data
-                                                          level, at the reset threshold and hangover,
-                                                          no wrong decision outside the flagged spans
+                                                          level, at the reset threshold and the
+                                                          hangover of the rate, no wrong decision
+                                                          outside the flagged spans
 ``ta_sync_reset``         top                             asperity over one reader's mark after reset
 ``ta_sync_skew``          top                             asperity over one reader's mark after a
                                                           sector that measured the skew

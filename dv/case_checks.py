@@ -128,7 +128,7 @@ def carried_tracks(case, cfg):
 def span_bounds(chan, settings_fe, first, length):
     """Earliest start, latest start and longest length of the flagged run of an asperity on a track
     that it erases, in data positions."""
-    hangover = int(settings_fe.get("ta_hangover", 16))
+    hangover = int(settings_fe["ta_hangover"])
     earliest = first - math.ceil(FLAG_LEAD * chan.rate) - INTERPOLATOR_SPAN - TAPS_BEFORE
     latest = first + length - 1 + math.ceil((HOLD_TRAIL + hangover) * chan.rate) + INTERPOLATOR_SPAN + TAPS_AFTER
     longest = (length + math.ceil((FLAG_LEAD + 1 + HOLD_TRAIL + hangover) * chan.rate) + 2 * INTERPOLATOR_SPAN
@@ -309,7 +309,7 @@ def check_erasures(seen, out_dir):
         decided = (np.asarray(outcome["l_out"]) > 0).astype(np.int64)
         hits = [a for a in case.get("channel", {}).get("asperities", []) if int(a[0]) == index]
         armed = [entry for entry in settings[:index + 1] if entry is not None]
-        fe = armed[-1]["fe"] if armed else {}
+        fe = armed[-1]["fe"] if armed else run_case.reset_settings(cfg)["fe"]
         masks = [int(armed[-1]["eq"][t].get("readers", default_masks[t])) if armed else default_masks[t]
                  for t in range(tracks)]
 

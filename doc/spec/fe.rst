@@ -106,7 +106,8 @@ Field                  Format  Meaning
 ``baseline_shift``     u4      baseline loop step, larger is slower
 ``baseline_freeze``    1       holds the baseline loop
 ``ta_threshold``       u10     thermal-asperity threshold on the window sum
-``ta_hangover``        u10     samples the erasure flag is held after the tail hold
+``ta_hangover``        u10     samples the erasure flag is held after the tail hold,
+                               set for the rate (see Erasure flags and replaced samples)
 ``ta_enable``          1       enables the detector
 ``preamble_level``     u8      mean magnitude of the preamble after acquisition, in
                                output units, 0 turns acquisition off
@@ -414,8 +415,9 @@ of the offset that the samples rule out.
 The estimate measures the baseline over the window. An asperity tail that
 outlasts the hold and ``ta_hangover`` lifts the samples of the window, and the
 baseline then follows the tail, which is wrong once the tail has gone, until
-the loop takes the offset up. ``ta_hangover`` must therefore cover the tail
-that the hold leaves (see Erasure flags and replaced samples).
+the loop takes the offset up. The ``ta_hangover`` that the detector's table
+gives for the rate covers the tail that the hold leaves (see Erasure flags and
+replaced samples).
 
 ``make unit-fe`` checks a span end whose samples need a baseline away from
 ``B``: block ``f + 18`` is the first to change, to the middle of the range or
@@ -537,11 +539,30 @@ and leave as zero, 42 samples in all. ``make unit-fe`` checks this span, and
 it checks that the hold ends on a 2T preamble once an asperity's tail has
 decayed.
 
-The ``ta_hangover`` samples after the hold cover the rest of the tail. A
-larger ``ta_hangover`` covers more of a long, weak tail, but it also erases
-good bits after every asperity. Keep ``ta_threshold`` above the window sums of
-ordinary data (eight samples of the largest data level), because a false raw
-flag is held like an asperity.
+The ``ta_hangover`` samples after the hold cover the rest of the tail. At
+low rates the window of eight samples spans only four to six bits, so a short
+run of data fills it and the hold ends higher on a slowly fading tail, and a
+tail of a given length in bits lasts more samples. A tail that outlasts the
+hangover reaches the samples unflagged, and the baseline measured after the
+span follows it (see Baseline after a flagged span). You must therefore set
+``ta_hangover`` for the rate of the zone, as the timing loop's shifts are set:
+
+================  ===============  ==============
+Rate              ``ta_hangover``  Bits after hold
+================  ===============  ==============
+0.5 to 0.65       112              56 to 73
+0.65 to 0.85      64               42 to 54
+0.85 to 0.94      16 (reset)       14 to 15
+================  ===============  ==============
+
+With these values and the reset ``ta_threshold``, the tail of a 200-bit
+asperity of 36 to 48 ADC steps that falls linearly to 0 or exponentially to
+1 ADC step leaves no wrong decision after the span in ``tail_fade_050`` and
+``fe_span_tail_050`` (rate 0.5). A larger ``ta_hangover`` erases more good
+bits after every asperity, and an asperity on the preamble is flagged closer
+to the data. Keep ``ta_threshold`` above the window sums of ordinary data
+(eight samples of the largest data level), because a false raw flag is held
+like an asperity.
 
 Reset
 -----

@@ -439,9 +439,19 @@ def lone_tap_settings(chan, tap, target, mem=4):
     return dict(eq=eq)
 
 
+def hangover_for_rate(rate):
+    """The asperity hangover that the front end's settings table gives for a rate, in samples."""
+    if rate < 0.65:
+        return 112
+    if rate < 0.85:
+        return 64
+    return 16
+
+
 def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7, own_reader=False):
     """Register values that suit the channel as a partial shadow set: the
-    front-end gain, NCO step, nominal target and a least-squares equalizer
+    front-end gain, the asperity hangover of the rate, the NCO step and loop
+    shifts, the nominal target and a least-squares equalizer
     start point toward a monic target, with the ADC rounding noise as its
     noise term. With own_reader, each track's equalizer uses only the reader
     nearest the track, fitted to that track alone."""
@@ -499,7 +509,7 @@ def matched_settings(chan, level=64, mem=4, target=(1.5, 0.75), seed=7, own_read
                              f"beyond the range -512 to 511")
         eq.append(dict(taps=taps, target=np.round(32 * coefs).astype(np.int64)))
     return dict(
-        fe=dict(gain=min(gain, 4095)),
+        fe=dict(gain=min(gain, 4095), ta_hangover=hangover_for_rate(chan.rate)),
         itr=dict(step=int(round(65536.0 / chan.rate)), nominal=nominal, kp_shift=5 if chan.rate > 0.7 else 4,
                  ki_shift=5 if chan.rate > 0.7 else 4, kp_pre_shift=5 if chan.rate > 0.7 else 3,
                  ki_pre_shift=4 if chan.rate > 0.7 else 2),
