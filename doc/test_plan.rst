@@ -197,7 +197,10 @@ Test                      Where                           What it drives
                                                           track 0 must stay aligned
 ``acq_050_borrow``        top                             asperity over preamble window 2 of the
                                                           earliest reader at rate 0.5, with another
-                                                          reader 64 bits later, no wrong bit
+                                                          reader 64 bits later, at a hangover of 16,
+                                                          no wrong bit
+``acq_050_borrow_rate``   top                             the same at the hangover of the rate, with
+                                                          the sector flagged skew_fix, no wrong bit
 ``fe_restart_frozen``     top                             back-to-back sectors at rate 0.94, all ones
                                                           3 dB hot with every loop frozen, then an
                                                           adapting sector with no wrong bit

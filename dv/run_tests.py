@@ -105,6 +105,7 @@ DEFAULT_SUITE = [
     test("acq_094_place_late", "acq_094_place_late.yaml", seed=5094),
     test("acq_094_place_lost", "acq_094_place_lost.yaml", seed=5040),
     test("acq_050_borrow", "acq_050_borrow.yaml", seed=60),
+    test("acq_050_borrow_rate", "acq_050_borrow_rate.yaml", seed=60),
     test("fe_restart_frozen", "fe_restart_frozen.yaml", seed=61),
     test("retry_verdicts", "retry_verdicts.yaml", seed=30),
     test("gate_retry", "gate_retry.yaml", seed=31),
