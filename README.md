@@ -157,7 +157,7 @@ the RTL of this revision. `syn/README.rst` gives them in full.
 | `make mutants` | all 35 mutants run (30 drawn and five written by hand): 26 killed, 8 proved equivalent, m18 waived as equivalent without a kept proof; the sol_itr mutants run its unit testbench with the 100-bit acquisition bound (see `dv/mutants/README.rst`), and m36 is killed by that testbench alone and survives the top-level asperity tests; m37 to m39, in the baseline after a flagged span, are killed by `unit-fe` |
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
-| `make synth` | not met: default build on c4c48db, 1,957,654 cells and 339,066 registers, 0.95 mm2, -10 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (a tap accumulator of the canceller's adaptation), and all of the 200 worst endpoints before repair worse than -150 ps (worst -357 ps in `sol_sync`, see `syn/README.rst`) |
+| `make synth` | default build on 959d115, whose RTL is that of this revision: 1,958,875 cells and 339,334 registers, 0.95 mm2, +59 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (a path in the trellis of `sol_itr`); before repair the worst endpoint is at -283 ps, and all of the 200 worst endpoints are worse than -150 ps, which is not met (see `syn/README.rst`) |
 | `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 6fa4c32: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +130.2 and +63.9 ps, fast +685.4 and +5.2 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`); the slew repair and the route of the router's last violations on the routed wires (`syn/routed_slew.tcl` and `syn/routed_drc.tcl`) are no longer in the flow, and they run at c4c48db, whose layout they left unchanged |
 | `make equiv` | the routed netlist of 6fa4c32 proved equal to its RTL with no difference in about 5 minutes (`EQ_BUDGET_S=2400`) |
 | `make gate-sim` | the synthesized reduced build of 6fa4c32 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
@@ -166,31 +166,25 @@ the RTL of this revision. `syn/README.rst` gives them in full.
 
 The failing tests stay in the suites and are listed, with their reasons, in
 `dv/known_issues.txt`, which the runners read. The block is not ready for
-release: three front-end cases fail (in-phase wander in the READERS 4 build,
+release: front-end cases fail (in-phase wander in the READERS 4 build, and
 a baseline that the samples after a flagged span leave unsettled under a
-wander, and an asperity tail that outlasts the hangover at rate 0.5), the
-timing targets are missed over other stimulus seeds, and the synthesis and
-proof items below are not met.
+wander), the timing targets are missed over other stimulus seeds, and the
+synthesis and proof items below are not met.
 
 Failing tests:
 
-- Baseline after a flagged span under a wander (`wander_asperity_held`).
-  After every flagged span the front end takes the middle of the range of
-  the 64 samples that follow it, but only when the range holds both outer
-  levels. Otherwise it keeps the held baseline if the samples allow it. On
-  seed 27 of the `wander_asperity` channel the window after one span lacks
-  the top outer level, the samples allow baselines from -23 to 1 output
-  units, and the held baseline of -9 stays while the wander has moved the
-  baseline to about -3. Track 2 then has 19 wrong decisions after the span.
-  A fix needs a prediction of the wander over the span (see
-  `doc/design_review.rst`, S6).
-- Asperity tail at rate 0.5 (`fe_span_tail_050`). The `asperity` case at
-  rate 0.5 ends its hold while the linear fall is still about 7 ADC steps
-  high, and the reset `ta_hangover` of 16 samples covers only 8 bits. The
-  window after the span then carries the rest of the tail, the baseline
-  follows it, and track 1 has 44 wrong decisions once the tail has gone.
-  A `ta_hangover` of 80 covers the tail, as the front end's specification
-  asks of the hangover.
+- Baseline after a flagged span under a wander (`wander_asperity_held`,
+  `wander_span_drift`, `wander_span_drift_r4`). After every flagged span the
+  front end takes the middle of the range of the 64 samples that follow it,
+  but only when the range holds both outer levels. Otherwise it keeps the
+  held baseline if the samples allow it, and under a wander that baseline is
+  stale. On seed 27 of the `wander_asperity` channel the samples after one
+  span allow -23 to 1 output units and the held baseline of -9 stays, and
+  track 2 has 19 wrong decisions after the span. `wander_span_drift` (a
+  wander of 2.41 ADC steps over 1,009 bits and one abrupt asperity) has 3
+  wrong decisions right after the span, and its READERS 4, TRACKS 2 form 1,
+  where the middle of the range is off the wander (`make test-top`, every
+  message matching the model).
 
 - In-phase baseline wander in the READERS 4 build (`fe_wander_readers_4`). A
   noise-free wander of 2 ADC steps over 1,500 bits on all four readers, at
@@ -229,15 +223,10 @@ Failing tests:
 
 Not met:
 
-- Synthesis. The default build misses 2.5 ns after the repair estimate by
-  10 ps, on a path into a tap accumulator of the canceller's adaptation,
-  which the latest change did not touch, and every one of the 200 worst
-  endpoints before repair is worse than -150 ps, after two rounds of
-  register stages and the pipelined window read of the sync unit: the
-  hand-over and ring of `sol_sync` (worst -357 ps), the row lanes' branch
-  metrics and the front end's preamble acquisition (`make synth`, see
-  `syn/README.rst`). The revision before met the clock after the repair
-  estimate by 69 ps. The estimate before repair moves by up to about 400 ps
+- Synthesis before repair. The default build meets 2.5 ns after the repair
+  estimate, but every one of the 200 worst endpoints before repair is worse
+  than -150 ps (worst -283 ps, in the trellis of `sol_itr`, `make synth`, see
+  `syn/README.rst`). The estimate before repair moves by up to about 400 ps
   between revisions on logic that did not change. The reduced build meets
   both corners after layout.
 - Proofs. The order of every two sectors and the one-beat queue's freedom
@@ -258,6 +247,16 @@ Limitations:
   which this does not happen. On all-ones or periodic data the hold runs to
   its 64-block limit after an asperity, with the same report and no wrong
   decision outside the flags.
+- The asperity hangover of the rate (the front end's specification, Erasure
+  flags and replaced samples) was set from a grid of 200-bit asperities with
+  fading tails in the bit-exact model, which no make target repeats. Above a
+  rate of 0.85 the reset hangover of 16 samples left wrong decisions after
+  the span in 4 of 96 runs at 0.94, which a hangover of 32 cleared. The
+  table keeps the reset value there, because the limits of the rate-0.94
+  cases are derived from it. In the model, a table value of 32 there took
+  `skew_window_noisy` past its limit (360 bit errors against 304) and left
+  the other cases within theirs.
+  `tail_fade_050` and `fe_span_tail_050` check the table at rate 0.5 only.
 - In the READERS 4, TRACKS 2 build under a baseline wander, an asperity on
   one reader can give wrong decisions during the asperity on the track that
   takes no flag from that reader, because that track loses the reader's
