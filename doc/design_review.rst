@@ -651,8 +651,9 @@ Review of the baseline after a flagged span
 A review of the first form of the D3 fix, which took the middle of the range
 alone, found five faults, S1 to S5, working cases through the specification and
 running them in the bit-exact model. S1, S2, S4 and S5 are fixed in the
-specification, both models and the RTL. S3 is accepted and listed as a known
-issue. S6 was found in the fixed form by a top-level case and is open.
+specification, both models and the RTL, and S3 by the detector's hangover
+for each rate. S6 was found in the fixed form by a top-level case and is
+open.
 
 .. list-table::
    :header-rows: 1
@@ -694,10 +695,11 @@ issue. S6 was found in the fixed form by a top-level case and is open.
        the span are wrong once the tail has gone.
      - medium
      - None in the rule, which measures the baseline that the window shows.
-       ``ta_hangover`` must cover the tail that the hold leaves (front end,
-       Baseline after a flagged span). A ``ta_hangover`` of 80 clears the
-       case.
-     - ``fe_span_tail_050``, listed as a known issue.
+       The detector's table gives ``ta_hangover`` for each rate, 112 samples
+       from 0.5 to 0.65 (front end, Erasure flags and replaced samples), and
+       the testbench programs it with the rate's loop shifts.
+     - ``fe_span_tail_050`` and ``tail_fade_050`` (three tails with linear
+       and exponential falls), which fail at the reset hangover.
    * - S4
      - ``baseline_freeze`` set with an adapting gain. The specification did
        not say whether a frozen baseline still begins the estimate's
@@ -722,10 +724,17 @@ issue. S6 was found in the fixed form by a top-level case and is open.
      - high
      - Open. Taking the bound nearer to the held baseline cleared this case
        but moved the baseline of straddling readers, whose range seldom
-       reaches twice the outer level. A fix needs a
-       prediction of the wander over the span, against which the bounds are
-       taken.
-     - ``wander_asperity_held``, listed as a known issue.
+       reaches twice the outer level. The loop's baseline lags the wander by
+       about 53 blocks and the failing spans lie near turning points of the
+       wander, so the baseline's trend before the span does not predict it.
+       The mean of the window pointed the wrong way on seed 23, whose data
+       after the span are unbalanced, as they tend to be where an outer level
+       is missing. In runs of the bit-exact model without a make target, a
+       fit of the window's samples to the level spacing of 32 left no wrong
+       decision after the spans on any of 40 seeds of the
+       ``wander_asperity`` channel. It is neither specified nor built.
+     - ``wander_asperity_held``, ``wander_span_drift`` and
+       ``wander_span_drift_r4``, listed as known issues.
 
 Data faults on legal input
 --------------------------
