@@ -128,11 +128,16 @@ acquisition budget of the timing recovery specification.
 Each figure names the target that measured it. The targets are the
 requirements' figures. The lint, test, proof, mutant and coverage figures are
 those of the integration run (`.ci/run` on a clean clone with an empty HOME)
-of revision a3b554f, which passed in 43 minutes. The commits after it change
-only documents, the counts in `dv/known_issues.txt` and the layout's settings
-(`syn/config.mk`). `make accuracy` ran on a502f28, `make synth` on c4c48db,
-and the layout, equivalence and gate-level test on 6fa4c32. All of them carry
-the RTL of this revision. `syn/README.rst` gives them in full.
+of revision 933ca7e, which passed in 71 minutes on a machine shared with the layout. The commits after it
+change only documents. `make synth` ran on 959d115, and the layout,
+equivalence and gate-level test on 8a81790, which carry the RTL of this
+revision. `make accuracy` ran on a502f28, whose RTL differs from this
+revision's only in the accumulator select of the canceller's adaptation and
+the input register of the sync readers. Neither changes an output, and the
+logs of `make unit-sync` and `make unit-col` match those of the revision
+before them exactly.
+The hangover of the rate does not act on its channel, whose asperity
+detector is off. `syn/README.rst` gives them in full.
 
 | Target | Result |
 |---|---|
@@ -140,8 +145,8 @@ the RTL of this revision. `syn/README.rst` gives them in full.
 | `make elab` | 15 builds clean: no latch, loop, undriven or multiply driven net |
 | `make test-units` | sync 59,074 checks (59,079 under Verilator), row 3,212, itc 968, col 189,071, regs 922, itr 628, fe 3,702, eq2d 202, trellis 16, all passing in the simulator and Verilator |
 | `make test-model` | 15 detection and 127 sample-path model self-tests pass, among them the baseline after a flagged span, among them the sync mark's bits before data bit 0 in the column stage and the canceller, the rebase of the delay line, the drift limit and the phase of a reader corrected for distance, with the timing targets: 48 of 48 runs of the timing recovery acquired within 100 bits and under the 2% RMS limit |
-| `make test-top` | 118 of 121 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4`, `fe_ta_wander_fast` and `wander_asperity` (an asperity in each of four sectors under a wander at each reader's own phase) decide every bit outside the flagged spans right, and so does `fe_span_one_sided`, whose samples after the span lack one outer level; `fe_wander_readers_4`, `wander_asperity_held` and `fe_span_tail_050` fail as listed known issues, with every message matching the model; the 121 include fourteen drawn random cases (`dv/tests/make_random.py`) |
-| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 11 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
+| `make test-top` | 121 of 125 top-level tests pass, from a random start state, with every message matching the model and every track within its bit-error limit, and the asperity cases with no wrong decision outside the flagged span or on a track that the hit reader does not carry; `fe_loops` (baseline shift 6), `fe_loops_slow` (shift 7) and `fe_wander_050` (shift 6 at rate 0.5) decode without a wrong bit; `acq_094_place_lost` and `acq_094_place_late`, the two sectors of the large placement study that lost a track or placed one a bit late, pass with 53, 66 and 49 and 63, 48 and 49 wrong bits (limit 101); `start_pr121` and `start_two_pass` (clean PR(1,2,1) channels after a sync mark ending in 00, in the default, TRACKS 2, ISI_MEM 3 and ISI_MEM 2 builds) decide every bit right with a confident LLR; `fe_wander_asperity`, `fe_ta_wander`, `fe_ta_readers_4`, `fe_ta_wander_fast` and `wander_asperity` (an asperity in each of four sectors under a wander at each reader's own phase) decide every bit outside the flagged spans right, and so do `fe_span_one_sided`, whose samples after the span lack one outer level, and `fe_span_tail_050` and `tail_fade_050` (asperity tails fading under the data level at rate 0.5, at the hangover of the rate); `fe_wander_readers_4`, `wander_asperity_held`, `wander_span_drift` and `wander_span_drift_r4` fail as listed known issues, with every message matching the model; the 125 include fourteen drawn random cases (`dv/tests/make_random.py`) |
+| `make test-top` (readers, acquisition and asperities) | `readers_2` (two readers over two tracks), `readers_2_tracks_1`, `readers_4`, `tracks_2`, `leader_asperity`, `ta_window_1`, `ta_window_2`, `acq_050_borrow` (rate 0.5, an asperity over window 2 of the earliest reader, the other reader 64 bits later, at a hangover of 16), `acq_050_borrow_rate` (the same at the rate's hangover, flagged `skew_fix`) and `fe_restart_frozen` (a frozen all-ones sector, then an adapting one) decode without a wrong bit. `low_snr` (four sectors at 19 dB with jitter, skew and offset) has 30, 30 and 24 wrong bits against its model-derived limit of 63. The rate-0.94 sweeps of 16 start phases per offset lose no sector and misalign no track: `acq_094_sweep_plus` and `_minus` (30 dB) have no wrong bit, and at 19 dB `_low_plus` has 50, 29 and 54 (limit 101), `_low_minus` 80, 57 and 62 (limit 86), and `acq_094_missing` (the `_low_minus` channel on seed 5003, with reader 1 missing its mark in sector 11 and reader 2 in sector 13) 69, 48 and 59 (limit 86). Inside the flagged span the hit reader's track has 111 (`asperity`), 135 (`asperity_hangover`), 111 (`asperity_weak`), 28 (`stat_missing`), 11 (`ta_sync_offset`), 25 (`ta_sync_lead`), 19 (`ta_sync_reset`) and 22 (`ta_sync_skew`) wrong decisions, each within the limit derived from the span rule |
 | `make test-throughput` | six back-to-back full sectors on three tracks at 1.5 Gb/s, two passes, no cut or overrun: worst latency 14,813 clocks (1.51 sector times) with the sink ready 90%, 14,304 (1.46) always ready, 19,005 (1.93) with a 4,915-clock stall per sector, against 2 sector times (a target and figures for 36,864-bit sectors, since a shorter sector can take longer than two of its own sector times), and 14,813 at 28 dB within the case's bit-error limit; with three passes in every round a 7,750-clock stall in a 15,501-clock sector period cuts nothing (worst latency 21,841 clocks, 1.41 periods); back to back, with the first sector's rounds forced to three passes, exactly sectors 0 to 3 are cut, as the pressure rule gives; at the reset canceller shift, taps loaded 24 high in tap 1 converge over six full sectors without a wrong bit (`iti_reset_shift`, and `iti_reset_tracks_2` in a READERS 4, TRACKS 2, ISI_MEM 3, WINDOWS 4, LLR_W 7 build) |
 | `make unit-itr` (the timing target) | met: acquisition within 100 bit times in all 64 runs, at the first bit of block J (bit 72 at rate 0.5, bit 57 at 0.94), with the worst phase error from block J to bit 100 at 0.030 bit (0.5) and 0.038 bit (0.94); worst RMS phase error from bit 400 on 0.0113 bit at 0.5 and 0.0178 bit at 0.94, under the 0.02-bit limit; no tentative decision from bit 128 on is wrong outside the 24 bits after an upset; a window 2 with a drift of 506/1024 bit (a 0.75% offset) is counted as lost, flags no estimate and borrows its peer's frequency |
 | `make acq-budget` | the double-precision acquisition budget: 128 of 128 runs per rate and offset within 0.05 bit from block J to bit 100 |
@@ -158,9 +163,9 @@ the RTL of this revision. `syn/README.rst` gives them in full.
 | `make formal` | 30 proofs pass, the longest in 433 s: slot ownership, pass budget and buffer ownership proved unbounded by k-induction; for every two sectors the younger never leaves before the older and no sector leaves twice, and the one-beat queue never overflows, proved by induction with two watched tags on the condition of one undecided goal (every one-beat entry ends at or before the sector at the writer); every sector leaves within the specified bound of 33 clocks, proved by bmc at depth 41 from the states reachable 6 clocks after reset; the harness passes in both simulators (see `dv/formal/README.rst`) |
 | `make coverage` | 99.5% of lines and 98.5% of branches over every build of the top-level suite, and all 28 cover points hit (see `dv/coverage/README.rst`) |
 | `make synth` | default build on 959d115, whose RTL is that of this revision: 1,958,875 cells and 339,334 registers, 0.95 mm2, +59 ps of setup slack at 2.5 ns at the slow corner after the repair estimate (a path in the trellis of `sol_itr`); before repair the worst endpoint is at -283 ps, and all of the 200 worst endpoints are worse than -150 ps, which is not met (see `syn/README.rst`) |
-| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 6fa4c32: every net routed, no router DRC or antenna violation, setup and hold met at both corners (slow +130.2 and +63.9 ps, fast +685.4 and +5.2 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`); the slew repair and the route of the router's last violations on the routed wires (`syn/routed_slew.tcl` and `syn/routed_drc.tcl`) are no longer in the flow, and they run at c4c48db, whose layout they left unchanged |
-| `make equiv` | the routed netlist of 6fa4c32 proved equal to its RTL with no difference in about 5 minutes (`EQ_BUDGET_S=2400`) |
-| `make gate-sim` | the synthesized reduced build of 6fa4c32 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
+| `make pnr` | reduced build (TRACKS 2, READERS 2, ISI_MEM 2, WINDOWS 2) on 8a81790, whose RTL is that of this revision: the detailed route ends with no violation, no antenna violation, setup and hold met at both corners (slow +156.4 and +73.4 ps, fast +708.5 and +29.9 ps), no pin over the 320 ps slew limit or the capacitance limit at either corner (`make pnr-slack PNR_STAGE=6_final`); the slew repair and the route of the router's last violations on the routed wires (`syn/routed_slew.tcl` and `syn/routed_drc.tcl`) are not in the flow, and they run at c4c48db |
+| `make equiv` | the routed netlist of 8a81790 proved equal to its RTL with no difference in about 11 minutes on the shared machine (`EQ_BUDGET_S=2400`) |
+| `make gate-sim` | the synthesized reduced build of 8a81790 passes `single` from x, 5 checks and no bit error, with every control output known out of reset |
 
 ## Known issues
 
@@ -249,14 +254,18 @@ Limitations:
   decision outside the flags.
 - The asperity hangover of the rate (the front end's specification, Erasure
   flags and replaced samples) was set from a grid of 200-bit asperities with
-  fading tails in the bit-exact model, which no make target repeats. Above a
-  rate of 0.85 the reset hangover of 16 samples left wrong decisions after
-  the span in 4 of 96 runs at 0.94, which a hangover of 32 cleared. The
-  table keeps the reset value there, because the limits of the rate-0.94
-  cases are derived from it. In the model, a table value of 32 there took
-  `skew_window_noisy` past its limit (360 bit errors against 304) and left
-  the other cases within theirs.
-  `tail_fade_050` and `fe_span_tail_050` check the table at rate 0.5 only.
+  fading tails in the bit-exact model, which no make target repeats. It does
+  not clear every run of that grid. At 0.6 the table's 112 samples left
+  wrong decisions after the span in 3 of 112 runs, which needed 128 to 144.
+  At 0.94 the reset 16 left them in 4 of 96 runs, which 32 cleared, and the
+  table keeps 16 there because the limits of the rate-0.94 cases are derived
+  from it. A longer hangover reaches the sync mark after an asperity on the
+  preamble: `acq_050_borrow` and `leader_asperity` are flagged `skew_fix` at
+  112 samples, and `acq_050_borrow_rate` checks this at rate 0.5. Some runs
+  at 0.7 and 0.94 have wrong decisions that no hangover changes, where ADC
+  clipping keeps the window sum of an asperity of 36 to 39 ADC steps under
+  the threshold, so that it is flagged late or not at all. `tail_fade_050`
+  and `fe_span_tail_050` check the table at rate 0.5 only.
 - In the READERS 4, TRACKS 2 build under a baseline wander, an asperity on
   one reader can give wrong decisions during the asperity on the track that
   takes no flag from that reader, because that track loses the reader's
